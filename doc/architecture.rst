@@ -1,0 +1,489 @@
+Microcline-TDEC microarchitecture
+=================================
+
+Microcline-TDEC decodes and encodes LTE turbo code blocks for jobs that
+software posts in descriptor rings. Everything runs in one clock domain
+(``clk``, 320 MHz on ASAP7) with one active-low asynchronous reset (``rst_n``)
+that is released through a synchronizer wrapper. This document describes the
+design as built and fixes every width, rounding and saturation once. The C++
+reference model follows it bit for bit, and the ports and registers are
+specified in the interface specification.
+
+Builds
+------
+
+The build is chosen by top-level parameters of ``mct_top``, set in the
+build's file list. Nothing else differs between builds.
+
+======  ============  ======  =============  =========
+build   engines (S)   queues  AXI data bits  largest K
+======  ============  ======  =============  =========
+large   16            8       256            6,144
+small   4             4       128            6,144
+======  ============  ======  =============  =========
+
+Units
+-----
+
+=====================================  =======================  =========================================================
+unit                                   module                   job
+=====================================  =======================  =========================================================
+Register file and queue manager        ``mct_regs_queues``      APB4 slave, rings, doorbells, weighted round-robin,
+                                                                completion writes, interrupt, counters
+Descriptor and context unit            ``mct_desc_ctx``         head prefetch and validation, job table, setup of derived
+                                                                values, shadow slots, commit, completion order
+AXI4 DMA master                        ``mct_axi_dma``          read clients with one ID each, write clients, responses
+Rate recovery and HARQ                 ``mct_rate_recovery``    combine pass, HARQ write-back, deinterleave
+Code block buffer                      ``mct_cb_buffer``        banked pool of channel LLRs and tails
+Decoder core                           ``mct_decoder``          array, address units, memories, networks, iteration control
+QPP address unit                       ``mct_qpp_agu``          common row and per-lane sub-block index
+Extrinsic memory and network           ``mct_ext_mem``,         2S extrinsic banks, registered crossbars
+                                       ``mct_perm_net``
+Branch metric unit                     ``mct_bmu``              radix-4 gammas, consumed as produced
+State metric engine                    ``mct_smu``              radix-4 alpha and beta ACS
+LLR and extrinsic unit                 ``mct_llr_ext``          a-posteriori LLRs, scaled extrinsics, hard decisions
+SISO engine and array                  ``mct_siso``,            one engine per lane, lane-to-engine map, passes
+                                       ``mct_siso_array``
+Iteration control                      ``mct_iter_ctrl``        sequencer, hard-decision store, CRC, stop rules, output
+Turbo encoder and rate matcher         ``mct_encoder``          PCCC encoder, sub-block interleaver, bit selection
+=====================================  =======================  =========================================================
+
+``mct_decoder`` is a grouping level that the plan did not have. It keeps the
+many bank-level wires between the array, the networks and the memories out of
+``mct_top``.
+
+Derived job values
+------------------
+
+For a decode job with block size K the decoder uses P lanes. P depends on K
+and the build alone. It is the largest p not above S such that 2p divides K
+and K/p is at least 32. Lane b (0 to P-1) owns trellis steps bM to bM+M-1 with
+M = K/P. Each lane is cut into W = floor(M/32) windows. Windows 0 to W-2 have
+32 steps, and window W-1 also takes the remainder, so it has M - 32(W-1)
+steps, between 32 and 62. Every window length is even because M is even.
+
+For example K = 6,144 gives P = 16, M = 384 and 12 windows of 32 steps in the
+large build, and P = 4, M = 1,536 and 48 windows in the small build. K = 40
+gives P = 1 and one window of 40 steps. K = 6,104 gives P = 14 and M = 436,
+so each lane has 13 windows and the last one has 52 steps.
+
+Trellis
+-------
+
+Both constituent encoders are the LTE recursive systematic encoder with
+feedback polynomial 13 and feedforward polynomial 15 (octal). The state is
+s = 4·s1 + 2·s2 + s3, where s1 holds the most recent register bit. For an
+input bit u:
+
+* the feedback bit is a = u xor s2 xor s3,
+* the parity bit is z = a xor s1 xor s3,
+* the next state is 4·a + 2·s1 + s2.
+
+Each encoder starts in state 0. After the K information bits, three tail
+steps drive it back to state 0 with u = s2 xor s3 (so a = 0). The tail step
+sends u as its systematic bit and z = s1 xor s3 as its parity bit.
+
+LLR sign: a positive LLR favours bit 0. Channel LLRs and HARQ values are
+8-bit two's complement bytes in memory.
+
+Rate matching and rate recovery
+-------------------------------
+
+The encoder produces three streams d0 (systematic), d1 (parity 1) and d2
+(parity 2) of D = K + 4 bits each. For k below K, d0 is the information bit
+c(k), d1 is z(k) and d2 is z'(k), the parity of the second encoder, whose input
+is c(π(i)). The twelve tail bits (x, z of encoder 1 and x', z' of encoder 2)
+are placed as in LTE:
+
+=====  =============  =============  =============  =============
+k      K              K+1            K+2            K+3
+=====  =============  =============  =============  =============
+d0     x(K)           z(K+1)         x'(K)          z'(K+1)
+d1     z(K)           x(K+2)         z'(K)          x'(K+2)
+d2     x(K+1)         z(K+2)         x'(K+1)        z'(K+2)
+=====  =============  =============  =============  =============
+
+Filler bits are the first F information bits. They enter the encoder as 0,
+and their d0 and d1 values are null. Their d2 values are not null.
+
+Each stream goes through the 32-column sub-block interleaver. With
+R = ceil(D/32) rows, Kπ = 32R and ND = Kπ - D, the padded stream y has ND
+null values followed by d. The column permutation C(j) is a table that software
+loads (its reset value is the LTE pattern). Then
+
+* v0(k) = y0(C(floor(k/R)) + 32·(k mod R)), and v1 likewise from y1,
+* v2(k) = y2((C(floor(k/R)) + 32·(k mod R) + 1) mod Kπ).
+
+The one-position offset of v2 is part of LTE and is easy to miss. The
+circular buffer w has Kw = 3·Kπ positions: w(k) = v0(k) for k below Kπ,
+w(Kπ + 2k) = v1(k) and w(Kπ + 2k + 1) = v2(k).
+
+The descriptor gives Ncb (0 stands for Kw) and rv. The start position is
+k0 = R·(2·ceil(Ncb/(8R))·rv + 2). Bit selection walks j = 0, 1, 2, ... over
+position (k0 + j) mod Ncb, skips null positions, and emits E values.
+
+Rate recovery reverses this with one soft value per circular-buffer position.
+The soft buffer b starts with harq_in(n) for a job with harq=combine, at
+positions n below Ncb that are not null, and with 0 everywhere else. Then,
+for every received value e(k) in order k = 0 to E-1, b at the position that
+bit selection gave e(k) becomes sat8(b + e(k)), where sat8 clamps to
+-127..127. With harq=store or harq=combine the whole buffer of Kw bytes is
+written to harq_out afterwards, so null positions and positions at or beyond
+Ncb read back as 0.
+
+The decoder input is sat6(b) at each position of d0, d1 and d2, where sat6
+clamps to -31..31. Filler positions of d0 and d1 are then set to +31, the
+strongest 0. The tail values are kept separately per block as in the table
+above.
+
+Decoder arithmetic
+------------------
+
+**Inputs.** For step k of a half-iteration the decoder has the systematic
+LLR Ls(k) (6 bits), the a-priori extrinsic La(k) (8 bits) and the parity LLR
+Lp(k) (6 bits). The systematic and a-priori values are combined once:
+
+  A(k) = sat(Ls(k) + La(k), -63, 63)
+
+The saturation bounds the spread of the metrics (see below). The same A(k) is
+used in the gammas and subtracted again to form the extrinsic.
+
+**Gammas.** A radix-2 branch with input u and parity z at step k has
+
+  γ(k, u, z) = (u = 0 ? A(k) : 0) + (z = 0 ? Lp(k) : 0)
+
+and a radix-4 branch over steps 2j and 2j+1 has the sum of its two radix-2
+gammas, between -188 and 188. The branch metric unit computes the sixteen
+radix-4 values and the differences that the ACS needs from the inputs of
+one radix-4 step, and passes them on without storing them.
+
+**Metrics.** Alphas and betas are 10-bit values that wrap modulo 1024, with
+no normalization. Compare a with b by d = (a - b) mod 1024 read as a signed
+10-bit number: a wins when d is at least 0. max(a, b) is the winner. For
+Log-MAP
+
+  max*(a, b) = (max(a, b) + T(|d|)) mod 1024
+
+with the correction table T(0) = 3, T(1..3) = 2, T(4..8) = 1 and T(9 or more)
+= 0, which is round(4·ln(1 + exp(-d/4))) for LLRs with two fractional bits.
+For Max-Log-MAP max* is max.
+
+**Radix-4 recursions.** The four predecessors of state s two steps back are
+4·(s mod 2) + i for i = 0..3, and the four successors of s two steps ahead are
+2·i + floor(s/4) for i = 0..3, both in ascending order. With candidates
+c(i) = (metric of neighbour i + radix-4 gamma of the path) mod 1024, the new
+metric is
+
+  max*(max*(c(0), c(1)), max*(c(2), c(3)))
+
+for alpha going forward and for beta going backward. The tree shape is part
+of the definition, because max* with corrections is not associative. The
+circuit may compute it any way that gives the same result, for example from
+the six pairwise differences in parallel.
+
+**Initial values.** A known state (state 0 at the start of each constituent)
+is 0 for state 0 and -64 (960) for every other state. An unknown state is 0
+for every state.
+
+**Tail betas.** The beta at the trellis end, step K, comes from the three
+tail steps of the constituent. The tail LLRs are first clamped to -15..15.
+Starting from the known state at step K+3, each tail step k = K+2, K+1, K
+gives β(k, s) = (β(k+1, s') + γt(k, s)) mod 1024, where s' = 2·s1 + s2 is the
+forced next state and γt uses the tail systematic and parity LLRs of that step
+with u = s2 xor s3 and z = s1 xor s3 and no a-priori value.
+
+**Spread bound.** Metrics wrap, so every compare needs the true spread among
+its candidates below 512. With A within ±63 and Lp within ±31 a radix-2
+branch spread is at most 94. Three steps connect every state to every other,
+so after three steps the state metric spread is at most 3·94 plus 3·3 for the
+Log-MAP corrections, 291. A radix-4 compare adds at most 188 of branch spread
+and 6 of first-level corrections, 485 in all. The known-state start (64 plus
+two steps, 252) and the tail (three clamped tail steps of at most 30 each,
+then one radix-4 step, 284) stay below that on their way in. This bound is
+why A is clamped at 63 and the tail LLRs at 15.
+
+**A-posteriori LLRs.** For radix-4 step j the LLR unit takes α = α(2j) and
+β = β(2j+2) and makes them relative to state 0: α'(s) = (α(s) - α(0)) mod
+1024 read as signed 10 bits, and β' likewise. From here on the arithmetic is
+ordinary signed integer arithmetic, wide enough that nothing wraps (13 bits
+are enough). For each symbol (u0, u1) and each start state s the path is
+unique and ends in state s''. Its term is α'(s) + γ(2j, u0, z0) +
+γ(2j+1, u1, z1) + β'(s''). The symbol metric m(u0 u1) is a max* tree over
+the eight terms in start-state order: pairs (0,1), (2,3), (4,5), (6,7), then
+pairs of those, then the last pair. Here max*(a, b) = max(a, b) + T(|a - b|)
+for Log-MAP and max(a, b) for Max-Log-MAP. Then
+
+  L(u0) = max*(m00, m01) - max*(m10, m11)
+
+  L(u1) = max*(m00, m10) - max*(m01, m11)
+
+The raw extrinsic is X = L - A for each of the two steps. The stored
+extrinsic is
+
+  Le = sat(floor((X·scale + 8) / 16), -127, 127)
+
+with scale the job's factor in sixteenths (0 to 16). The hard decision is 1
+exactly when L is negative.
+
+Decoding schedule
+-----------------
+
+**Half-iterations.** Iteration i (from 1) has one half-iteration of
+constituent 1 in natural order and then one of constituent 2 in interleaved
+order, with π(x) = (f1·x + f2·x²) mod K.
+
+=============  =====================  ====================  ====================
+constituent    Ls(k)                  La(k)                 Lp(k)
+=============  =====================  ====================  ====================
+1              d0(k)                  Le2(k), 0 in iter 1   d1(k)
+2              d0(π(k))               Le1(π(k))             d2(k)
+=============  =====================  ====================  ====================
+
+Constituent 1 writes Le1(k). Constituent 2 writes Le2(π(k)) and the hard
+decision of bit π(k). The last half-iteration of a block only needs the hard
+decisions, and the first reads no extrinsic, so the extrinsic memory is never
+cleared.
+
+**Boundaries.** Alpha runs forward through a whole lane. Beta runs backward
+through each window from its end value. The start and end values are:
+
+==========================================  ==========================================
+value                                       source
+==========================================  ==========================================
+alpha at step 0 (lane 0)                    known state 0
+alpha at step bM, b > 0                     alpha that lane b-1 reached at step bM in
+                                            the previous iteration of this constituent
+beta at step K (end of lane P-1)            tail betas of this constituent
+beta at any other window end e              beta at step e from the previous iteration
+                                            of this constituent (computed by the
+                                            window that starts at e)
+==========================================  ==========================================
+
+In the first iteration every value that comes from a previous iteration is
+the unknown state (all zero). Lane-boundary alphas and betas are latched at
+the start of every half-iteration, so each lane sees previous-iteration values
+whatever its pass and window order. Grouping lanes into passes therefore
+changes timing and never results.
+
+**Stopping.** After half-iteration 2 of iteration i the hard decisions h(i)
+are complete. The CRC passes when the selected polynomial divides h(i) (see
+below). h(i) is stable when i is at least 2 and h(i) equals h(i-1). The block
+stops after iteration i when i reaches it_max, or when i is at least it_min
+and the stop rule holds: stop=crc needs a passing CRC, stop=stability needs
+stable decisions, stop=either needs one of the two, and stop=none never stops
+early. The completion reports i, whether a CRC was selected, whether it
+passed for h(i), and the output is h(i).
+
+**CRC.** A polynomial register holds the 24 coefficients below x^24, bit 23
+for x^23. The check runs a 24-bit register r from 0 over the K decisions in
+bit order: with f = r[23] xor bit, r becomes (r shifted left by one, 24 bits)
+xor (f ? poly : 0). The CRC passes when r is 0 at the end, which holds for an
+LTE code block with its CRC24B attached (poly 0x800063).
+
+**Output.** The K decisions are written as K/8 bytes, decision 8j + t in
+bit t of byte j.
+
+Memory layout
+-------------
+
+Every store that lanes access in parallel uses one layout. Step x of the
+block lies in sub-block b = floor(x/M) at offset o = x - bM. Even offsets
+live in the even half and odd offsets in the odd half, at row r = floor(o/2).
+The value then sits in bank (r + b) mod S at word floor(r/S)·P + b. All
+lanes use the same row in a cycle. In natural order that is trivial, and in
+interleaved order it holds because π(x + tM) = π(x) mod M for a QPP. So every
+lane hits its own bank. Any S consecutive rows of one sub-block also hit
+distinct banks, for every P, so fills are conflict-free except where they
+cross a sub-block boundary.
+
+The largest word index is reached at K = 6,104 (P = 14, M = 436, 218 rows):
+floor(217/16)·14 + 13 = 195. Extrinsic banks therefore have 196 words, and
+so does each code block region. The hard-decision store has 196 chunks of 32
+bits, indexed by (chunk of 32 offsets in a sub-block, sub-block).
+
+Because f1 is odd and f2 even, π(x) has the parity of x, so in interleaved
+order the even step of a radix-4 pair still reads the even half. Each half has
+its own row.
+
+QPP address unit
+----------------
+
+The unit keeps π(bM + t) = Q(b, t)·M + R(t) in quotient and remainder form.
+R(t) is common to all lanes, and Q(b, t) is the sub-block index of lane b.
+The forward increment δ(x) = (f1 + f2·(2x + 1)) mod K satisfies
+δ(bM + t) = (δ(t) + M·c(b)) mod K with c(b) = (2·f2·b) mod P, and it grows by
+2·f2 mod K every step. Setup prepares, with iterative units and no divider:
+
+* lane_q0(b) = π(bM)/M and lane_c(b) = c(b) for every lane,
+* delta_q0, delta_r0 with δ(0) = (f1 + f2) mod K = delta_q0·M + delta_r0,
+* second_q, second_r with 2·f2 mod K = second_q·M + second_r.
+
+One step adds the remainders with one conditional subtract of M and adds the
+quotients modulo P. The backward pass runs the same recurrence in reverse
+from the state that the forward pass had at the window end. Natural order is
+the same unit with π the identity (lane_q0(b) = b and all increments 1).
+
+Rate recovery layout
+--------------------
+
+The rate-recovery buffer holds one circular buffer of Kw soft values in three
+arrays (v0, v1, v2) of 32 banks. Element (column c, row r) of an array sits at
+a = c·R' + r, with R' the odd one of R and R+1, in bank a mod 32 at word
+floor(a/32). A write of up to 32 consecutive positions within one column and a
+read of one row across 32 columns are both conflict-free. Because of the v2
+offset, row r of v2 holds y2 positions 32r+1 to 32r+31 and 32r+32, so the
+deinterleave pass keeps column 31's value of the previous row read and uses it
+as position 32r of the current row. Position 0 of y2 is always null.
+
+Unit interfaces
+---------------
+
+All handshakes are valid/ready: a transfer happens in a cycle where both are
+high, valid never drops before its transfer, and the payload holds still
+while valid waits. Pulses are one cycle wide. Widths and structs come from
+``mct_pkg``. Signal names follow source_destination_meaning, so the same wire
+has the same name in both units and in ``mct_top``.
+
+**Queue manager and context unit.** Per queue (index q):
+
+==============================  =========  ============================================================
+signal                          direction  meaning
+==============================  =========  ============================================================
+regs_ctx_enable[q]              to ctx     queue enabled
+regs_ctx_sq_base[q]             to ctx     descriptor ring base (AddrW bits, 64-byte aligned)
+regs_ctx_sq_size_log2[q]        to ctx     log2 of the ring size in entries (0 to 12)
+regs_ctx_sq_tail[q]             to ctx     producer index with wrap bit (13 bits)
+ctx_regs_sq_head[q]             to regs    consumer index with wrap bit, advanced at acceptance
+ctx_regs_head_valid[q]          to regs    a validated head descriptor is held
+ctx_regs_head_class[q]          to regs    ``head_class_e`` of the held head
+ctx_regs_fetch_busy[q]          to regs    a descriptor read of this queue is outstanding
+ctx_regs_room_decode            to regs    the job table can take a decode job
+ctx_regs_room_encode            to regs    the encoder can take a job
+regs_ctx_accept_valid           to ctx     pulse: accept the head of regs_ctx_accept_queue
+regs_ctx_accept_queue           to ctx     queue index (QueueIdW bits)
+ctx_regs_cpl_valid/ready        to regs    completion handshake
+ctx_regs_cpl_queue              to regs    queue of the completion
+ctx_regs_cpl                    to regs    ``cpl_t`` record
+ctx_regs_idle                   to regs    no job in the context unit, rate recovery or decoder
+==============================  =========  ============================================================
+
+The queue manager raises accept only for a queue whose head is valid, whose
+class has room, and which has a free completion slot. The context unit keeps
+head_valid and room stable until an accept, so the queue manager may
+arbitrate on registered copies. The live global tables reach the context unit
+as ``regs_ctx_crc_poly1``, ``regs_ctx_crc_poly2`` and ``regs_ctx_colperm``.
+
+**Context unit, rate recovery and code block buffer.** The context unit
+allocates a code block region (``ctx_cb_alloc_valid/ready``,
+``ctx_cb_alloc_words``, answered by ``cb_ctx_alloc_base`` in the same cycle),
+then hands the job over as ``ctx_rr_job`` (``rr_job_t``, valid/ready). Rate
+recovery answers each job, in order, with ``rr_ctx_done_valid`` and
+``rr_ctx_done`` (``rr_result_t``) after its last code block buffer write and
+after the B responses of its HARQ-out writes. Regions are freed in allocation
+order when the decoder pulses ``dec_cb_release_valid`` with
+``dec_cb_release_words``.
+
+**Context unit and decoder.** The first shadow slot is offered as
+``ctx_dec_cfg_valid`` and ``ctx_dec_cfg`` (``dec_cfg_t``). The decoder pulses
+``dec_ctx_commit`` in the cycle that it copies the slot into its active
+registers, at a block boundary. A slot is offered only after rate recovery has
+finished its job. The decoder reports each block, in order, with
+``dec_ctx_result_valid`` and ``dec_ctx_result`` (``dec_result_t``) after the
+B responses of its output writes.
+
+**Code block buffer ports.** There are three streams (0 systematic, 1 parity
+1, 2 parity 2), two halves and S banks. Addresses on the ports are the region
+base plus the word index, not yet wrapped; the buffer wraps them modulo
+CbPoolWords.
+
+==============================  =========  ============================================================
+signal                          direction  meaning
+==============================  =========  ============================================================
+rr_cb_wr_en[3][2][S]            to cb      bank write enable
+rr_cb_wr_addr[3][2][S]          to cb      CbAddrW+1 bits
+rr_cb_wr_data[3][2][S]          to cb      ChW bits
+rr_cb_tail_wr_en                to cb      write the tails of one job slot
+rr_cb_tail_wr_slot              to cb      JobSlotW bits
+rr_cb_tail_wr_data              to cb      ``tail_llr_t``
+dec_cb_rd_en[3][2][S]           to cb      bank read enable
+dec_cb_rd_addr[3][2][S]         to cb      CbAddrW+1 bits
+cb_dec_rd_data[3][2][S]         to dec     ChW bits, one cycle after the read enable
+dec_cb_tail_rd_slot             to cb      JobSlotW bits
+cb_dec_tail_rd_data             to dec     ``tail_llr_t``, combinational from flops
+==============================  =========  ============================================================
+
+**DMA clients.** Read clients are indexed by the ``RdClient*`` constants and
+write clients by the ``WrClient*`` constants. Addresses are aligned to the data
+bus width and lengths are in beats.
+
+==============================  =========  ============================================================
+signal                          direction  meaning
+==============================  =========  ============================================================
+X_dma_rd_req_valid/ready        to DMA     read request handshake
+X_dma_rd_req_addr               to DMA     AddrW bits, bus aligned
+X_dma_rd_req_beats              to DMA     DmaBeatsW bits, at least 1
+dma_X_rd_valid/ready            to client  read data handshake, in request order
+dma_X_rd_data                   to client  one beat
+dma_X_rd_last                   to client  last beat of the request
+dma_X_rd_resp                   to client  RRESP of the beat
+X_dma_wr_req_valid/ready        to DMA     write request handshake
+X_dma_wr_req_addr               to DMA     AddrW bits, bus aligned
+X_dma_wr_req_beats              to DMA     DmaBeatsW bits, at least 1
+X_dma_wr_valid/ready            to DMA     write data handshake, in request order
+X_dma_wr_data, X_dma_wr_strb    to DMA     one beat and its byte strobes
+X_dma_wr_last                   to DMA     last beat of the request
+dma_X_wr_rsp_valid              to client  pulse: every burst of the oldest request has its B response
+dma_X_wr_rsp_resp               to client  worst BRESP over the request's bursts
+==============================  =========  ============================================================
+
+At the DMA the client signals are packed arrays indexed by client
+(``clients_dma_rd_req_valid[RdClientLlr]`` and so on). The DMA splits a
+request into bursts of at most 16 beats that never cross a 4 KB boundary. It
+issues a read burst only when the client's share of the read data buffer can
+take the whole burst, so RREADY stays high outside reset. At most 32 read
+bursts are outstanding. Reads use ID = client index. Writes use ID 0, so B
+responses return in issue order.
+
+**SISO engine.** One engine (``mct_siso``) processes one lane's windows. It
+takes one radix-4 step (two trellis steps) per cycle, ascending, and gives the
+outputs of each window in descending order during the next window.
+
+==============================  =========  ============================================================
+signal                          direction  meaning
+==============================  =========  ============================================================
+cfg_algo, cfg_scale             in         job algorithm and scale, stable during a block
+in_valid                        in         one radix-4 step of input
+in_first, in_last               in         first and last radix-4 step of a window
+in_lane_first, in_lane_last     in         the window is the first, the last of its lane
+in_sys[2], in_apr[2], in_par[2] in         even step [0] and odd step [1]: Ls (ChW), La (ExtW), Lp (ChW)
+in_alpha_init[8]                in         alpha at the lane start, sampled with in_first of a
+                                           lane-first window
+in_beta_init[8]                 in         beta at the window end, sampled with in_first
+out_valid, out_last             out        one radix-4 step of output; out_last marks the window's
+                                           first step, which comes out last
+out_ext[2], out_hd[2]           out        scaled extrinsics and hard decisions, even [0] and odd [1]
+out_beta_valid, out_beta[8]     out        beta at the window start, once per window
+out_alpha_valid, out_alpha[8]   out        alpha at the lane end, once per lane
+idle                            out        no window input or backward pass in progress
+==============================  =========  ============================================================
+
+Window inputs arrive on consecutive cycles. The output of radix-4 step j of a
+window of n steps appears exactly SisoOutLat + n - 1 - j cycles after the
+cycle of that window's in_last. A new window may start any cycle after the
+previous in_last, but window i+1 must not start before n(i-1) + 1 cycles after
+the in_last of window i-1, so the engine can hold two windows. Lanes of one
+pass have equal window lengths, so the sequencer only inserts idle cycles
+between passes when the last window is longer than the first.
+
+**QPP address unit.** ``mct_qpp_agu`` holds a ``qpp_state_t`` for step pair
+(t, t+1) and offers, from that registered state, the row of each half
+(``row_even``, ``row_odd``) and the sub-block index of every lane in each half
+(``sub_even[S]``, ``sub_odd[S]``). Commands are ``cmd_init`` (state of t = 0),
+``cmd_load`` with ``load_state``, ``cmd_forward`` (t + 2) and
+``cmd_backward`` (t - 2), one per cycle. The configuration is ``cfg_k``,
+``cfg_p``, ``cfg_m``, ``cfg_seed`` and ``cfg_interleave``.
+
+A job whose rate recovery failed with a DMA error still passes through the
+decoder in order, with ``skip`` set in its ``dec_cfg_t``. The decoder then
+releases its region and reports it at once, without decoding or writing output,
+so regions and results stay in order.

@@ -1,0 +1,344 @@
+Microcline-TDEC interface specification
+=======================================
+
+Software drives the block through descriptor rings in memory and a small
+register file. It writes 64-byte descriptors into a queue's submission ring,
+rings the doorbell by writing the producer index over APB, and later finds a
+16-byte completion record in the queue's completion ring. All data (LLRs,
+HARQ buffers, decoded bits, rings) moves over the AXI4 master. This document
+gives everything that is seen at the ports, precisely enough to verify from.
+
+Ports
+-----
+
+``mct_top`` has one clock, one reset, an APB4 slave, an AXI4 master and an
+interrupt. Parameters select the build.
+
+=================  =====  ========  =========================================================
+port               dir    width     meaning
+=================  =====  ========  =========================================================
+clk                in     1         clock, 320 MHz target
+rst_n              in     1         asynchronous active-low reset, also the AXI ARESETn
+paddr              in     12        APB byte address, word aligned
+psel, penable      in     1         APB select and enable
+pwrite             in     1         APB write
+pwdata             in     32        APB write data
+pstrb              in     4         APB write strobes
+pprot              in     3         ignored
+pready             out    1         APB ready
+prdata             out    32        APB read data
+pslverr            out    1         APB error
+m_axi_aw*          out    AXI4      awid (2), awaddr (40), awlen (8), awsize (3), awburst (2),
+                                    awcache (4), awprot (3), awvalid, awready (in)
+m_axi_w*           out    AXI4      wdata (D), wstrb (D/8), wlast, wvalid, wready (in)
+m_axi_b*           in     AXI4      bid (2), bresp (2), bvalid, bready (out)
+m_axi_ar*          out    AXI4      arid (2), araddr (40), arlen (8), arsize (3), arburst (2),
+                                    arcache (4), arprot (3), arvalid, arready (in)
+m_axi_r*           in     AXI4      rid (2), rdata (D), rresp (2), rlast, rvalid, rready (out)
+irq                out    1         level interrupt
+=================  =====  ========  =========================================================
+
+==========  =============  ==========  ==================  =====
+parameter   meaning        large       small               range
+==========  =============  ==========  ==================  =====
+NumSiso     engines (S)    16          4                   1..16
+NumQueues   queues         8           4                   1..8
+AxiDataW    data bits (D)  256         128                 128, 256
+==========  =============  ==========  ==================  =====
+
+Every burst is INCR with the full bus size, awcache and arcache are 4'b0011
+and awprot and arprot are 0. Reads use ID 0 for descriptors, 1 for LLRs, 2 for
+HARQ input and 3 for encoder input. Writes use ID 0.
+
+Reset
+-----
+
+``rst_n`` is asynchronous on assertion and is released through a synchronizer
+inside the block, so the block leaves reset two clock edges after ``rst_n``
+rises. A reset returns every register to its reset value, abandons every job
+and every AXI transaction, and forgets every ring index. While the block is in
+reset, PREADY, ARVALID, AWVALID, WVALID, RREADY, BREADY and irq are low.
+Because ``rst_n`` is also the AXI port's ARESETn, the memory side must be reset
+together with the block, as the AXI protocol requires. Software that wants no
+transfer cut in half waits for STATUS.quiescent before a planned reset. An APB
+access in the first cycle after reset is served normally.
+
+Data formats
+------------
+
+LLRs and HARQ values are 8-bit two's complement bytes, positive for bit 0. The
+LLR buffer of a decode job holds E bytes in the order of bit selection. A HARQ
+buffer holds Kw = 96·ceil((K+4)/32) bytes in circular-buffer order, nulls
+included (written as 0). The decoded output holds the K hard decisions as K/8
+bytes, decision 8j + t in bit t of byte j. For an encode job the input holds
+the K information bits in the same packing, and the output holds the E
+rate-matched bits in the same packing, padded with zero bits to a whole byte.
+Every buffer address must be 64-byte aligned.
+
+Descriptor
+----------
+
+A descriptor is 64 bytes, read as sixteen little-endian 32-bit words.
+
+=====  =======  ========  =======================================================
+word   bits     field     meaning
+=====  =======  ========  =======================================================
+0      3:0      op        0 decode, 1 encode, others reserved
+0      4        algo      0 Max-Log-MAP, 1 Log-MAP
+0      6:5      crc       0 none, 1 polynomial 1, 2 polynomial 2, 3 reserved
+0      8:7      stop      0 none, 1 CRC, 2 stability, 3 CRC or stability
+0      10:9     harq      0 none, 1 store, 2 combine, 3 reserved
+0      12:11    rv        redundancy version 0..3
+0      31:16    tag       software tag, copied to the completion
+1      12:0     k         block size K
+1      28:16    filler    filler bits F at the start of the block
+2      12:0     f1        QPP coefficient f1
+2      28:16    f2        QPP coefficient f2
+3      19:0     e         number of rate-matched values E
+4      14:0     ncb       circular buffer size Ncb, 0 for Kw
+4      20:16    scale     extrinsic scale in sixteenths, 0..16
+4      27:24    it_min    minimum iterations before an early stop
+4      31:28    it_max    maximum iterations, 1..15
+6-7    39:0     in        LLR input (decode) or bit input (encode)
+8-9    39:0     harq_in   HARQ input buffer
+10-11  39:0     harq_out  HARQ output buffer
+12-13  39:0     out       decoded bits (decode) or rate-matched bits (encode)
+=====  =======  ========  =======================================================
+
+Every other bit, and bits 63:40 of the addresses, is reserved and must be 0.
+harq_in is read only for harq=combine, and harq_out is written for harq=store
+and harq=combine, and may equal harq_in. Encode jobs ignore algo, crc, stop,
+harq, scale, it_min, it_max and the HARQ addresses.
+
+Validation
+----------
+
+Every descriptor is checked when it is fetched, before it is accepted. A
+descriptor that breaks a rule is still accepted in its turn, moves no data,
+and completes with status INVALID and the reason code of the first failing
+rule in this order:
+
+======  ================  =========================================================
+reason  name              rule broken
+======  ================  =========================================================
+1       OP                op is 0 or 1
+2       K_RANGE           K is a multiple of 8 from 40 to 6,144
+3       F1_EVEN           f1 is odd
+4       F2_ODD            f2 is even
+5       F_RANGE           f1 and f2 are below K
+6       QPP_NOT_PERM      gcd(f1, K) = 1 and every prime factor of K divides f2
+7       E_BELOW_K         E is at least K
+8       RESERVED          every reserved bit is 0, crc and harq are not 3
+9       FILLER            F is below K
+10      NCB               Ncb is 0, or between K and Kw
+11      ITER              it_max is at least 1 and at least it_min (decode only)
+12      SCALE             scale is at most 16 (decode only)
+13      ALIGN             every address that the job uses is 64-byte aligned
+======  ================  =========================================================
+
+Rule 6 is the exact condition for f1·x + f2·x² to permute 0..K-1 when 4
+divides K. For example K = 6,136 with f1 = 1 and f2 = 2 passes rules 3 to 5 but
+breaks rule 6, because 13 and 59 divide 6,136 and not 2.
+
+Completion record
+-----------------
+
+A completion record is 16 bytes, four little-endian words.
+
+=====  =======  ============  ==================================================
+word   bits     field         meaning
+=====  =======  ============  ==================================================
+0      7:0      status        0 OK, 1 INVALID, 2 ABORTED, 3 FLUSHED, 4 DMA_ERROR,
+                              5 FETCH_ERROR
+0      15:8     reason        validation reason, or DMA channel for DMA_ERROR
+0      31:16    tag           descriptor tag (0 for FETCH_ERROR)
+1      15:0     sq_index      ring slot of the descriptor, without the wrap bit
+1      19:16    iterations    full iterations run (decode)
+1      20       crc_pass      the CRC passed on the output
+1      21       crc_checked   a CRC polynomial was selected
+1      22       harq_partial  HARQ-out writing began and did not finish
+2      12:0     k             K of the descriptor (0 for FETCH_ERROR)
+=====  =======  ============  ==================================================
+
+For DMA_ERROR the reason is the channel (1 LLR read, 2 HARQ-in read, 3
+HARQ-out write, 4 output write, 5 encoder input read, 6 encoder output write),
+plus 128 when the response was DECERR rather than SLVERR. A decode job whose
+CRC fails after it_max completes with status OK, crc_checked set and crc_pass
+clear.
+
+Registers
+---------
+
+Registers are 32 bits wide at word-aligned addresses. Reads of write-only
+fields return 0. An access to an unmapped address, a write to a read-only
+register, and every disallowed write listed below complete with PSLVERR and
+change nothing. Every access completes in one wait state (PREADY rises in the
+second cycle of the access phase). Byte strobes are honoured on RW registers.
+
+Global registers:
+
+======  ===================  ======  ============  ===============================================
+offset  name                 access  reset         fields
+======  ===================  ======  ============  ===============================================
+0x000   ID                   RO      0x4D435444    "MCTD"
+0x004   VERSION              RO      0x00010000    major 31:16, minor 15:0
+0x008   BUILD                RO      build         7:0 engines, 15:8 queues, 31:16 AXI data bits
+0x00C   STATUS               RO      0x1           0 quiescent, 1 error (completion write failed)
+0x010   ERROR                W1C     0             0 completion write error, 15:8 queue of the error
+0x014   IRQ_STATUS           W1C     0             queue q in bit q, 16 error
+0x018   IRQ_ENABLE           RW      0             queue q in bit q, 16 error
+0x020   CRC_POLY1            RW      0x864CFB      23:0 staged polynomial 1 (CRC24A)
+0x024   CRC_POLY2            RW      0x800063      23:0 staged polynomial 2 (CRC24B)
+0x028   APPLY                WO      -             0 write 1 to make the staged tables live
+0x040   COLPERM0..7          RW      LTE pattern   4 entries each: C(4n+i) in bits 8i+4:8i
+0x060   LIVE_CRC_POLY1       RO      0x864CFB      live polynomial 1
+0x064   LIVE_CRC_POLY2       RO      0x800063      live polynomial 2
+0x080   LIVE_COLPERM0..7     RO      LTE pattern   live column permutation
+0x0A0   FENCE_SET            WO      -             S-1:0 engines to fence
+0x0A4   FENCE_CLEAR          WO      -             S-1:0 engines to unfence
+0x0A8   FENCE_MASK           RO      0             fenced engines
+0x0AC   FENCE_ACK            RO      0             fenced engines that have gone idle
+0x0C0   PERF_CTRL            WO      -             0 write 1 to clear every performance counter
+0x0C4   PERF_CYCLES          RO      0             cycles since the last clear
+0x0C8   PERF_BUSY            RO      0             cycles with the array decoding
+0x0CC   PERF_BLOCKS          RO      0             decoded blocks
+0x0D0   PERF_IDLE_READY      RO      0             idle array cycles with the next block ready
+0x0D4   PERF_IDLE_NOT_READY  RO      0             idle array cycles with a block accepted and
+                                                   not yet ready
+======  ===================  ======  ============  ===============================================
+
+Performance counters saturate at 0xFFFFFFFF. The APPLY write is refused with
+PSLVERR when the staged column permutation is not a permutation of 0..31.
+
+Queue registers sit at 0x100 + 0x40·q for q below NumQueues:
+
+======  ===============  ======  =====  ====================================================
+offset  name             access  reset  fields
+======  ===============  ======  =====  ====================================================
+0x00    Q_CTRL           RW      0x100  0 enable, 1 pause, 11:8 weight (1 to 15, 0 reads as 1)
+0x04    Q_CMD            WO      -      0 flush, 1 abort
+0x08    Q_STATUS         RO      0x1    0 drained, 1 flush busy, 2 head held, 15:8 jobs in flight
+0x0C    SQ_BASE_LO       RW      0      31:6 ring base, 64-byte aligned
+0x10    SQ_BASE_HI       RW      0      7:0 ring base bits 39:32
+0x14    SQ_SIZE          RW      0      3:0 log2 of the ring size in entries, 0 to 12
+0x18    SQ_TAIL          RW      0      12:0 producer index with wrap bit (doorbell)
+0x1C    SQ_HEAD          RO      0      12:0 consumer index with wrap bit
+0x20    CQ_BASE_LO       RW      0      31:4 completion ring base, 16-byte aligned
+0x24    CQ_BASE_HI       RW      0      7:0 completion ring base bits 39:32
+0x28    CQ_SIZE          RW      0      3:0 log2 of the completion ring size, 0 to 12
+0x2C    CQ_TAIL          RO      0      12:0 producer index with wrap bit
+0x30    CQ_HEAD          RW      0      12:0 consumer index with wrap bit (doorbell)
+0x34    IRQ_COALESCE     RW      0x1    7:0 count threshold (0 reads as 1), 31:16 timer in
+                                        units of 16 cycles (0 for none)
+0x38    STAT_DONE        RO      0      completions written
+0x3C    STAT_ERROR       RO      0      completions with a status other than OK
+======  ===============  ======  =====  ====================================================
+
+A ring of 2^n entries uses indices with n+1 bits, the top one the wrap bit.
+The ring is empty when head equals tail and full when they differ in the wrap
+bit alone. Slot (index mod 2^n) of the submission ring is at base + 64·slot,
+and slot of the completion ring at base + 16·slot.
+
+Queue operation
+---------------
+
+A queue is eligible when it is enabled, not paused, holds a validated head
+descriptor, and has a completion slot that no accepted job has reserved, and
+when the pipeline that its head needs (decode, encode, or none for an INVALID
+completion) has room. Among eligible queues the block picks by weighted
+round-robin: queue q is granted up to weight(q) acceptances in a row before
+the turn passes to the next eligible queue in index order. Acceptance advances
+SQ_HEAD and reserves one completion slot. Completions of one queue are written
+in acceptance order, each to the next completion slot, and CQ_TAIL advances
+only after the record's B response. The order of completions across queues is
+free.
+
+Descriptors are fetched ahead of acceptance, one head per queue. A fetch
+error (SLVERR or DECERR on the descriptor read) makes the slot's head an
+error head, which completes with FETCH_ERROR in its turn.
+
+Commands and defined points
+---------------------------
+
+Every write takes effect at a defined point. No job ever sees a value written
+after it was accepted, because a job captures its descriptor and the live
+tables when it is accepted.
+
+=================================  ==============================================================
+write                              takes effect
+=================================  ==============================================================
+CRC_POLY1/2, COLPERM               staging only; APPLY makes them live for jobs accepted later
+weight                             at the next arbitration round
+pause (Q_CTRL.pause = 1)           no acceptance from the queue after the write; accepted jobs
+                                   run on
+resume (Q_CTRL.pause = 0)          at once, or after the flush ends while flush busy is set
+abort (Q_CMD.abort)                every accepted job of the queue stops at its next step
+                                   boundary and completes with ABORTED
+flush (Q_CMD.flush)                pause plus abort; every descriptor between SQ_HEAD and
+                                   SQ_TAIL completes with FLUSHED in ring order, each when a
+                                   completion slot is free; flush busy is set until the last one
+                                   is written and a held head is dropped
+FENCE_SET, FENCE_CLEAR             at the next half-iteration boundary of the active block, or at
+                                   once when the array is idle; FENCE_ACK bit e rises when engine e
+                                   has finished its last work
+SQ/CQ base and size                only while the queue is drained, otherwise PSLVERR
+SQ_TAIL                            at once; PSLVERR if the new tail is beyond 2·size, or more than
+                                   size ahead of SQ_HEAD
+CQ_HEAD                            at once; PSLVERR if the new head is beyond 2·size, or passes
+                                   CQ_TAIL
+=================================  ==============================================================
+
+A queue is drained when it is disabled, no job of it is in the block, no
+flush is running, no completion write is outstanding, SQ_HEAD equals SQ_TAIL,
+no head descriptor is held and no descriptor read is outstanding. The last
+three conditions keep a prefetched descriptor from surviving a ring move.
+
+A FENCE_SET that would leave no engine unfenced is refused with PSLVERR. A
+decode job's results never depend on fencing, because the number of lanes P
+depends only on K and the build, and lanes are run in passes over the
+unfenced engines.
+
+Where two requests meet on one resource, the outcome is as follows:
+
+* An APB write to SQ_TAIL in the same cycle as an acceptance of that queue
+  uses the accepted head; the new descriptors are fetched afterwards.
+* A CQ_HEAD write and a completion write of the same queue can overlap; the
+  completion uses the slot reserved at acceptance, so the order is free.
+* APPLY in the same cycle as an acceptance: the accepted job keeps the old
+  tables.
+* HARQ-in reads of a job wait until every HARQ-out write of every earlier
+  accepted decode job, in any queue, has its B response. So a job whose
+  harq_in is an earlier job's harq_out reads the new values.
+* The block never reads a job's output or HARQ-out buffer, so software may
+  reuse an input buffer as soon as the job's completion is seen.
+
+Interrupt
+---------
+
+Queue q raises IRQ_STATUS bit q when its count of completions written since
+its last interrupt reaches the count threshold, or when the timer expires with
+at least one such completion. The timer starts at the first completion after
+the last interrupt. A completion write error raises bit 16, sets
+STATUS.error, records the queue in ERROR and pauses that queue. irq is high
+while any IRQ_STATUS bit is set whose IRQ_ENABLE bit is set. The interrupt for
+a completion is raised only after that completion's B response.
+
+Text commands
+-------------
+
+The testbench and the bring-up shell accept one command per line:
+
+.. code-block:: text
+
+   submit q=2 op=dec k=6144 f1=263 f2=480 e=18444 rv=2 harq=combine algo=logmap scale=0.75 it_min=1 it_max=8 stop=crc crc=poly2 llr=0x100000 harq_in=0x200000 harq_out=0x200000 out=0x300000
+   submit q=0 op=enc k=1024 f1=31 f2=64 e=3200 rv=0 in=0x400000 out=0x500000
+   queue 3 pause
+   queue 3 weight=4
+   queue 3 flush
+   queue 3 resume
+   fence siso=12-15
+   unfence siso=12-15
+
+Each submit writes one descriptor into the queue's ring and rings its
+doorbell. Omitted fields take the descriptor's zero value, except scale (16),
+it_max (8) and algo (logmap).

@@ -1,0 +1,324 @@
+// Shared widths, limits and structs of the turbo decoder subsystem
+package mct_pkg;
+
+  // Build limits (the large build uses every maximum)
+  localparam int unsigned SisoMax = 16;
+  localparam int unsigned SisoIdW = 4;
+  localparam int unsigned LaneCountW = 5;
+  localparam int unsigned QueueMax = 8;
+  localparam int unsigned QueueIdW = 3;
+  localparam int unsigned AddrW = 40;
+  localparam int unsigned AxiIdW = 2;
+  localparam int unsigned RingIdxW = 13;
+
+  // Code block limits
+  localparam int unsigned KMin = 40;
+  localparam int unsigned KMax = 6144;
+  localparam int unsigned KW = 13;
+  localparam int unsigned EW = 20;
+  localparam int unsigned NcbW = 15;
+  localparam int unsigned SubblockCols = 32;
+  localparam int unsigned RowsMax = 193;
+  localparam int unsigned RowsW = 8;
+  localparam int unsigned KwMax = 18528;
+  localparam int unsigned TailSteps = 3;
+  localparam int unsigned RvW = 2;
+
+  // Soft value widths and limits
+  localparam int unsigned SoftW = 8;
+  localparam int signed SoftMax = 127;
+  localparam int unsigned ChW = 6;
+  localparam int signed ChMax = 31;
+  localparam int unsigned ExtW = 8;
+  localparam int signed ExtMax = 127;
+  localparam int unsigned AprW = 7;
+  localparam int signed AprMax = 63;
+  localparam int unsigned MetricW = 10;
+  localparam int unsigned NumStates = 8;
+  localparam int unsigned KnownStatePenalty = 64;
+  localparam int unsigned ScaleW = 5;
+  localparam int unsigned ScaleOne = 16;
+  localparam int unsigned IterW = 4;
+  localparam int unsigned CrcW = 24;
+
+  // Decoder windows and stores
+  localparam int unsigned WindowSteps = 32;
+  localparam int unsigned WindowR4Max = 31;
+  localparam int unsigned WindowsMax = 192;
+  localparam int unsigned WindowsW = 8;
+  localparam int unsigned RowW = 12;
+  localparam int unsigned CbPoolWords = 416;
+  localparam int unsigned CbAddrW = 9;
+  localparam int unsigned ExtBankWords = 196;
+  localparam int unsigned ExtAddrW = 8;
+  localparam int unsigned BoundaryWords = 20;
+  localparam int unsigned HdWords = 196;
+  localparam int unsigned JobSlots = 8;
+  localparam int unsigned JobSlotW = 3;
+
+  // Log-MAP correction, indexed by the metric difference
+  localparam int unsigned MaxStarTableSize = 9;
+  localparam logic [1:0] MaxStarTable[MaxStarTableSize] = '{
+    2'd3,
+    2'd2,
+    2'd2,
+    2'd2,
+    2'd1,
+    2'd1,
+    2'd1,
+    2'd1,
+    2'd1
+  };
+
+  // Default global tables
+  localparam logic [CrcW-1:0] CrcPoly1Default = 24'h864CFB;
+  localparam logic [CrcW-1:0] CrcPoly2Default = 24'h800063;
+
+  // Descriptor field codes
+  typedef enum logic [3:0] {
+    OP_DECODE = 4'd0,
+    OP_ENCODE = 4'd1
+  } op_e;
+
+  typedef enum logic [0:0] {
+    ALGO_MAXLOG = 1'b0,
+    ALGO_LOGMAP = 1'b1
+  } algo_e;
+
+  typedef enum logic [1:0] {
+    CRC_NONE  = 2'd0,
+    CRC_POLY1 = 2'd1,
+    CRC_POLY2 = 2'd2,
+    CRC_RSVD  = 2'd3
+  } crc_sel_e;
+
+  typedef enum logic [1:0] {
+    STOP_NONE   = 2'd0,
+    STOP_CRC    = 2'd1,
+    STOP_STABLE = 2'd2,
+    STOP_EITHER = 2'd3
+  } stop_e;
+
+  typedef enum logic [1:0] {
+    HARQ_NONE    = 2'd0,
+    HARQ_STORE   = 2'd1,
+    HARQ_COMBINE = 2'd2,
+    HARQ_RSVD    = 2'd3
+  } harq_e;
+
+  // Completion status and reason codes
+  typedef enum logic [7:0] {
+    CPL_OK        = 8'd0,
+    CPL_INVALID   = 8'd1,
+    CPL_ABORTED   = 8'd2,
+    CPL_FLUSHED   = 8'd3,
+    CPL_DMA_ERROR = 8'd4,
+    CPL_FETCH_ERR = 8'd5
+  } cpl_status_e;
+
+  typedef enum logic [7:0] {
+    RSN_NONE         = 8'd0,
+    RSN_OP           = 8'd1,
+    RSN_K_RANGE      = 8'd2,
+    RSN_F1_EVEN      = 8'd3,
+    RSN_F2_ODD       = 8'd4,
+    RSN_F_RANGE      = 8'd5,
+    RSN_QPP_NOT_PERM = 8'd6,
+    RSN_E_BELOW_K    = 8'd7,
+    RSN_RESERVED     = 8'd8,
+    RSN_FILLER       = 8'd9,
+    RSN_NCB          = 8'd10,
+    RSN_ITER         = 8'd11,
+    RSN_SCALE        = 8'd12,
+    RSN_ALIGN        = 8'd13
+  } cpl_reason_e;
+
+  // DMA error channels, reported in the reason field of CPL_DMA_ERROR
+  typedef enum logic [6:0] {
+    DMA_CH_LLR      = 7'd1,
+    DMA_CH_HARQ_IN  = 7'd2,
+    DMA_CH_HARQ_OUT = 7'd3,
+    DMA_CH_OUTPUT   = 7'd4,
+    DMA_CH_ENC_IN   = 7'd5,
+    DMA_CH_ENC_OUT  = 7'd6
+  } dma_channel_e;
+
+  // DMA clients
+  localparam int unsigned DmaReadClients = 4;
+  localparam int unsigned DmaWriteClients = 4;
+  localparam int unsigned RdClientDesc = 0;
+  localparam int unsigned RdClientLlr = 1;
+  localparam int unsigned RdClientHarqIn = 2;
+  localparam int unsigned RdClientEncIn = 3;
+  localparam int unsigned WrClientHarqOut = 0;
+  localparam int unsigned WrClientDecOut = 1;
+  localparam int unsigned WrClientEncOut = 2;
+  localparam int unsigned WrClientCpl = 3;
+  localparam int unsigned DmaBeatsW = 16;
+  localparam int unsigned BufferAlignBytes = 64;
+
+  // Descriptor as stored in memory, 64 bytes, word 0 at the lowest address
+  typedef struct packed {
+    logic [31:0] word15;
+    logic [31:0] word14;
+    logic [63:0] out_addr;
+    logic [63:0] harq_out_addr;
+    logic [63:0] harq_in_addr;
+    logic [63:0] in_addr;
+    logic [31:0] word5;
+    logic [IterW-1:0] it_max;
+    logic [IterW-1:0] it_min;
+    logic [2:0] rsvd4b;
+    logic [ScaleW-1:0] scale;
+    logic rsvd4a;
+    logic [NcbW-1:0] ncb;
+    logic [11:0] rsvd3;
+    logic [EW-1:0] e;
+    logic [2:0] rsvd2b;
+    logic [KW-1:0] f2;
+    logic [2:0] rsvd2a;
+    logic [KW-1:0] f1;
+    logic [2:0] rsvd1b;
+    logic [KW-1:0] filler;
+    logic [2:0] rsvd1a;
+    logic [KW-1:0] k;
+    logic [15:0] tag;
+    logic [2:0] rsvd0;
+    logic [RvW-1:0] rv;
+    logic [1:0] harq;
+    logic [1:0] stop;
+    logic [1:0] crc;
+    logic algo;
+    logic [3:0] op;
+  } desc_t;
+
+  localparam int unsigned DescBytes = 64;
+  localparam int unsigned DescW = $bits(desc_t);
+
+  // Completion record as stored in memory, 16 bytes
+  typedef struct packed {
+    logic [31:0] word3;
+    logic [15:0] rsvd2;
+    logic [2:0] rsvd2a;
+    logic [KW-1:0] k;
+    logic [8:0] rsvd1;
+    logic harq_partial;
+    logic crc_checked;
+    logic crc_pass;
+    logic [IterW-1:0] iterations;
+    logic [15:0] sq_index;
+    logic [15:0] tag;
+    logic [7:0] reason;
+    logic [7:0] status;
+  } cpl_t;
+
+  localparam int unsigned CplBytes = 16;
+  localparam int unsigned CplW = $bits(cpl_t);
+
+  // Head descriptor class, used for queue eligibility
+  typedef enum logic [1:0] {
+    HEAD_DECODE = 2'd0,
+    HEAD_ENCODE = 2'd1,
+    HEAD_ERROR  = 2'd2
+  } head_class_e;
+
+  // QPP seeds in quotient and remainder form (see the architecture, QPP address unit)
+  typedef struct packed {
+    logic [SisoMax-1:0][SisoIdW-1:0] lane_q0;
+    logic [SisoMax-1:0][SisoIdW-1:0] lane_c;
+    logic [SisoIdW-1:0] delta_q0;
+    logic [KW-1:0] delta_r0;
+    logic [SisoIdW-1:0] second_q;
+    logic [KW-1:0] second_r;
+  } qpp_seed_t;
+
+  // QPP address unit state for one radix-4 step pair (steps t and t+1, t even)
+  typedef struct packed {
+    logic [KW-1:0] step;
+    logic [KW-1:0] rem;
+    logic [SisoIdW-1:0] delta_q;
+    logic [KW-1:0] delta_r;
+    logic [SisoMax-1:0][SisoIdW-1:0] lane_q;
+  } qpp_state_t;
+
+  // SISO engine timing: cycles from a window's last input to the output of its last radix-4 step
+  localparam int unsigned SisoOutLat = 4;
+
+  // Decode block context, prepared in a shadow slot and committed to the decoder
+  typedef struct packed {
+    logic skip;
+    logic [JobSlotW-1:0] slot;
+    logic [KW-1:0] k;
+    logic [LaneCountW-1:0] p;
+    logic [KW-1:0] m;
+    logic [WindowsW-1:0] windows;
+    logic [4:0] last_window_r4;
+    logic [KW-1:0] f1;
+    logic [KW-1:0] f2;
+    qpp_seed_t qpp;
+    logic algo;
+    logic [ScaleW-1:0] scale;
+    logic [IterW-1:0] it_min;
+    logic [IterW-1:0] it_max;
+    logic [1:0] stop;
+    logic [1:0] crc;
+    logic [CrcW-1:0] crc_poly;
+    logic [CbAddrW-1:0] cb_base;
+    logic [AddrW-1:0] out_addr;
+  } dec_cfg_t;
+
+  // Rate recovery job, handed over in job order
+  typedef struct packed {
+    logic [JobSlotW-1:0] slot;
+    logic [KW-1:0] k;
+    logic [KW-1:0] filler;
+    logic [EW-1:0] e;
+    logic [RvW-1:0] rv;
+    logic [RowsW-1:0] rows;
+    logic [NcbW-1:0] ncb;
+    logic [NcbW-1:0] k0;
+    logic [1:0] harq;
+    logic [SubblockCols-1:0][4:0] colperm;
+    logic [LaneCountW-1:0] p;
+    logic [KW-1:0] m;
+    logic [CbAddrW-1:0] cb_base;
+    logic [AddrW-1:0] llr_addr;
+    logic [AddrW-1:0] harq_in_addr;
+    logic [AddrW-1:0] harq_out_addr;
+  } rr_job_t;
+
+  // Per-block decoder result, reported when the block retires
+  typedef struct packed {
+    logic [JobSlotW-1:0] slot;
+    logic [IterW-1:0] iterations;
+    logic crc_checked;
+    logic crc_pass;
+    logic dma_error;
+    logic [7:0] dma_reason;
+  } dec_result_t;
+
+  // Rate recovery result, reported after the job's HARQ-out responses
+  typedef struct packed {
+    logic [JobSlotW-1:0] slot;
+    logic dma_error;
+    logic [7:0] dma_reason;
+    logic harq_partial;
+  } rr_result_t;
+
+  // Twelve tail LLRs of one block: systematic and parity of both constituents
+  typedef struct packed {
+    logic [TailSteps-1:0][ChW-1:0] par2;
+    logic [TailSteps-1:0][ChW-1:0] sys2;
+    logic [TailSteps-1:0][ChW-1:0] par1;
+    logic [TailSteps-1:0][ChW-1:0] sys1;
+  } tail_llr_t;
+
+  // Default LTE inter-column permutation of the sub-block interleaver
+  localparam logic [SubblockCols-1:0][4:0] ColPermDefault = {
+    5'd31, 5'd15, 5'd23, 5'd7, 5'd27, 5'd11, 5'd19, 5'd3,
+    5'd29, 5'd13, 5'd21, 5'd5, 5'd25, 5'd9, 5'd17, 5'd1,
+    5'd30, 5'd14, 5'd22, 5'd6, 5'd26, 5'd10, 5'd18, 5'd2,
+    5'd28, 5'd12, 5'd20, 5'd4, 5'd24, 5'd8, 5'd16, 5'd0
+  };
+
+endpackage
