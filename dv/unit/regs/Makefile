@@ -1,0 +1,46 @@
+# Register file and queue manager testbench, large and small builds
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
+REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+RTL := $(REPO)/rtl
+BENCH := $(REPO)/dv/unit/regs
+BUILD := $(REPO)/build/regs/regs
+
+REGS_RTL := $(addprefix $(RTL)/,mct_pkg.sv mct_dma_fifo.sv mct_regs_wrr.sv mct_regs_cpl.sv \
+	mct_regs_irq.sv mct_regs_queues.sv sva/mct_regs_queues_checker.sv)
+
+VERILATOR_FLAGS := --cc --exe --build -j 2 --threads 1 --assert -Wno-fatal \
+	--top-module mct_regs_queues -CFLAGS "-O1 -std=c++17"
+
+# siso, queues, bus bits
+BUILDS := large small
+large := 16 8 256
+small := 4 4 128
+export large small
+
+.PHONY: all run lint clean
+all: run
+
+$(BUILD)/%/Vmct_regs_queues: $(REGS_RTL) $(BENCH)/tb_regs.cpp
+	mkdir -p $(BUILD)/$*
+	set -- $($*); verilator $(VERILATOR_FLAGS) -GNumSiso=$$1 -GNumQueues=$$2 -GAxiDataW=$$3 \
+		-CFLAGS "-DNUM_SISO=$$1 -DNUM_QUEUES=$$2 -DAXI_DATA_W=$$3" --Mdir $(BUILD)/$* \
+		$(REGS_RTL) $(BENCH)/tb_regs.cpp > $(BUILD)/$*.build.log
+
+run: $(foreach b,$(BUILDS),$(BUILD)/$(b)/Vmct_regs_queues)
+	@rm -f $(BUILD)/results.log
+	@for b in $(BUILDS); do $(BUILD)/$$b/Vmct_regs_queues | tee -a $(BUILD)/results.log; done
+	@grep -E '^[0-9]+ passed' $(BUILD)/results.log | \
+		awk '{ pass += $$1; fail += $$3 } END { printf "%d passed, %d failed\n", pass, fail; exit fail != 0 }'
+
+lint:
+	for b in $(BUILDS); do \
+	  set -- $${!b}; \
+	  verilator --lint-only -Wall -Wno-UNUSEDPARAM -GNumSiso=$$1 -GNumQueues=$$2 -GAxiDataW=$$3 \
+	    --top-module mct_regs_queues $(REGS_RTL) || exit 1; \
+	  slang -q --top mct_regs_queues -GNumSiso=$$1 -GNumQueues=$$2 -GAxiDataW=$$3 $(REGS_RTL) || exit 1; \
+	done
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,624 @@
+// Directed register and queue manager tests
+#include <verilated.h>
+
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <type_traits>
+#include <vector>
+
+#include "Vmct_regs_queues.h"
+
+namespace {
+
+constexpr int kBusBits = AXI_DATA_W;
+constexpr int kBusBytes = kBusBits / 8;
+constexpr int kQueues = NUM_QUEUES;
+constexpr int kEngines = NUM_SISO;
+constexpr int kIdxBits = 13;
+
+// Register map, written out from the interface specification
+constexpr uint32_t kId = 0x000, kVersion = 0x004, kBuild = 0x008, kStatus = 0x00C, kError = 0x010,
+                   kIrqStatus = 0x014, kIrqEnable = 0x018, kCrcPoly1 = 0x020, kCrcPoly2 = 0x024,
+                   kApply = 0x028, kColPerm = 0x040, kLiveCrcPoly1 = 0x060, kLiveCrcPoly2 = 0x064,
+                   kLiveColPerm = 0x080, kFenceSet = 0x0A0, kFenceClear = 0x0A4, kFenceMask = 0x0A8,
+                   kPerfCtrl = 0x0C0, kPerfCycles = 0x0C4, kPerfBusy = 0x0C8, kPerfBlocks = 0x0CC;
+constexpr uint32_t kQCtrl = 0x00, kQCmd = 0x04, kQStatus = 0x08, kSqBaseLo = 0x0C, kSqBaseHi = 0x10,
+                   kSqSize = 0x14, kSqTail = 0x18, kSqHead = 0x1C, kCqBaseLo = 0x20, kCqBaseHi = 0x24,
+                   kCqSize = 0x28, kCqTail = 0x2C, kCqHead = 0x30, kIrqCoalesce = 0x34,
+                   kStatDone = 0x38, kStatError = 0x3C;
+constexpr uint32_t queue_reg(int queue, uint32_t offset) { return 0x100 + 0x40 * queue + offset; }
+
+const uint8_t kLteColPerm[32] = {0, 16, 8,  24, 4, 20, 12, 28, 2, 18, 10, 26, 6, 22, 14, 30,
+                                 1, 17, 9,  25, 5, 21, 13, 29, 3, 19, 11, 27, 7, 23, 15, 31};
+
+template <typename T>
+uint64_t get_field(const T& signal, int low, int width) {
+  if constexpr (std::is_integral_v<T>) {
+    uint64_t value = static_cast<uint64_t>(signal) >> low;
+    return width >= 64 ? value : value & ((uint64_t{1} << width) - 1);
+  } else {
+    uint64_t value = 0;
+    for (int bit = 0; bit < width; bit++) {
+      int index = low + bit;
+      value |= static_cast<uint64_t>((signal[index / 32] >> (index % 32)) & 1u) << bit;
+    }
+    return value;
+  }
+}
+
+template <typename T>
+void set_field(T& signal, int low, int width, uint64_t value) {
+  if constexpr (std::is_integral_v<T>) {
+    using U = std::make_unsigned_t<T>;
+    U mask = static_cast<U>(width >= 64 ? ~uint64_t{0} : ((uint64_t{1} << width) - 1));
+    signal = static_cast<T>((static_cast<U>(signal) & ~static_cast<U>(mask << low)) |
+                            static_cast<U>((value & mask) << low));
+  } else {
+    for (int bit = 0; bit < width; bit++) {
+      int index = low + bit;
+      uint32_t one = 1u << (index % 32);
+      if ((value >> bit) & 1u) {
+        signal[index / 32] |= one;
+      } else {
+        signal[index / 32] &= ~one;
+      }
+    }
+  }
+}
+
+struct Completion {
+  int queue;
+  uint32_t word[4];
+};
+
+struct Job {
+  int queue;
+  uint32_t sq_index;
+  uint16_t tag;
+  uint8_t status;
+  uint64_t ready_cycle;
+};
+
+class Bench {
+ public:
+  Bench() : random_(7) {
+    context_ = std::make_unique<VerilatedContext>();
+    top_ = std::make_unique<Vmct_regs_queues>(context_.get());
+  }
+
+  // Test bookkeeping
+  void expect(bool condition, const std::string& what) {
+    if (!condition && failure_.empty()) {
+      failure_ = what;
+    }
+  }
+  std::string take_failure() {
+    std::string result = failure_;
+    failure_.clear();
+    return result;
+  }
+
+  void reset();
+  void tick();
+  uint32_t read(uint32_t address, bool* error = nullptr);
+  bool write(uint32_t address, uint32_t data, uint32_t strobe = 0xF);
+  bool run_until(const std::function<bool()>& done, int limit);
+
+  // Context unit model
+  uint32_t sq_head[kQueues] = {};
+  uint32_t sq_size_log2[kQueues] = {};
+  bool fetch_hold[kQueues] = {};
+  int head_class[kQueues] = {};
+  bool room_decode = true;
+  bool room_encode = true;
+  std::deque<Job> jobs;
+  std::vector<std::pair<int, uint32_t>> accepts;
+  uint16_t next_tag = 1;
+  int cpl_delay = 20;
+  std::vector<uint8_t> bad_status_for;
+
+  // Completion memory and DMA model
+  std::map<uint64_t, uint8_t> memory;
+  std::deque<std::pair<uint64_t, int>> responses;
+  int pending_req = 0;
+  std::deque<uint64_t> request_addresses;
+  int pending_data = 0;
+  uint64_t error_address = ~uint64_t{0};
+  std::vector<Completion> sent;
+
+  uint64_t cycle = 0;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vmct_regs_queues> top_;
+
+ private:
+  void drive();
+  std::mt19937_64 random_;
+  std::string failure_;
+  bool cpl_valid_ = false;
+  Job cpl_job_{};
+  bool rsp_valid_ = false;
+};
+
+void Bench::reset() {
+  auto& t = *top_;
+  t.rst_n = 0;
+  t.psel = 0;
+  t.penable = 0;
+  t.clk = 0;
+  t.eval();
+  for (int n = 0; n < 3; n++) {
+    t.clk = 1;
+    t.eval();
+    t.clk = 0;
+    t.eval();
+    expect(!t.pready && !t.irq, "pready or irq high in reset");
+  }
+  t.rst_n = 1;
+  t.eval();
+  drive();
+}
+
+// Context unit and DMA models update after each edge
+void Bench::drive() {
+  auto& t = *top_;
+  for (int q = 0; q < kQueues; q++) {
+    uint32_t tail = static_cast<uint32_t>(get_field(t.regs_ctx_sq_tail, q * kIdxBits, kIdxBits));
+    bool valid = get_field(t.regs_ctx_enable, q, 1) && tail != sq_head[q] && !fetch_hold[q];
+    set_field(t.ctx_regs_head_valid, q, 1, valid);
+    set_field(t.ctx_regs_head_class, q * 2, 2, static_cast<uint64_t>(head_class[q]));
+    set_field(t.ctx_regs_sq_head, q * kIdxBits, kIdxBits, sq_head[q]);
+    set_field(t.ctx_regs_fetch_busy, q, 1, 0);
+  }
+  t.ctx_regs_room_decode = room_decode;
+  t.ctx_regs_room_encode = room_encode;
+  t.ctx_regs_idle = jobs.empty() && !cpl_valid_;
+  t.dma_regs_idle = 1;
+  t.dec_regs_fence_ack = 0;
+
+  if (!cpl_valid_ && !jobs.empty() && jobs.front().ready_cycle <= cycle) {
+    cpl_valid_ = true;
+    cpl_job_ = jobs.front();
+    jobs.pop_front();
+  }
+  t.ctx_regs_cpl_valid = cpl_valid_;
+  t.ctx_regs_cpl_queue = cpl_job_.queue;
+  uint32_t words[4] = {static_cast<uint32_t>(cpl_job_.status) | (uint32_t{cpl_job_.tag} << 16),
+                       cpl_job_.sq_index & 0xFFF, 0x55u, 0};
+  for (int word = 0; word < 4; word++) {
+    set_field(t.ctx_regs_cpl, 32 * word, 32, words[word]);
+  }
+
+  t.dma_regs_cpl_req_ready = random_() % 4 != 0;
+  // Like the DMA, data is only taken after its request
+  t.dma_regs_cpl_ready = pending_req > 0 && random_() % 4 != 0;
+  if (!rsp_valid_ && !responses.empty() && responses.front().first <= cycle) {
+    rsp_valid_ = true;
+    t.dma_regs_cpl_rsp_resp = responses.front().second;
+    responses.pop_front();
+  } else {
+    rsp_valid_ = false;
+  }
+  t.dma_regs_cpl_rsp_valid = rsp_valid_;
+}
+
+void Bench::tick() {
+  auto& t = *top_;
+  t.clk = 0;
+  t.eval();
+
+  // Acceptance
+  if (t.regs_ctx_accept_valid) {
+    int q = t.regs_ctx_accept_queue;
+    expect(q < kQueues, "accept of a queue outside the build");
+    uint32_t mask = (2u << sq_size_log2[q]) - 1;
+    Job job{q, sq_head[q], next_tag++, 0, cycle + static_cast<uint64_t>(cpl_delay)};
+    for (uint8_t bad : bad_status_for) {
+      if (bad == q) job.status = 1;
+    }
+    jobs.push_back(job);
+    accepts.push_back({q, sq_head[q]});
+    sq_head[q] = (sq_head[q] + 1) & mask;
+  }
+
+  // Completion handshake
+  if (cpl_valid_ && t.ctx_regs_cpl_ready) {
+    Completion completion{cpl_job_.queue,
+                          {static_cast<uint32_t>(cpl_job_.status) | (uint32_t{cpl_job_.tag} << 16),
+                           cpl_job_.sq_index & 0xFFF, 0x55u, 0}};
+    sent.push_back(completion);
+    cpl_valid_ = false;
+  }
+
+  // Completion write client: one beat per request
+  if (t.regs_dma_cpl_req_valid && t.dma_regs_cpl_req_ready) {
+    expect(t.regs_dma_cpl_req_beats == 1, "completion request is not one beat");
+    expect(t.regs_dma_cpl_req_addr % kBusBytes == 0, "completion request not bus aligned");
+    request_addresses.push_back(t.regs_dma_cpl_req_addr);
+    pending_req++;
+  }
+  if (t.regs_dma_cpl_valid && t.dma_regs_cpl_ready) {
+    expect(pending_req > 0, "completion data before its request");
+    uint64_t request_address = request_addresses.empty() ? 0 : request_addresses.front();
+    if (!request_addresses.empty()) request_addresses.pop_front();
+    expect(t.regs_dma_cpl_last, "completion beat without last");
+    uint64_t strobe = get_field(t.regs_dma_cpl_strb, 0, kBusBytes);
+    int lanes = 0;
+    uint64_t written_low = 0;
+    for (int byte = 0; byte < kBusBytes; byte++) {
+      if ((strobe >> byte) & 1u) {
+        if (lanes == 0) written_low = request_address + byte;
+        lanes++;
+        memory[request_address + byte] =
+            static_cast<uint8_t>(get_field(t.regs_dma_cpl_data, 8 * byte, 8));
+      }
+    }
+    expect(lanes == 16, "completion strobes do not cover 16 bytes");
+    pending_req--;
+    responses.push_back({cycle + 10 + random_() % 20, written_low == error_address ? 2 : 0});
+  }
+
+  t.clk = 1;
+  t.eval();
+  context_->timeInc(1);
+  cycle++;
+  drive();
+}
+
+uint32_t Bench::read(uint32_t address, bool* error) {
+  auto& t = *top_;
+  t.psel = 1;
+  t.penable = 0;
+  t.paddr = address;
+  t.pwrite = 0;
+  t.pstrb = 0;
+  tick();
+  t.penable = 1;
+  int waits = 0;
+  t.clk = 0;
+  t.eval();
+  while (!t.pready && waits < 10) {
+    tick();
+    t.clk = 0;
+    t.eval();
+    waits++;
+  }
+  expect(waits == 1, "APB read did not take exactly one wait state");
+  uint32_t data = t.prdata;
+  if (error) *error = t.pslverr;
+  tick();
+  t.psel = 0;
+  t.penable = 0;
+  return data;
+}
+
+bool Bench::write(uint32_t address, uint32_t data, uint32_t strobe) {
+  auto& t = *top_;
+  t.psel = 1;
+  t.penable = 0;
+  t.paddr = address;
+  t.pwrite = 1;
+  t.pwdata = data;
+  t.pstrb = strobe;
+  tick();
+  t.penable = 1;
+  int waits = 0;
+  t.clk = 0;
+  t.eval();
+  while (!t.pready && waits < 10) {
+    tick();
+    t.clk = 0;
+    t.eval();
+    waits++;
+  }
+  expect(waits == 1, "APB write did not take exactly one wait state");
+  bool error = t.pslverr;
+  tick();
+  t.psel = 0;
+  t.penable = 0;
+  t.pwrite = 0;
+  return !error;
+}
+
+bool Bench::run_until(const std::function<bool()>& done, int limit) {
+  for (int n = 0; n < limit; n++) {
+    if (done()) return true;
+    tick();
+  }
+  return done();
+}
+
+// Tests
+using Test = std::function<void(Bench&)>;
+
+void test_reset_values(Bench& b) {
+  b.expect(b.read(kId) == 0x4D435444, "ID");
+  b.expect(b.read(kVersion) == 0x00010000, "VERSION");
+  b.expect(b.read(kBuild) == (uint32_t(kBusBits) << 16 | kQueues << 8 | kEngines), "BUILD");
+  b.expect(b.read(kStatus) == 0x1, "STATUS reset");
+  b.expect(b.read(kCrcPoly1) == 0x864CFB && b.read(kLiveCrcPoly1) == 0x864CFB, "CRC_POLY1 reset");
+  b.expect(b.read(kCrcPoly2) == 0x800063 && b.read(kLiveCrcPoly2) == 0x800063, "CRC_POLY2 reset");
+  for (int n = 0; n < 8; n++) {
+    uint32_t expect = 0;
+    for (int i = 0; i < 4; i++) expect |= uint32_t{kLteColPerm[4 * n + i]} << (8 * i);
+    b.expect(b.read(kColPerm + 4 * n) == expect, "COLPERM reset");
+    b.expect(b.read(kLiveColPerm + 4 * n) == expect, "LIVE_COLPERM reset");
+  }
+  for (int q = 0; q < kQueues; q++) {
+    b.expect(b.read(queue_reg(q, kQCtrl)) == 0x100, "Q_CTRL reset");
+    b.expect(b.read(queue_reg(q, kQStatus)) == 0x1, "Q_STATUS reset");
+    b.expect(b.read(queue_reg(q, kIrqCoalesce)) == 0x1, "IRQ_COALESCE reset");
+    b.expect(b.read(queue_reg(q, kSqTail)) == 0 && b.read(queue_reg(q, kCqTail)) == 0,
+             "ring index reset");
+  }
+  b.expect(b.read(kIrqStatus) == 0 && b.read(kIrqEnable) == 0 && b.read(kFenceMask) == 0,
+           "IRQ and fence reset");
+}
+
+void test_access_errors(Bench& b) {
+  bool error = false;
+  for (uint32_t address : {0x01Cu, 0x02Cu, 0x068u, 0x0B0u, 0x0D8u, 0x0FCu,
+                           static_cast<uint32_t>(queue_reg(kQueues, 0)), 0xFFCu}) {
+    b.read(address, &error);
+    b.expect(error, "read of an unmapped address without PSLVERR");
+    b.expect(!b.write(address, 1), "write of an unmapped address without PSLVERR");
+  }
+  b.expect(!b.write(kId, 0), "write to ID accepted");
+  b.expect(!b.write(kPerfCycles, 0), "write to PERF_CYCLES accepted");
+  b.expect(!b.write(queue_reg(0, kSqHead), 1), "write to SQ_HEAD accepted");
+  b.expect(!b.write(queue_reg(0, kCqTail), 1), "write to CQ_TAIL accepted");
+  b.expect(b.read(queue_reg(0, kSqHead)) == 0, "refused write changed SQ_HEAD");
+  b.read(kApply, &error);
+  b.expect(!error && b.read(kApply) == 0, "APPLY reads as 0");
+  b.expect(b.read(queue_reg(0, kQCmd)) == 0, "Q_CMD reads as 0");
+}
+
+void test_strobes(Bench& b) {
+  b.expect(b.write(kIrqEnable, 0xFFFFFFFF, 0x4), "IRQ_ENABLE write");
+  b.expect(b.read(kIrqEnable) == 0x10000, "IRQ_ENABLE byte strobes");
+  b.expect(b.write(kIrqEnable, 0xFFFFFFFF, 0x1), "IRQ_ENABLE write");
+  b.expect(b.read(kIrqEnable) == (0x10000u | ((1u << kQueues) - 1)), "IRQ_ENABLE valid bits");
+  b.expect(b.write(kIrqEnable, 0), "IRQ_ENABLE clear");
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x0000), "weight 0");
+  b.expect(b.read(queue_reg(0, kQCtrl)) == 0x100, "weight 0 reads as 1");
+  b.expect(b.write(queue_reg(0, kIrqCoalesce), 0x00030000), "coalesce threshold 0");
+  b.expect(b.read(queue_reg(0, kIrqCoalesce)) == 0x00030001, "threshold 0 reads as 1");
+  b.expect(b.write(queue_reg(0, kIrqCoalesce), 0x1), "coalesce reset value");
+}
+
+void test_apply(Bench& b) {
+  // A repeated entry is refused and changes nothing live
+  b.expect(b.write(kCrcPoly1, 0x123456), "CRC_POLY1 staging");
+  b.expect(b.write(kColPerm, 0x00000000), "COLPERM0 staging");
+  b.expect(b.read(kLiveCrcPoly1) == 0x864CFB, "staging changed the live polynomial");
+  b.expect(!b.write(kApply, 1), "APPLY of a non-permutation accepted");
+  b.expect(b.read(kLiveCrcPoly1) == 0x864CFB, "refused APPLY changed the live polynomial");
+
+  // Swap C(1) and C(2), then apply
+  b.expect(b.write(kColPerm, 0x18100800), "COLPERM0 swap");
+  b.expect(b.write(kApply, 1), "APPLY of a permutation refused");
+  b.expect(b.read(kLiveColPerm) == 0x18100800, "LIVE_COLPERM0 after APPLY");
+  b.expect(b.read(kLiveCrcPoly1) == 0x123456, "LIVE_CRC_POLY1 after APPLY");
+  b.expect(b.top_->regs_ctx_crc_poly1 == 0x123456, "live polynomial output");
+  b.expect(b.write(kColPerm, 0x18081000), "COLPERM0 back");
+  b.expect(b.write(kCrcPoly1, 0x864CFB), "CRC_POLY1 back");
+  b.expect(b.write(kApply, 1), "APPLY back");
+}
+
+void test_fence(Bench& b) {
+  uint32_t all = kEngines >= 32 ? ~0u : (1u << kEngines) - 1;
+  b.expect(!b.write(kFenceSet, all), "FENCE_SET of every engine accepted");
+  b.expect(b.read(kFenceMask) == 0, "refused FENCE_SET changed the mask");
+  if (kEngines > 1) {
+    b.expect(b.write(kFenceSet, all >> 1), "FENCE_SET of all but one refused");
+    b.expect(b.read(kFenceMask) == (all >> 1), "FENCE_MASK");
+    b.expect(b.top_->regs_dec_fence_mask == (all >> 1), "fence mask output");
+    b.expect(!b.write(kFenceSet, all), "FENCE_SET of the last engine accepted");
+    b.expect(b.write(kFenceClear, all), "FENCE_CLEAR");
+    b.expect(b.read(kFenceMask) == 0, "FENCE_MASK after clear");
+  }
+}
+
+void configure_queue(Bench& b, int q, uint32_t sq_log2, uint32_t cq_log2, uint64_t cq_base) {
+  b.expect(b.write(queue_reg(q, kSqSize), sq_log2), "SQ_SIZE while drained");
+  b.expect(b.write(queue_reg(q, kCqSize), cq_log2), "CQ_SIZE while drained");
+  b.expect(b.write(queue_reg(q, kCqBaseLo), static_cast<uint32_t>(cq_base)), "CQ_BASE_LO");
+  b.expect(b.write(queue_reg(q, kCqBaseHi), static_cast<uint32_t>(cq_base >> 32)), "CQ_BASE_HI");
+  b.sq_size_log2[q] = sq_log2;
+}
+
+void test_ring_checks(Bench& b) {
+  configure_queue(b, 0, 2, 2, 0x12'3450'0000ull);
+  b.expect(!b.write(queue_reg(0, kSqSize), 13), "SQ_SIZE 13 accepted");
+  b.expect(!b.write(queue_reg(0, kSqTail), 8), "SQ_TAIL beyond 2*size accepted");
+  b.expect(!b.write(queue_reg(0, kSqTail), 5), "SQ_TAIL more than size ahead accepted");
+  b.expect(b.write(queue_reg(0, kSqTail), 4), "SQ_TAIL of a full ring refused");
+  b.expect(b.read(queue_reg(0, kSqTail)) == 4, "SQ_TAIL");
+  b.expect(!b.write(queue_reg(0, kCqHead), 1), "CQ_HEAD passing CQ_TAIL accepted");
+  b.expect(!b.write(queue_reg(0, kCqHead), 9), "CQ_HEAD beyond 2*size accepted");
+
+  // Not drained: ring moves refused
+  b.expect((b.read(queue_reg(0, kQStatus)) & 1) == 0, "queue with posted descriptors drained");
+  b.expect(!b.write(queue_reg(0, kSqBaseLo), 0x1000), "SQ_BASE_LO while not drained accepted");
+  b.expect(!b.write(queue_reg(0, kCqSize), 3), "CQ_SIZE while not drained accepted");
+  b.expect(b.write(queue_reg(0, kSqTail), 0), "SQ_TAIL back to the head");
+  b.expect(b.read(queue_reg(0, kQStatus)) & 1, "queue drained again");
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x101), "enable");
+  b.expect(!b.write(queue_reg(0, kSqBaseLo), 0x1000), "SQ_BASE_LO while enabled accepted");
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x100), "disable");
+  b.expect(b.write(queue_reg(0, kSqBaseLo), 0x1040), "SQ_BASE_LO while drained refused");
+  b.expect(b.read(queue_reg(0, kSqBaseLo)) == 0x1040, "SQ_BASE_LO readback");
+}
+
+// Runs jobs through one or more queues and checks the completion ring contents
+void check_ring(Bench& b, int q, uint64_t cq_base, uint32_t cq_log2, int expected) {
+  // Later laps overwrite earlier records, so only the last one in each slot is compared
+  std::map<uint32_t, Completion> latest;
+  int found = 0;
+  for (const auto& completion : b.sent) {
+    if (completion.queue != q) continue;
+    latest[static_cast<uint32_t>(found) & ((1u << cq_log2) - 1)] = completion;
+    found++;
+  }
+  for (const auto& [slot, completion] : latest) {
+    uint64_t address = cq_base + 16ull * slot;
+    for (int word = 0; word < 4; word++) {
+      uint32_t value = 0;
+      for (int byte = 0; byte < 4; byte++) {
+        auto it = b.memory.find(address + 4 * word + byte);
+        value |= uint32_t{it == b.memory.end() ? 0u : it->second} << (8 * byte);
+      }
+      b.expect(value == completion.word[word], "completion record in the wrong slot or damaged");
+    }
+  }
+  b.expect(found == expected, "wrong number of completions for a queue");
+}
+
+void test_completion_flow(Bench& b) {
+  uint64_t base = 0x45'6780'0000ull + (kBusBytes > 16 ? 16 : 0);
+  configure_queue(b, 0, 3, 2, base);
+  b.expect(b.write(queue_reg(0, kIrqCoalesce), 3), "coalesce threshold 3");
+  b.expect(b.write(kIrqEnable, 1), "IRQ_ENABLE");
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x101), "enable queue 0");
+  b.expect(b.write(queue_reg(0, kSqTail), 6), "doorbell");
+
+  // The completion ring has 4 slots, so the fifth job waits for CQ_HEAD
+  b.run_until([&] { return b.accepts.size() == 4; }, 2000);
+  b.run_until([&] { return false; }, 200);
+  b.expect(b.accepts.size() == 4, "acceptance without a free completion slot");
+  b.expect(b.read(queue_reg(0, kCqTail)) == 4, "CQ_TAIL after four completions");
+  b.expect(b.top_->irq, "no interrupt after three completions");
+  b.expect(b.read(kIrqStatus) == 1, "IRQ_STATUS bit 0");
+  b.expect(b.write(kIrqStatus, 1), "IRQ_STATUS clear");
+  b.expect(b.read(kIrqStatus) == 0 && !b.top_->irq, "IRQ_STATUS W1C");
+  b.expect(b.write(queue_reg(0, kCqHead), 3), "CQ_HEAD");
+  b.run_until([&] { return b.accepts.size() == 6; }, 2000);
+  b.run_until([&] { return false; }, 200);
+  b.expect(b.read(queue_reg(0, kCqTail)) == 6, "CQ_TAIL after six completions");
+  b.expect(b.read(queue_reg(0, kStatDone)) == 6, "STAT_DONE");
+  b.expect(b.read(queue_reg(0, kSqHead)) == 6, "SQ_HEAD");
+  b.expect(b.read(kIrqStatus) == 1, "second coalesced interrupt");
+  check_ring(b, 0, base, 2, 6);
+  b.expect(b.write(kIrqStatus, 1), "IRQ_STATUS clear");
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x100), "disable queue 0");
+  b.run_until([&] { return false; }, 20);
+  b.expect(b.read(queue_reg(0, kQStatus)) == 0x1, "queue drained after its jobs");
+}
+
+void test_weighted_round_robin(Bench& b) {
+  if (kQueues < 2) return;
+  configure_queue(b, 0, 5, 5, 0x10'0000'0000ull);
+  configure_queue(b, 1, 5, 5, 0x11'0000'0000ull);
+  b.expect(b.write(queue_reg(0, kSqTail), 24), "doorbell 0");
+  b.expect(b.write(queue_reg(1, kSqTail), 24), "doorbell 1");
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x301), "queue 0 weight 3");
+  b.expect(b.write(queue_reg(1, kQCtrl), 0x101), "queue 1 weight 1");
+  b.run_until([&] { return b.accepts.size() >= 16; }, 4000);
+
+  // The first grant may land anywhere in the pattern, so look for it
+  std::string order;
+  for (size_t n = 0; n < 16 && n < b.accepts.size(); n++) order += char('0' + b.accepts[n].first);
+  b.expect(order.find("0001000100010") != std::string::npos, "weighted order " + order);
+
+  // Pause queue 0: only queue 1 may be accepted afterwards
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x303), "pause queue 0");
+  size_t after = b.accepts.size();
+  b.run_until([&] { return false; }, 300);
+  for (size_t n = after; n < b.accepts.size(); n++) {
+    b.expect(b.accepts[n].first == 1, "acceptance from a paused queue");
+  }
+  b.expect(b.write(queue_reg(1, kQCtrl), 0x100), "disable queue 1");
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x300), "disable queue 0");
+  b.run_until([&] { return b.jobs.empty(); }, 4000);
+}
+
+void test_room_and_class(Bench& b) {
+  configure_queue(b, 0, 3, 3, 0x20'0000'0000ull);
+  b.room_decode = false;
+  b.head_class[0] = 0;
+  b.expect(b.write(queue_reg(0, kSqTail), 2), "doorbell");
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x101), "enable");
+  b.run_until([&] { return false; }, 100);
+  b.expect(b.accepts.empty(), "decode head accepted without decode room");
+  b.head_class[0] = 2;
+  b.run_until([&] { return b.accepts.size() == 2; }, 200);
+  b.expect(b.accepts.size() == 2, "error head not accepted without room");
+  b.room_decode = true;
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x100), "disable");
+  b.run_until([&] { return b.jobs.empty(); }, 2000);
+}
+
+void test_completion_error(Bench& b) {
+  uint64_t base = 0x30'0000'0000ull;
+  configure_queue(b, 0, 3, 3, base);
+  b.error_address = base + 16;
+  b.bad_status_for = {0};
+  b.expect(b.write(kIrqEnable, 0x10000), "IRQ_ENABLE error");
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x101), "enable");
+  b.expect(b.write(queue_reg(0, kSqTail), 2), "doorbell");
+  b.run_until([&] { return b.top_->irq; }, 2000);
+  b.run_until([&] { return false; }, 100);
+  b.expect(b.top_->irq, "no interrupt for a failed completion write");
+  b.expect(b.read(kStatus) & 2, "STATUS.error");
+  b.expect(b.read(kError) == 0x1, "ERROR with queue 0");
+  b.expect((b.read(queue_reg(0, kQCtrl)) & 2) != 0, "queue not paused by the error");
+  b.expect(b.read(queue_reg(0, kStatDone)) == 1, "STAT_DONE counts written records only");
+  b.expect(b.read(queue_reg(0, kStatError)) == 1, "STAT_ERROR");
+  b.expect(b.write(kError, 1) && b.write(kIrqStatus, 0x10000), "error clear");
+  b.expect((b.read(kStatus) & 2) == 0 && !b.top_->irq, "error cleared");
+}
+
+void test_perf(Bench& b) {
+  uint32_t first = b.read(kPerfCycles);
+  uint32_t second = b.read(kPerfCycles);
+  b.expect(second > first, "PERF_CYCLES does not count");
+  b.top_->dec_regs_perf_block = 1;
+  b.tick();
+  b.tick();
+  b.top_->dec_regs_perf_block = 0;
+  b.expect(b.read(kPerfBlocks) == 2, "PERF_BLOCKS");
+  b.expect(b.write(kPerfCtrl, 1), "PERF_CTRL");
+  b.expect(b.read(kPerfBlocks) == 0 && b.read(kPerfCycles) < 10, "performance counters clear");
+  b.expect(b.read(kPerfBusy) == 0, "PERF_BUSY");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  const std::vector<std::pair<std::string, Test>> tests = {
+      {"reset_values", test_reset_values},
+      {"access_errors", test_access_errors},
+      {"byte_strobes", test_strobes},
+      {"apply_staging", test_apply},
+      {"fence", test_fence},
+      {"ring_checks", test_ring_checks},
+      {"completion_flow", test_completion_flow},
+      {"weighted_round_robin", test_weighted_round_robin},
+      {"room_and_class", test_room_and_class},
+      {"completion_error", test_completion_error},
+      {"perf_counters", test_perf},
+  };
+  int passed = 0;
+  int failed = 0;
+  for (const auto& [name, test] : tests) {
+    Bench bench;
+    bench.reset();
+    test(bench);
+    std::string failure = bench.take_failure();
+    if (failure.empty()) {
+      std::printf("PASS regs_%d.%s\n", kQueues, name.c_str());
+      passed++;
+    } else {
+      std::printf("FAIL regs_%d.%s: %s\n", kQueues, name.c_str(), failure.c_str());
+      failed++;
+    }
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}

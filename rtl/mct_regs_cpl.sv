@@ -1,0 +1,187 @@
+// Completion writer. A record from the context unit goes to the next slot of
+// its queue's completion ring as one bus beat, and its B response is matched
+// in order through a short list of outstanding writes.
+module mct_regs_cpl
+  import mct_pkg::*;
+#(
+    parameter int unsigned NumQueues = 8,
+    parameter int unsigned AxiDataW  = 256
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                ctx_regs_cpl_valid,
+    output logic                ctx_regs_cpl_ready,
+    input  logic [QueueIdW-1:0] ctx_regs_cpl_queue,
+    input  cpl_t                ctx_regs_cpl,
+
+    input  logic [NumQueues-1:0][   AddrW-1:0] cq_base,
+    input  logic [NumQueues-1:0][         3:0] cq_size_log2,
+    input  logic [NumQueues-1:0][RingIdxW-1:0] cq_write_index,
+    output logic                               take_valid,
+    output logic [ QueueIdW-1:0]               take_queue,
+
+    output logic                  regs_dma_cpl_req_valid,
+    input  logic                  dma_regs_cpl_req_ready,
+    output logic [     AddrW-1:0] regs_dma_cpl_req_addr,
+    output logic [ DmaBeatsW-1:0] regs_dma_cpl_req_beats,
+    output logic                  regs_dma_cpl_valid,
+    input  logic                  dma_regs_cpl_ready,
+    output logic [  AxiDataW-1:0] regs_dma_cpl_data,
+    output logic [AxiDataW/8-1:0] regs_dma_cpl_strb,
+    output logic                  regs_dma_cpl_last,
+    input  logic                  dma_regs_cpl_rsp_valid,
+    input  logic [           1:0] dma_regs_cpl_rsp_resp,
+
+    output logic                done_valid,
+    output logic [QueueIdW-1:0] done_queue,
+    output logic                done_ok,
+    output logic                done_bad_status,
+    output logic                idle
+);
+
+  localparam int unsigned StrbW = AxiDataW / 8;
+  localparam int unsigned ByteShift = $clog2(StrbW);
+  localparam int unsigned SlotW = RingIdxW - 1;
+  localparam int unsigned PendingDepth = 4;
+  localparam int unsigned PendingW = QueueIdW + 1;
+  localparam logic [1:0] RespOkay = 2'b00;
+
+  typedef enum logic [1:0] {
+    WR_IDLE,
+    WR_ADDR,
+    WR_ISSUE
+  } wr_state_e;
+
+  wr_state_e                              state_q;
+  cpl_t                                   record_q;
+  logic      [              QueueIdW-1:0] queue_q;
+  logic      [                 SlotW-1:0] slot_q;
+  logic                                   req_pending_q;
+  logic                                   data_pending_q;
+  logic      [                 AddrW-1:0] addr_q;
+  logic      [              AxiDataW-1:0] data_q;
+  logic      [                 StrbW-1:0] strb_q;
+
+  logic                                   take;
+  logic      [                 SlotW-1:0] slot_mask;
+  logic      [                 AddrW-1:0] record_addr;
+  logic      [             ByteShift-1:0] record_lane;
+  logic                                   pending_empty;
+  logic                                   pending_full;
+  logic      [              PendingW-1:0] pending_head;
+  logic      [$clog2(PendingDepth+1)-1:0] pending_count;
+  logic                                   done_valid_q;
+  logic      [              QueueIdW-1:0] done_queue_q;
+  logic                                   done_ok_q;
+  logic                                   done_bad_status_q;
+
+  assign ctx_regs_cpl_ready = (state_q == WR_IDLE) && !pending_full;
+  assign take = ctx_regs_cpl_valid && ctx_regs_cpl_ready;
+  assign take_valid = take;
+  assign take_queue = ctx_regs_cpl_queue;
+  assign slot_mask = SlotW'((13'd1 << cq_size_log2[ctx_regs_cpl_queue]) - 1'b1);
+
+  // Ring slot address and its 16-byte lane on the bus
+  assign record_addr = cq_base[queue_q] + AddrW'({slot_q, 4'b0000});
+  assign record_lane = record_addr[ByteShift-1:0] >> 4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q        <= WR_IDLE;
+      req_pending_q  <= 1'b0;
+      data_pending_q <= 1'b0;
+    end else begin
+      case (state_q)
+        WR_IDLE: begin
+          if (take) begin
+            state_q <= WR_ADDR;
+          end
+        end
+        WR_ADDR: begin
+          state_q        <= WR_ISSUE;
+          req_pending_q  <= 1'b1;
+          data_pending_q <= 1'b1;
+        end
+        default: begin
+          if (req_pending_q && dma_regs_cpl_req_ready) begin
+            req_pending_q <= 1'b0;
+          end
+          if (data_pending_q && dma_regs_cpl_ready) begin
+            data_pending_q <= 1'b0;
+          end
+          if ((!req_pending_q || dma_regs_cpl_req_ready) &&
+              (!data_pending_q || dma_regs_cpl_ready)) begin
+            state_q <= WR_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      record_q <= ctx_regs_cpl;
+      queue_q  <= ctx_regs_cpl_queue;
+      slot_q   <= cq_write_index[ctx_regs_cpl_queue][SlotW-1:0] & slot_mask;
+    end
+    if (state_q == WR_ADDR) begin
+      addr_q <= {record_addr[AddrW-1:ByteShift], {ByteShift{1'b0}}};
+      data_q <= AxiDataW'(record_q) << (8 * CplBytes * record_lane);
+      strb_q <= StrbW'({CplBytes{1'b1}}) << (CplBytes * record_lane);
+    end
+  end
+
+  assign regs_dma_cpl_req_valid = req_pending_q;
+  assign regs_dma_cpl_req_addr  = addr_q;
+  assign regs_dma_cpl_req_beats = DmaBeatsW'(1);
+  assign regs_dma_cpl_valid     = data_pending_q;
+  assign regs_dma_cpl_data      = data_q;
+  assign regs_dma_cpl_strb      = strb_q;
+  assign regs_dma_cpl_last      = 1'b1;
+
+  // Writes waiting for their B response
+  mct_dma_fifo #(
+      .Depth(PendingDepth),
+      .Width(PendingW)
+  ) u_pending (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (take),
+      .push_data({ctx_regs_cpl_queue, ctx_regs_cpl.status != CPL_OK}),
+      .pop      (dma_regs_cpl_rsp_valid),
+      .head_data(pending_head),
+      .empty    (pending_empty),
+      .full     (pending_full),
+      .count    (pending_count)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid_q      <= 1'b0;
+      done_queue_q      <= '0;
+      done_ok_q         <= 1'b0;
+      done_bad_status_q <= 1'b0;
+    end else begin
+      done_valid_q <= dma_regs_cpl_rsp_valid;
+      if (dma_regs_cpl_rsp_valid) begin
+        done_queue_q      <= pending_head[PendingW-1:1];
+        done_bad_status_q <= pending_head[0];
+        done_ok_q         <= (dma_regs_cpl_rsp_resp == RespOkay);
+      end
+    end
+  end
+
+  assign done_valid      = done_valid_q;
+  assign done_queue      = done_queue_q;
+  assign done_ok         = done_ok_q;
+  assign done_bad_status = done_bad_status_q;
+  assign idle            = (state_q == WR_IDLE) && pending_empty && !done_valid_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The list level is only looked at by the bound checker
+  logic unused_count;
+  assign unused_count = ^pending_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,152 @@
+// APB, acceptance and completion ring checks for the queue manager
+module mct_regs_queues_checker
+  import mct_pkg::*;
+#(
+    parameter int unsigned NumQueues = 8,
+    parameter int unsigned AxiDataW  = 256
+) (
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       psel,
+    input logic                                       penable,
+    input logic                                       pready,
+    input logic                                       pslverr,
+    input logic                                       irq,
+    input logic        [ NumQueues-1:0]               ctx_regs_head_valid,
+    input head_class_e [ NumQueues-1:0]               ctx_regs_head_class,
+    input logic                                       ctx_regs_room_decode,
+    input logic                                       ctx_regs_room_encode,
+    input logic                                       regs_ctx_accept_valid,
+    input logic        [  QueueIdW-1:0]               regs_ctx_accept_queue,
+    input logic                                       regs_dma_cpl_req_valid,
+    input logic                                       dma_regs_cpl_req_ready,
+    input logic        [     AddrW-1:0]               regs_dma_cpl_req_addr,
+    input logic                                       regs_dma_cpl_valid,
+    input logic                                       dma_regs_cpl_ready,
+    input logic        [  AxiDataW-1:0]               regs_dma_cpl_data,
+    input logic        [AxiDataW/8-1:0]               regs_dma_cpl_strb,
+    input logic        [ NumQueues-1:0]               enable_q,
+    input logic        [ NumQueues-1:0]               pause_q,
+    input logic        [ NumQueues-1:0][         3:0] cq_size_q,
+    input logic        [ NumQueues-1:0][RingIdxW-1:0] cq_tail_q,
+    input logic        [ NumQueues-1:0][RingIdxW-1:0] cq_head_q,
+    input logic        [ NumQueues-1:0][RingIdxW-1:0] cq_reserve_q,
+    input logic        [ NumQueues-1:0][RingIdxW-1:0] cq_write_q,
+    input logic                                       take_valid,
+    input logic        [  QueueIdW-1:0]               take_queue,
+    input logic                                       done_valid,
+    input logic        [  QueueIdW-1:0]               done_queue
+);
+
+  localparam int unsigned IdxW = RingIdxW + 1;
+
+  function automatic logic [IdxW-1:0] ring_dist(logic [RingIdxW-1:0] to, logic [RingIdxW-1:0] from,
+                                                logic [3:0] size_log2);
+    return (IdxW'(to) - IdxW'(from)) & ((IdxW'(2) << size_log2) - 1'b1);
+  endfunction
+
+  localparam int unsigned QueueSelW = (NumQueues > 1) ? $clog2(NumQueues) : 1;
+
+  logic [QueueSelW-1:0] accept_index;
+  logic [QueueSelW-1:0] take_index;
+  logic [QueueSelW-1:0] done_index;
+  logic                 checks_on_q;
+  logic [NumQueues-1:0] open_q;
+
+  assign accept_index = regs_ctx_accept_queue[QueueSelW-1:0];
+  assign take_index   = take_queue[QueueSelW-1:0];
+  assign done_index   = done_queue[QueueSelW-1:0];
+
+  // Checks start one cycle after reset, from a flop, to keep rst_n purely asynchronous
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_on_q <= 1'b0;
+      open_q      <= '0;
+    end else begin
+      checks_on_q <= 1'b1;
+      open_q      <= enable_q & ~pause_q;
+    end
+  end
+
+  // APB: exactly one wait state, responses only in the access phase
+  a_apb_wait :
+  assert property (@(posedge clk) disable iff (!checks_on_q) psel && penable && !pready |=> pready);
+  a_apb_phase :
+  assert property (@(posedge clk) disable iff (!checks_on_q) pready |-> psel && penable);
+  a_apb_single :
+  assert property (@(posedge clk) disable iff (!checks_on_q) pready |=> !pready);
+  a_apb_error :
+  assert property (@(posedge clk) disable iff (!checks_on_q) pslverr |-> pready);
+
+  // Acceptance only of an open queue with a head, pipeline room and a free completion slot
+  a_accept_open :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+      regs_ctx_accept_valid |-> open_q[accept_index]);
+  a_accept_head :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+      regs_ctx_accept_valid |-> ctx_regs_head_valid[accept_index]);
+  a_accept_room :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+      regs_ctx_accept_valid |->
+      (ctx_regs_head_class[accept_index] == HEAD_ERROR) ||
+      ((ctx_regs_head_class[accept_index] == HEAD_DECODE) && ctx_regs_room_decode) ||
+      ((ctx_regs_head_class[accept_index] == HEAD_ENCODE) && ctx_regs_room_encode));
+  a_accept_slot :
+  assert property (@(posedge clk) disable iff (!checks_on_q) regs_ctx_accept_valid |-> ring_dist(
+      cq_reserve_q[accept_index], cq_head_q[accept_index], cq_size_q[accept_index]
+  ) < (IdxW'(1) << cq_size_q[accept_index]));
+
+  // Completions of a queue follow its reservations, and responses follow writes
+  a_take_reserved :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+      take_valid |-> cq_write_q[take_index] != cq_reserve_q[take_index]);
+  a_done_written :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+      done_valid |-> cq_tail_q[done_index] != cq_write_q[done_index]);
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_queue
+    a_ring_order :
+    assert property (@(posedge clk) disable iff (!checks_on_q) ring_dist(
+        cq_write_q[q], cq_tail_q[q], cq_size_q[q]
+    ) <= ring_dist(
+        cq_reserve_q[q], cq_tail_q[q], cq_size_q[q]
+    ) && ring_dist(
+        cq_reserve_q[q], cq_tail_q[q], cq_size_q[q]
+    ) <= (IdxW'(1) << cq_size_q[q]));
+  end
+
+  // Completion write client handshakes
+  a_cpl_req_stable :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+      regs_dma_cpl_req_valid && !dma_regs_cpl_req_ready |=>
+      regs_dma_cpl_req_valid && $stable(
+      regs_dma_cpl_req_addr
+  ));
+  a_cpl_data_stable :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+      regs_dma_cpl_valid && !dma_regs_cpl_ready |=>
+      regs_dma_cpl_valid && $stable(
+      regs_dma_cpl_data
+  ) && $stable(
+      regs_dma_cpl_strb
+  ));
+
+  // Quiet in reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_reset_quiet : assert (!pready && !irq && !regs_ctx_accept_valid);
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Queue numbers need fewer bits in small builds
+  logic unused_queue_bits;
+  assign unused_queue_bits = ^{regs_ctx_accept_queue, take_queue, done_queue};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
+
+bind mct_regs_queues mct_regs_queues_checker #(
+    .NumQueues(NumQueues),
+    .AxiDataW (AxiDataW)
+) u_checker (.*);
