@@ -1,0 +1,45 @@
+# SISO engine and tail beta testbenches
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
+REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+RTL := $(REPO)/rtl
+BENCH := $(REPO)/dv/unit/siso
+BUILD := $(REPO)/build/eng/siso
+
+SISO_OUT_LAT := $(shell sed -n 's/.*SisoOutLat = \([0-9]*\);.*/\1/p' $(RTL)/mct_pkg.sv)
+
+SISO_RTL := $(addprefix $(RTL)/,mct_pkg.sv mct_ram_1r1w.sv mct_bmu.sv mct_smu.sv \
+	mct_llr_ext.sv mct_siso.sv sva/mct_siso_checker.sv)
+TAIL_RTL := $(addprefix $(RTL)/,mct_pkg.sv mct_tail_beta.sv)
+
+VERILATOR_FLAGS := --cc --exe --build -j 2 --threads 1 --assert -Wno-fatal \
+	-CFLAGS "-O1 -std=c++17 -I$(BENCH)"
+
+.PHONY: all run lint clean
+all: run
+
+$(BUILD)/siso/Vmct_siso: $(SISO_RTL) $(BENCH)/tb_siso.cpp $(BENCH)/siso_model.h
+	mkdir -p $(BUILD)/siso
+	verilator $(VERILATOR_FLAGS) -CFLAGS -DSISO_OUT_LAT=$(SISO_OUT_LAT) \
+		--Mdir $(BUILD)/siso --top-module mct_siso $(SISO_RTL) $(BENCH)/tb_siso.cpp
+
+$(BUILD)/tail/Vmct_tail_beta: $(TAIL_RTL) $(BENCH)/tb_tail_beta.cpp $(BENCH)/siso_model.h
+	mkdir -p $(BUILD)/tail
+	verilator $(VERILATOR_FLAGS) --Mdir $(BUILD)/tail --top-module mct_tail_beta \
+		$(TAIL_RTL) $(BENCH)/tb_tail_beta.cpp
+
+run: $(BUILD)/siso/Vmct_siso $(BUILD)/tail/Vmct_tail_beta
+	$(BUILD)/tail/Vmct_tail_beta | tee $(BUILD)/tail.log
+	$(BUILD)/siso/Vmct_siso | tee $(BUILD)/siso.log
+	@tail -q -n 1 $(BUILD)/tail.log $(BUILD)/siso.log | \
+		awk '{ pass += $$1; fail += $$3 } END { printf "%d passed, %d failed\n", pass, fail; exit fail != 0 }'
+
+lint:
+	verilator --lint-only -Wall -Wno-UNUSEDPARAM --top-module mct_siso $(SISO_RTL)
+	verilator --lint-only -Wall -Wno-UNUSEDPARAM --top-module mct_tail_beta $(TAIL_RTL)
+	slang -q --top mct_siso $(SISO_RTL)
+	slang -q --top mct_tail_beta $(TAIL_RTL)
+
+clean:
+	rm -rf $(BUILD)
