@@ -1,0 +1,858 @@
+// Verilator testbench of mct_desc_ctx against ctx_reference.h
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vmct_desc_ctx.h"
+#include "ctx_reference.h"
+#include "verilated.h"
+
+#ifndef NUM_SISO
+#error "NUM_SISO, NUM_QUEUES and AXI_DATA_W come from the build parameters"
+#endif
+
+namespace {
+
+constexpr unsigned kSiso = NUM_SISO;
+constexpr unsigned kQueues = NUM_QUEUES;
+constexpr unsigned kDataW = AXI_DATA_W;
+constexpr unsigned kBeats = 512 / kDataW;
+constexpr unsigned kJobSlots = 8;
+constexpr unsigned kCbPoolWords = 416;
+constexpr uint32_t kPoly1 = 0x864CFB, kPoly2 = 0x800063;
+
+// Bit access on Verilator ports of any width
+uint64_t get_bits(uint64_t value, unsigned lsb, unsigned width) {
+  return (value >> lsb) & (width >= 64 ? ~0ull : (1ull << width) - 1);
+}
+template <std::size_t N>
+uint64_t get_bits(const VlWide<N>& value, unsigned lsb, unsigned width) {
+  uint64_t result = 0;
+  for (unsigned i = 0; i < width; i++) {
+    const unsigned bit = lsb + i;
+    if ((value[bit / 32] >> (bit % 32)) & 1) result |= 1ull << i;
+  }
+  return result;
+}
+template <typename T>
+void set_bits(T& target, unsigned lsb, unsigned width, uint64_t value) {
+  const uint64_t mask = (width >= 64 ? ~0ull : (1ull << width) - 1) << lsb;
+  target = static_cast<T>((static_cast<uint64_t>(target) & ~mask) | ((value << lsb) & mask));
+}
+template <std::size_t N>
+void set_bits(VlWide<N>& target, unsigned lsb, unsigned width, uint64_t value) {
+  for (unsigned i = 0; i < width; i++) {
+    const unsigned bit = lsb + i;
+    const uint32_t mask = 1u << (bit % 32);
+    if ((value >> i) & 1)
+      target[bit / 32] |= mask;
+    else
+      target[bit / 32] &= ~mask;
+  }
+}
+
+// Field positions of a packed struct, declared from the most significant field down
+class Layout {
+ public:
+  Layout(std::initializer_list<std::pair<const char*, unsigned>> fields) {
+    unsigned total = 0;
+    for (const auto& field : fields) total += field.second;
+    unsigned top = total;
+    for (const auto& field : fields) {
+      top -= field.second;
+      lsb_[field.first] = top;
+    }
+    width_ = total;
+  }
+  unsigned lsb(const std::string& name) const { return lsb_.at(name); }
+  unsigned width() const { return width_; }
+
+ private:
+  std::map<std::string, unsigned> lsb_;
+  unsigned width_ = 0;
+};
+
+const Layout kDecCfg({{"skip", 1}, {"slot", 3}, {"k", 13}, {"p", 5}, {"m", 13}, {"windows", 8},
+                      {"last_window_r4", 5}, {"f1", 13}, {"f2", 13}, {"lane_q0", 64},
+                      {"lane_c", 64}, {"delta_q0", 4}, {"delta_r0", 13}, {"second_q", 4},
+                      {"second_r", 13}, {"algo", 1}, {"scale", 5}, {"it_min", 4},
+                      {"it_max", 4}, {"stop", 2}, {"crc", 2}, {"crc_poly", 24},
+                      {"cb_base", 9}, {"out_addr", 40}});
+const Layout kRrJob({{"slot", 3}, {"k", 13}, {"filler", 13}, {"e", 20}, {"rv", 2},
+                     {"rows", 8}, {"ncb", 15}, {"k0", 15}, {"harq", 2}, {"colperm", 160},
+                     {"p", 5}, {"m", 13}, {"cb_base", 9}, {"llr_addr", 40},
+                     {"harq_in_addr", 40}, {"harq_out_addr", 40}});
+
+struct Job {
+  unsigned queue = 0, sq_index = 0;
+  ctx_ref::Descriptor desc;
+  bool fetch_error = false;
+  unsigned reason = 0;
+  // Filled when the job is accepted and as it moves on
+  uint32_t poly = 0;
+  std::array<unsigned, 32> colperm{};
+  unsigned cb_base = 0;
+  bool rr_error = false, dec_error = false, harq_partial = false;
+  unsigned rr_reason = 0, dec_reason = 0, iterations = 0;
+  bool crc_pass = false, crc_checked = false;
+};
+
+struct Stats {
+  int passed = 0, failed = 0;
+};
+
+class Bench {
+ public:
+  explicit Bench(uint64_t seed) : rng_(seed) {
+    assertion_errors_ = Verilated::threadContextp()->errorCount();
+    dut_ = std::make_unique<Vmct_desc_ctx>();
+    colperm_ = lte_colperm();
+    poly1_ = kPoly1;
+    poly2_ = kPoly2;
+  }
+
+  // Test knobs
+  int print_limit = 20;
+  int dma_ready_percent = 80;
+  int rr_ready_percent = 60;
+  int alloc_ready_percent = 80;
+  int cpl_ready_percent = 70;
+  int commit_percent = 50;
+  bool change_tables = false;
+
+  void reset() {
+    dut_->rst_n = 0;
+    dut_->clk = 0;
+    dut_->eval();
+    dut_->clk = 1;
+    dut_->eval();
+    dut_->clk = 0;
+    dut_->eval();
+    dut_->rst_n = 1;
+    for (unsigned q = 0; q < kQueues; q++) {
+      set_bits(dut_->regs_ctx_sq_base, 40 * q, 40, ring_base(q));
+      set_bits(dut_->regs_ctx_sq_size_log2, 4 * q, 4, ring_log2_[q]);
+      set_bits(dut_->regs_ctx_sq_tail, 13 * q, 13, 0);
+    }
+    dut_->regs_ctx_enable = (1u << kQueues) - 1;
+    drive_tables();
+  }
+
+  void set_ring_log2(unsigned q, unsigned log2) {
+    ring_log2_[q] = log2;
+    set_bits(dut_->regs_ctx_sq_size_log2, 4 * q, 4, log2);
+  }
+
+  // Writes a descriptor into the ring of queue q and rings the doorbell
+  bool submit(unsigned q, const ctx_ref::Descriptor& desc, bool fetch_error = false) {
+    const unsigned size = 1u << ring_log2_[q];
+    const unsigned used = (tail_[q] - head_seen_[q]) & (2 * size - 1);
+    if (used >= size) return false;
+    Job job;
+    job.queue = q;
+    job.sq_index = tail_[q] & (size - 1);
+    job.desc = desc;
+    job.fetch_error = fetch_error;
+    const auto words = desc.pack();
+    job.reason = fetch_error ? 0 : ctx_ref::validate(words);
+    const uint64_t addr = ring_base(q) + 64ull * job.sq_index;
+    memory_[addr] = words;
+    if (fetch_error)
+      error_addr_.insert(addr);
+    else
+      error_addr_.erase(addr);
+    submitted_[q].push_back(job);
+    tail_[q] = (tail_[q] + 1) & (2 * size - 1);
+    set_bits(dut_->regs_ctx_sq_tail, 13 * q, 13, tail_[q]);
+    return true;
+  }
+
+  unsigned outstanding() const {
+    unsigned total = 0;
+    for (unsigned q = 0; q < kQueues; q++) total += submitted_[q].size() + accepted_[q].size();
+    return total;
+  }
+
+  // Runs until every submitted job completed or the watchdog fires
+  bool run_until_drained(uint64_t limit) {
+    uint64_t start = cycle_;
+    while (outstanding() && cycle_ - start < limit) step();
+    for (int i = 0; i < 20; i++) step();
+    if (outstanding()) fail("watchdog: " + std::to_string(outstanding()) + " jobs left");
+    if (!dut_->ctx_regs_idle) fail("idle low after the last completion");
+    return outstanding() == 0;
+  }
+
+  void step() {
+    drive();
+    dut_->clk = 0;
+    dut_->eval();
+    observe();
+    dut_->clk = 1;
+    dut_->eval();
+    cycle_++;
+    const int errors = Verilated::threadContextp()->errorCount();
+    if (errors != assertion_errors_) {
+      fail("assertion failed");
+      assertion_errors_ = errors;
+    }
+  }
+
+  void fail(const std::string& message) {
+    if (failures_ < print_limit) std::printf("  cycle %llu: %s\n", (unsigned long long)cycle_, message.c_str());
+    failures_++;
+  }
+  int failures() const { return failures_; }
+  unsigned completed() const { return completed_; }
+
+  std::function<void(Job&)> on_rr_job;   // decide rr errors for a job
+  std::function<void(Job&)> on_dec_job;  // decide the decoder report for a job
+
+ private:
+  static std::array<unsigned, 32> lte_colperm() {
+    return {0, 16, 8, 24, 4, 20, 12, 28, 2, 18, 10, 26, 6, 22, 14, 30,
+            1, 17, 9, 25, 5, 21, 13, 29, 3, 19, 11, 27, 7, 23, 15, 31};
+  }
+  static uint64_t ring_base(unsigned q) { return 0x10000000ull + 0x100000ull * q; }
+
+  void drive_tables() {
+    set_bits(dut_->regs_ctx_crc_poly1, 0, 24, poly1_);
+    set_bits(dut_->regs_ctx_crc_poly2, 0, 24, poly2_);
+    for (unsigned c = 0; c < 32; c++) set_bits(dut_->regs_ctx_colperm, 5 * c, 5, colperm_[c]);
+  }
+
+  void drive() {
+    // Live tables move now and then
+    if (change_tables && rng_() % 50 == 0) {
+      poly1_ = rng_() & 0xFFFFFF;
+      poly2_ = rng_() & 0xFFFFFF;
+      for (unsigned c = 0; c < 32; c++) colperm_[c] = rng_() % 32;
+      drive_tables();
+    }
+
+    // Queue manager: accept one eligible head, round-robin
+    dut_->regs_ctx_accept_valid = 0;
+    for (unsigned offset = 0; offset < kQueues; offset++) {
+      const unsigned q = (rr_queue_ + offset) % kQueues;
+      if (!get_bits(dut_->ctx_regs_head_valid, q, 1)) continue;
+      const unsigned cls = get_bits(dut_->ctx_regs_head_class, 2 * q, 2);
+      if (cls == 0 && !dut_->ctx_regs_room_decode) continue;
+      if (cls == 1) continue;
+      if (rng_() % 4 == 0) continue;
+      dut_->regs_ctx_accept_valid = 1;
+      dut_->regs_ctx_accept_queue = q;
+      rr_queue_ = (q + 1) % kQueues;
+      break;
+    }
+
+    // Descriptor DMA client
+    dut_->dma_ctx_desc_req_ready = percent(dma_ready_percent);
+    dut_->dma_ctx_desc_valid = 0;
+    if (!beats_.empty() && beats_.front().due <= cycle_) {
+      const Beat& beat = beats_.front();
+      dut_->dma_ctx_desc_valid = 1;
+      for (unsigned i = 0; i < kDataW / 32; i++) {
+        set_bits(dut_->dma_ctx_desc_data, 32 * i, 32, beat.words[i]);
+      }
+      dut_->dma_ctx_desc_last = beat.last;
+      dut_->dma_ctx_desc_resp = beat.resp;
+    }
+
+    // Region allocation and rate recovery
+    dut_->cb_ctx_alloc_ready = percent(alloc_ready_percent);
+    dut_->cb_ctx_alloc_base = cb_next_;
+    dut_->rr_ctx_job_ready = percent(rr_ready_percent);
+    dut_->rr_ctx_done_valid = 0;
+    if (!rr_busy_.empty() && rr_busy_.front().second <= cycle_) {
+      Job& job = *rr_busy_.front().first;
+      dut_->rr_ctx_done_valid = 1;
+      uint32_t done = 0;
+      set_bits(done, 10, 3, rr_slot_.front());
+      set_bits(done, 9, 1, job.rr_error);
+      set_bits(done, 1, 8, job.rr_reason);
+      set_bits(done, 0, 1, job.harq_partial);
+      dut_->rr_ctx_done = done;
+    }
+
+    // Decoder
+    dut_->dec_ctx_commit = 0;
+    if (dut_->ctx_dec_cfg_valid && dec_busy_.size() < 2 && percent(commit_percent)) {
+      dut_->dec_ctx_commit = 1;
+    }
+    dut_->dec_ctx_result_valid = 0;
+    if (!dec_busy_.empty() && dec_busy_.front().due <= cycle_) {
+      const Job& job = *dec_busy_.front().job;
+      dut_->dec_ctx_result_valid = 1;
+      uint32_t result = 0;
+      set_bits(result, 15, 3, dec_busy_.front().slot);
+      set_bits(result, 11, 4, job.iterations);
+      set_bits(result, 10, 1, job.crc_checked);
+      set_bits(result, 9, 1, job.crc_pass);
+      set_bits(result, 8, 1, job.dec_error);
+      set_bits(result, 0, 8, job.dec_reason);
+      dut_->dec_ctx_result = result;
+    }
+
+    dut_->ctx_regs_cpl_ready = percent(cpl_ready_percent);
+  }
+
+  void observe() {
+    // Acceptance
+    if (dut_->regs_ctx_accept_valid) {
+      const unsigned q = dut_->regs_ctx_accept_queue;
+      const unsigned cls = get_bits(dut_->ctx_regs_head_class, 2 * q, 2);
+      if (submitted_[q].empty()) {
+        fail("head held on queue " + std::to_string(q) + " without a descriptor");
+      } else {
+        Job job = submitted_[q].front();
+        submitted_[q].pop_front();
+        const bool expect_decode = !job.fetch_error && job.reason == 0 && job.desc.op == 0;
+        if ((cls == 0) != expect_decode || (cls != 0 && cls != 2)) {
+          fail("queue " + std::to_string(q) + " head class " + std::to_string(cls) +
+               ", reason " + std::to_string(job.reason));
+        }
+        job.poly = job.desc.crc == 1 ? poly1_ : job.desc.crc == 2 ? poly2_ : 0;
+        job.colperm = colperm_;
+        accepted_[q].push_back(job);
+        head_seen_[q] = (head_seen_[q] + 1) & ((2u << ring_log2_[q]) - 1);
+        if (cls == 0) decode_order_.push_back(&accepted_[q].back());
+      }
+    }
+
+    // Head index follows acceptance
+    for (unsigned q = 0; q < kQueues; q++) {
+      const unsigned head = get_bits(dut_->ctx_regs_sq_head, 13 * q, 13);
+      if (head != head_seen_[q] && !dut_->regs_ctx_accept_valid) {
+        fail("sq_head of queue " + std::to_string(q) + " is " + std::to_string(head) +
+             ", expected " + std::to_string(head_seen_[q]));
+      }
+    }
+
+    // Descriptor requests and beats
+    if (dut_->ctx_dma_desc_req_valid && dut_->dma_ctx_desc_req_ready) {
+      const uint64_t addr = dut_->ctx_dma_desc_req_addr;
+      if (dut_->ctx_dma_desc_req_beats != kBeats) fail("descriptor read of wrong length");
+      if (addr % 64) fail("unaligned descriptor read");
+      const auto found = memory_.find(addr);
+      if (found == memory_.end()) fail("descriptor read of unwritten address " + hex(addr));
+      const ctx_ref::Words words = found == memory_.end() ? ctx_ref::Words{} : found->second;
+      const bool error = error_addr_.count(addr) != 0;
+      const uint64_t due = std::max(cycle_ + 4 + rng_() % 30, last_due_);
+      last_due_ = due;
+      const unsigned error_beat = rng_() % kBeats;
+      for (unsigned b = 0; b < kBeats; b++) {
+        Beat beat;
+        for (unsigned i = 0; i < kDataW / 32; i++) beat.words[i] = words[b * (kDataW / 32) + i];
+        beat.last = b == kBeats - 1;
+        beat.resp = (error && b == error_beat) ? (rng_() % 2 ? 2 : 3) : 0;
+        beat.due = due + b;
+        beats_.push_back(beat);
+      }
+    }
+    if (dut_->dma_ctx_desc_valid && dut_->ctx_dma_desc_ready) beats_.pop_front();
+
+    // Region allocation
+    if (dut_->ctx_cb_alloc_valid && dut_->cb_ctx_alloc_ready) {
+      if (decode_order_.size() <= alloc_count_) {
+        fail("allocation without a decode job");
+      } else {
+        Job& job = *decode_order_[alloc_count_];
+        const auto d = derive(job);
+        if (dut_->ctx_cb_alloc_words != d.cb_words) {
+          fail("alloc words " + std::to_string(dut_->ctx_cb_alloc_words) + ", expected " +
+               std::to_string(d.cb_words) + " for K=" + std::to_string(job.desc.k));
+        }
+        job.cb_base = cb_next_;
+        cb_next_ = (cb_next_ + 37) % kCbPoolWords;
+        alloc_count_++;
+      }
+    }
+
+    // Rate recovery hand-over
+    if (dut_->ctx_rr_job_valid && dut_->rr_ctx_job_ready) {
+      if (decode_order_.size() <= rr_count_) {
+        fail("rate recovery job without a decode job");
+      } else {
+        Job& job = *decode_order_[rr_count_];
+        check_rr_job(job);
+        if (on_rr_job) on_rr_job(job);
+        rr_slot_.push_back(get_bits(dut_->ctx_rr_job, kRrJob.lsb("slot"), 3));
+        rr_busy_.push_back({&job, std::max(cycle_ + 3 + rng_() % 40, rr_last_due_)});
+        rr_last_due_ = rr_busy_.back().second;
+        rr_count_++;
+      }
+    }
+    if (dut_->rr_ctx_done_valid) {
+      rr_busy_.pop_front();
+      rr_slot_.pop_front();
+    }
+
+    // Decoder commit and results
+    if (dut_->dec_ctx_commit) {
+      if (decode_order_.size() <= commit_count_) {
+        fail("commit without a decode job");
+      } else {
+        Job& job = *decode_order_[commit_count_];
+        check_dec_cfg(job);
+        if (on_dec_job) on_dec_job(job);
+        const uint64_t due = std::max(cycle_ + 2 + rng_() % 60, dec_last_due_);
+        dec_last_due_ = due;
+        dec_busy_.push_back({&job, static_cast<unsigned>(get_bits(dut_->ctx_dec_cfg,
+                                                                   kDecCfg.lsb("slot"), 3)),
+                             due});
+        commit_count_++;
+      }
+    }
+    if (dut_->dec_ctx_result_valid) dec_busy_.pop_front();
+
+    // Completions
+    if (dut_->ctx_regs_cpl_valid && dut_->ctx_regs_cpl_ready) {
+      const unsigned q = dut_->ctx_regs_cpl_queue;
+      if (q >= kQueues || accepted_[q].empty()) {
+        fail("completion for queue " + std::to_string(q) + " with nothing accepted");
+      } else {
+        check_completion(accepted_[q].front());
+        // Keep pointers into accepted_ valid: decode_order_ entries are retired first
+        retire(q);
+      }
+    }
+  }
+
+  void retire(unsigned q) {
+    Job* job = &accepted_[q].front();
+    if (!decode_order_.empty() && decode_order_.front() == job) {
+      decode_order_.pop_front();
+      alloc_count_--;
+      rr_count_--;
+      commit_count_--;
+    }
+    accepted_[q].pop_front();
+    completed_++;
+  }
+
+  ctx_ref::Derived derive(const Job& job) const {
+    return ctx_ref::derive(kSiso, job.desc.k, job.desc.f1, job.desc.f2, job.desc.ncb,
+                           job.desc.rv);
+  }
+
+  void expect_field(const char* what, uint64_t seen, uint64_t expected, const Job& job) {
+    if (seen == expected) return;
+    fail(std::string(what) + " " + std::to_string(seen) + ", expected " +
+         std::to_string(expected) + " (K=" + std::to_string(job.desc.k) + " f1=" +
+         std::to_string(job.desc.f1) + " f2=" + std::to_string(job.desc.f2) + ")");
+  }
+
+  void check_rr_job(const Job& job) {
+    const auto& v = dut_->ctx_rr_job;
+    const auto d = derive(job);
+    auto field = [&](const char* name, unsigned width) {
+      return get_bits(v, kRrJob.lsb(name), width);
+    };
+    expect_field("rr k", field("k", 13), job.desc.k, job);
+    expect_field("rr filler", field("filler", 13), job.desc.filler, job);
+    expect_field("rr e", field("e", 20), job.desc.e, job);
+    expect_field("rr rv", field("rv", 2), job.desc.rv, job);
+    expect_field("rr rows", field("rows", 8), d.rows, job);
+    expect_field("rr ncb", field("ncb", 15), d.ncb, job);
+    expect_field("rr k0", field("k0", 15), d.k0, job);
+    expect_field("rr harq", field("harq", 2), job.desc.harq, job);
+    for (unsigned c = 0; c < 32; c++) {
+      expect_field("rr colperm", get_bits(v, kRrJob.lsb("colperm") + 5 * c, 5), job.colperm[c],
+                   job);
+    }
+    expect_field("rr p", field("p", 5), d.p, job);
+    expect_field("rr m", field("m", 13), d.m, job);
+    expect_field("rr cb_base", field("cb_base", 9), job.cb_base, job);
+    expect_field("rr llr_addr", field("llr_addr", 40), job.desc.in, job);
+    expect_field("rr harq_in_addr", field("harq_in_addr", 40), job.desc.harq_in, job);
+    expect_field("rr harq_out_addr", field("harq_out_addr", 40), job.desc.harq_out, job);
+  }
+
+  void check_dec_cfg(const Job& job) {
+    const auto& v = dut_->ctx_dec_cfg;
+    const auto d = derive(job);
+    auto field = [&](const char* name, unsigned width) {
+      return get_bits(v, kDecCfg.lsb(name), width);
+    };
+    expect_field("cfg skip", field("skip", 1), job.rr_error, job);
+    expect_field("cfg k", field("k", 13), job.desc.k, job);
+    expect_field("cfg p", field("p", 5), d.p, job);
+    expect_field("cfg m", field("m", 13), d.m, job);
+    expect_field("cfg windows", field("windows", 8), d.windows, job);
+    expect_field("cfg last_window_r4", field("last_window_r4", 5), d.last_window_r4, job);
+    expect_field("cfg f1", field("f1", 13), job.desc.f1, job);
+    expect_field("cfg f2", field("f2", 13), job.desc.f2, job);
+    for (unsigned b = 0; b < d.p; b++) {
+      expect_field("cfg lane_q0", get_bits(v, kDecCfg.lsb("lane_q0") + 4 * b, 4), d.lane_q0[b],
+                   job);
+      expect_field("cfg lane_c", get_bits(v, kDecCfg.lsb("lane_c") + 4 * b, 4), d.lane_c[b],
+                   job);
+    }
+    expect_field("cfg delta_q0", field("delta_q0", 4), d.delta_q0, job);
+    expect_field("cfg delta_r0", field("delta_r0", 13), d.delta_r0, job);
+    expect_field("cfg second_q", field("second_q", 4), d.second_q, job);
+    expect_field("cfg second_r", field("second_r", 13), d.second_r, job);
+    expect_field("cfg algo", field("algo", 1), job.desc.algo, job);
+    expect_field("cfg scale", field("scale", 5), job.desc.scale, job);
+    expect_field("cfg it_min", field("it_min", 4), job.desc.it_min, job);
+    expect_field("cfg it_max", field("it_max", 4), job.desc.it_max, job);
+    expect_field("cfg stop", field("stop", 2), job.desc.stop, job);
+    expect_field("cfg crc", field("crc", 2), job.desc.crc, job);
+    expect_field("cfg crc_poly", field("crc_poly", 24), job.poly, job);
+    expect_field("cfg cb_base", field("cb_base", 9), job.cb_base, job);
+    expect_field("cfg out_addr", field("out_addr", 40), job.desc.out, job);
+  }
+
+  void check_completion(const Job& job) {
+    const auto& v = dut_->ctx_regs_cpl;
+    unsigned status, reason, tag = job.desc.tag, k = job.desc.k;
+    unsigned iterations = 0, crc_pass = 0, crc_checked = 0, harq_partial = 0;
+    if (job.fetch_error) {
+      status = 5;
+      reason = 0;
+      tag = 0;
+      k = 0;
+    } else if (job.reason) {
+      status = 1;
+      reason = job.reason;
+    } else if (job.desc.op == 1) {
+      status = 1;
+      reason = ctx_ref::kOp;
+    } else {
+      status = (job.rr_error || job.dec_error) ? 4 : 0;
+      reason = job.rr_error ? job.rr_reason : job.dec_error ? job.dec_reason : 0;
+      iterations = job.iterations;
+      crc_pass = job.crc_pass;
+      crc_checked = job.crc_checked;
+      harq_partial = job.harq_partial;
+    }
+    expect_field("cpl status", get_bits(v, 0, 8), status, job);
+    expect_field("cpl reason", get_bits(v, 8, 8), reason, job);
+    expect_field("cpl tag", get_bits(v, 16, 16), tag, job);
+    expect_field("cpl sq_index", get_bits(v, 32, 16), job.sq_index, job);
+    expect_field("cpl iterations", get_bits(v, 48, 4), iterations, job);
+    expect_field("cpl crc_pass", get_bits(v, 52, 1), crc_pass, job);
+    expect_field("cpl crc_checked", get_bits(v, 53, 1), crc_checked, job);
+    expect_field("cpl harq_partial", get_bits(v, 54, 1), harq_partial, job);
+    expect_field("cpl reserved 1", get_bits(v, 55, 9), 0, job);
+    expect_field("cpl k", get_bits(v, 64, 13), k, job);
+    expect_field("cpl reserved 2", get_bits(v, 77, 51), 0, job);
+  }
+
+  bool percent(int chance) { return static_cast<int>(rng_() % 100) < chance; }
+  static std::string hex(uint64_t value) {
+    char text[32];
+    std::snprintf(text, sizeof text, "0x%llx", (unsigned long long)value);
+    return text;
+  }
+
+  struct Beat {
+    uint32_t words[8] = {};
+    bool last = false;
+    unsigned resp = 0;
+    uint64_t due = 0;
+  };
+  struct DecodeBusy {
+    Job* job;
+    unsigned slot;
+    uint64_t due;
+  };
+
+  std::mt19937_64 rng_;
+  std::unique_ptr<Vmct_desc_ctx> dut_;
+  uint64_t cycle_ = 0;
+  int failures_ = 0;
+  int assertion_errors_ = 0;
+  unsigned completed_ = 0;
+  unsigned ring_log2_[8] = {4, 4, 4, 4, 4, 4, 4, 4};
+  unsigned tail_[8] = {}, head_seen_[8] = {};
+  unsigned rr_queue_ = 0;
+  std::deque<Job> submitted_[8], accepted_[8];
+  std::deque<Job*> decode_order_;
+  size_t alloc_count_ = 0, rr_count_ = 0, commit_count_ = 0;
+  std::map<uint64_t, ctx_ref::Words> memory_;
+  std::set<uint64_t> error_addr_;
+  std::deque<Beat> beats_;
+  uint64_t last_due_ = 0, rr_last_due_ = 0, dec_last_due_ = 0;
+  unsigned cb_next_ = 0;
+  std::deque<std::pair<Job*, uint64_t>> rr_busy_;
+  std::deque<unsigned> rr_slot_;
+  std::deque<DecodeBusy> dec_busy_;
+  uint32_t poly1_, poly2_;
+  std::array<unsigned, 32> colperm_;
+};
+
+// Descriptor generators
+
+// The small build's region can outgrow the code block pool, so general tests stay below that
+bool region_fits(unsigned k) {
+  return ctx_ref::derive(kSiso, k, 1, 0, 0, 0).cb_words <= kCbPoolWords;
+}
+
+template <typename Rng>
+unsigned random_k(Rng& rng) {
+  unsigned k;
+  do {
+    k = 8 * (5 + rng() % 764);
+  } while (!region_fits(k));
+  return k;
+}
+
+std::vector<unsigned> prime_factors(unsigned k) {
+  std::vector<unsigned> primes;
+  for (unsigned p = 2; p * p <= k; p++) {
+    if (k % p) continue;
+    primes.push_back(p);
+    while (k % p == 0) k /= p;
+  }
+  if (k > 1) primes.push_back(k);
+  return primes;
+}
+
+template <typename Rng>
+void valid_pair(Rng& rng, unsigned k, unsigned& f1, unsigned& f2) {
+  do {
+    f1 = (rng() % (k / 2)) * 2 + 1;
+  } while (std::gcd(f1, k) != 1);
+  unsigned radical = 1;
+  for (unsigned p : prime_factors(k)) radical *= p;
+  const unsigned step = radical % 2 ? 2 * radical : radical;
+  f2 = (rng() % (k / step + 1)) * step;
+  if (f2 >= k) f2 = 0;
+}
+
+template <typename Rng>
+ctx_ref::Descriptor valid_decode(Rng& rng, unsigned k, unsigned tag) {
+  ctx_ref::Descriptor d;
+  d.op = 0;
+  d.k = k;
+  valid_pair(rng, k, d.f1, d.f2);
+  d.tag = tag;
+  d.algo = rng() % 2;
+  d.crc = rng() % 3;
+  d.stop = rng() % 4;
+  d.harq = rng() % 3;
+  d.rv = rng() % 4;
+  d.filler = rng() % 4 == 0 ? (rng() % 8) * 8 : 0;
+  d.e = k + rng() % (3 * k + 200);
+  const unsigned kw = ctx_ref::kw_of(k);
+  d.ncb = rng() % 2 ? 0 : k + rng() % (kw - k + 1);
+  d.scale = rng() % 17;
+  d.it_max = 1 + rng() % 15;
+  d.it_min = rng() % (d.it_max + 1);
+  d.in = (rng() % 0x1000000) * 64;
+  d.harq_in = (rng() % 0x1000000) * 64;
+  d.harq_out = (rng() % 0x1000000) * 64;
+  d.out = (rng() % 0x1000000) * 64;
+  return d;
+}
+
+// One descriptor for every validation reason, in rule order
+template <typename Rng>
+ctx_ref::Descriptor invalid_for(Rng& rng, unsigned reason, unsigned tag) {
+  ctx_ref::Descriptor d = valid_decode(rng, random_k(rng), tag);
+  switch (reason) {
+    case ctx_ref::kOp: d.op = 2 + rng() % 14; break;
+    case ctx_ref::kKRange: d.k = rng() % 2 ? 6152 : 44; break;
+    case ctx_ref::kF1Even: d.f1 &= ~1u; break;
+    case ctx_ref::kF2Odd: d.f2 |= 1; break;
+    case ctx_ref::kFRange: d.f1 = d.k + 1; break;
+    case ctx_ref::kQppNotPerm: d.k = 6136; d.f1 = 1; d.f2 = 2; break;
+    case ctx_ref::kEBelowK: d.e = d.k - 1; break;
+    case ctx_ref::kReserved: {
+      const unsigned pick = rng() % 4;
+      if (pick == 0) d.crc = 3;
+      else if (pick == 1) d.harq = 3;
+      else if (pick == 2) d.rsvd[5] = 1u << (rng() % 32);
+      else d.rsvd[9] = 1u << (8 + rng() % 24);
+      break;
+    }
+    case ctx_ref::kFiller: d.filler = d.k; break;
+    case ctx_ref::kNcb: d.ncb = d.k - 8; break;
+    case ctx_ref::kIter: d.it_max = 0; break;
+    case ctx_ref::kScale: d.scale = 17 + rng() % 15; break;
+    case ctx_ref::kAlign: d.out |= 8; break;
+  }
+  return d;
+}
+
+// Test bodies
+using Test = std::function<void(Bench&, std::mt19937_64&)>;
+
+void fill(Bench& bench, std::mt19937_64& rng, unsigned count,
+          const std::function<ctx_ref::Descriptor(unsigned)>& make,
+          const std::function<bool(unsigned)>& fetch_error = nullptr) {
+  unsigned sent = 0;
+  uint64_t guard = 0;
+  while (sent < count && guard++ < 2000000) {
+    const unsigned q = rng() % kQueues;
+    const bool error = fetch_error && fetch_error(sent);
+    if (bench.submit(q, make(sent), error)) sent++;
+    bench.step();
+  }
+  bench.run_until_drained(400000);
+}
+
+void test_reasons(Bench& bench, std::mt19937_64& rng) {
+  std::vector<unsigned> reasons;
+  for (unsigned round = 0; round < 6; round++)
+    for (unsigned reason = 1; reason <= 13; reason++) reasons.push_back(reason);
+  fill(bench, rng, reasons.size(),
+       [&](unsigned i) { return invalid_for(rng, reasons[i], 0x100 + i); });
+}
+
+void test_qpp_pairs(Bench& bench, std::mt19937_64& rng) {
+  // Valid pairs for random K, and pairs that break only the QPP rule where K allows it
+  fill(bench, rng, 200, [&](unsigned i) {
+    ctx_ref::Descriptor d = valid_decode(rng, random_k(rng), 0x400 + i);
+    const unsigned odd_prime = prime_factors(d.k).back();
+    if (i % 2 && odd_prime > 2) {
+      if (rng() % 2)
+        d.f2 = 2;
+      else
+        d.f1 = odd_prime;
+    }
+    return d;
+  });
+}
+
+void test_random_words(Bench& bench, std::mt19937_64& rng) {
+  fill(bench, rng, 150, [&](unsigned i) {
+    ctx_ref::Descriptor d = valid_decode(rng, random_k(rng), 0x800 + i);
+    // Flip a few random bits of the fields that validation reads
+    for (unsigned flips = rng() % 3; flips > 0; flips--) {
+      const unsigned word = rng() % 16;
+      d.rsvd[word] ^= 1u << (rng() % 32);
+    }
+    if (rng() % 2) d.op = rng() % 3;
+    return ctx_ref::unpack(d.pack());
+  });
+}
+
+std::vector<unsigned> every_k(bool fitting) {
+  std::vector<unsigned> sizes;
+  for (unsigned k = 40; k <= 6144; k += 8) {
+    if (region_fits(k) == fitting) sizes.push_back(k);
+  }
+  return sizes;
+}
+
+void test_every_k(Bench& bench, std::mt19937_64& rng) {
+  const auto sizes = every_k(true);
+  fill(bench, rng, sizes.size(), [&](unsigned i) { return valid_decode(rng, sizes[i], i); });
+}
+
+// Only in a build whose code block pool is too small for its largest regions
+void test_every_k_beyond_pool(Bench& bench, std::mt19937_64& rng) {
+  const auto sizes = every_k(false);
+  fill(bench, rng, sizes.size(), [&](unsigned i) { return valid_decode(rng, sizes[i], i); });
+}
+
+void test_fetch_errors(Bench& bench, std::mt19937_64& rng) {
+  fill(
+      bench, rng, 120,
+      [&](unsigned i) { return valid_decode(rng, random_k(rng), 0x1000 + i); },
+      [&](unsigned) { return rng() % 3 == 0; });
+}
+
+void test_dma_errors(Bench& bench, std::mt19937_64& rng) {
+  bench.on_rr_job = [&](Job& job) {
+    if (rng() % 3 == 0) {
+      job.rr_error = true;
+      job.rr_reason = (1 + rng() % 3) | (rng() % 2 ? 128 : 0);
+      job.harq_partial = rng() % 2;
+    }
+  };
+  bench.on_dec_job = [&](Job& job) {
+    job.iterations = 1 + rng() % 15;
+    job.crc_checked = job.desc.crc != 0;
+    job.crc_pass = job.crc_checked && rng() % 2;
+    if (rng() % 4 == 0) {
+      job.dec_error = true;
+      job.dec_reason = 4 | (rng() % 2 ? 128 : 0);
+    }
+  };
+  fill(bench, rng, 150,
+       [&](unsigned i) { return valid_decode(rng, random_k(rng), 0x2000 + i); });
+}
+
+void test_tables(Bench& bench, std::mt19937_64& rng) {
+  bench.change_tables = true;
+  fill(bench, rng, 150,
+       [&](unsigned i) { return valid_decode(rng, random_k(rng), 0x3000 + i); });
+}
+
+void test_mixed_backpressure(Bench& bench, std::mt19937_64& rng) {
+  bench.dma_ready_percent = 20;
+  bench.rr_ready_percent = 10;
+  bench.cpl_ready_percent = 15;
+  bench.commit_percent = 10;
+  bench.alloc_ready_percent = 30;
+  bench.on_dec_job = [&](Job& job) { job.iterations = 1 + rng() % 8; };
+  for (unsigned q = 0; q < kQueues; q++) bench.set_ring_log2(q, q % 3);
+  fill(
+      bench, rng, 300,
+      [&](unsigned i) {
+        if (rng() % 3 == 0) return invalid_for(rng, 1 + rng() % 13, 0x4000 + i);
+        return valid_decode(rng, rng() % 2 ? 40 + 8 * (rng() % 10) : random_k(rng), 0x4000 + i);
+      },
+      [&](unsigned) { return rng() % 10 == 0; });
+}
+
+void test_encode_refused(Bench& bench, std::mt19937_64& rng) {
+  fill(bench, rng, 40, [&](unsigned i) {
+    ctx_ref::Descriptor d = valid_decode(rng, random_k(rng), 0x5000 + i);
+    d.op = 1;
+    return d;
+  });
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Verilated::threadContextp()->errorLimit(1000000);
+  std::vector<std::pair<const char*, Test>> tests = {
+      {"reasons", test_reasons},
+      {"qpp_pairs", test_qpp_pairs},
+      {"random_words", test_random_words},
+      {"every_k", test_every_k},
+      {"fetch_errors", test_fetch_errors},
+      {"dma_errors", test_dma_errors},
+      {"tables", test_tables},
+      {"mixed_backpressure", test_mixed_backpressure},
+      {"encode_refused", test_encode_refused},
+  };
+  if (!every_k(false).empty()) tests.push_back({"every_k_beyond_pool", test_every_k_beyond_pool});
+  const char* only = argc > 1 && argv[argc - 1][0] != '+' ? argv[argc - 1] : nullptr;
+  Stats stats;
+  uint64_t seed = 1;
+  for (const auto& [name, body] : tests) {
+    seed++;
+    if (only && std::string(only) != name) continue;
+    std::mt19937_64 rng(seed * 7919);
+    Bench bench(seed);
+    if (std::getenv("CTX_TB_PRINT_ALL")) bench.print_limit = 1 << 30;
+    bench.reset();
+    body(bench, rng);
+    const bool ok = bench.failures() == 0 && bench.completed() > 0;
+    if (ok) {
+      std::printf("PASS %s (%u completions)\n", name, bench.completed());
+      stats.passed++;
+    } else {
+      std::printf("FAIL %s: %d mismatches, %u completions\n", name, bench.failures(),
+                  bench.completed());
+      stats.failed++;
+    }
+  }
+  std::printf("%d passed, %d failed\n", stats.passed, stats.failed);
+  return stats.failed ? 1 : 0;
+}

@@ -1,0 +1,453 @@
+// Descriptor and context unit.
+// Every queue gets its head descriptor prefetched and validated, and the
+// queue manager accepts heads from here. Decode jobs go to the job table,
+// which prepares them for rate recovery and the decoder, while refused and
+// unreadable descriptors only wait for their turn to complete. All accepted
+// jobs retire through one queue in acceptance order.
+module mct_desc_ctx
+  import mct_pkg::*;
+  import mct_desc_ctx_pkg::*;
+#(
+    parameter int unsigned NumSiso   = 16,
+    parameter int unsigned NumQueues = 8,
+    parameter int unsigned AxiDataW  = 256
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Queue manager
+    input  logic        [   NumQueues-1:0]               regs_ctx_enable,
+    input  logic        [   NumQueues-1:0][   AddrW-1:0] regs_ctx_sq_base,
+    input  logic        [   NumQueues-1:0][         3:0] regs_ctx_sq_size_log2,
+    input  logic        [   NumQueues-1:0][RingIdxW-1:0] regs_ctx_sq_tail,
+    output logic        [   NumQueues-1:0][RingIdxW-1:0] ctx_regs_sq_head,
+    output logic        [   NumQueues-1:0]               ctx_regs_head_valid,
+    output head_class_e [   NumQueues-1:0]               ctx_regs_head_class,
+    output logic        [   NumQueues-1:0]               ctx_regs_fetch_busy,
+    output logic                                         ctx_regs_room_decode,
+    output logic                                         ctx_regs_room_encode,
+    input  logic                                         regs_ctx_accept_valid,
+    input  logic        [    QueueIdW-1:0]               regs_ctx_accept_queue,
+    output logic                                         ctx_regs_cpl_valid,
+    input  logic                                         ctx_regs_cpl_ready,
+    output logic        [    QueueIdW-1:0]               ctx_regs_cpl_queue,
+    output cpl_t                                         ctx_regs_cpl,
+    output logic                                         ctx_regs_idle,
+    input  logic        [        CrcW-1:0]               regs_ctx_crc_poly1,
+    input  logic        [        CrcW-1:0]               regs_ctx_crc_poly2,
+    input  logic        [SubblockCols-1:0][         4:0] regs_ctx_colperm,
+
+    // Descriptor read client
+    output logic                 ctx_dma_desc_req_valid,
+    input  logic                 dma_ctx_desc_req_ready,
+    output logic [    AddrW-1:0] ctx_dma_desc_req_addr,
+    output logic [DmaBeatsW-1:0] ctx_dma_desc_req_beats,
+    input  logic                 dma_ctx_desc_valid,
+    output logic                 ctx_dma_desc_ready,
+    input  logic [ AxiDataW-1:0] dma_ctx_desc_data,
+    input  logic                 dma_ctx_desc_last,
+    input  logic [          1:0] dma_ctx_desc_resp,
+
+    // Code block buffer and rate recovery
+    output logic                     ctx_cb_alloc_valid,
+    input  logic                     cb_ctx_alloc_ready,
+    output logic       [CbAddrW-1:0] ctx_cb_alloc_words,
+    input  logic       [CbAddrW-1:0] cb_ctx_alloc_base,
+    output logic                     ctx_rr_job_valid,
+    input  logic                     rr_ctx_job_ready,
+    output rr_job_t                  ctx_rr_job,
+    input  logic                     rr_ctx_done_valid,
+    input  rr_result_t               rr_ctx_done,
+
+    // Decoder
+    output logic        ctx_dec_cfg_valid,
+    output dec_cfg_t    ctx_dec_cfg,
+    output logic        ctx_dec_pending,
+    input  logic        dec_ctx_commit,
+    input  logic        dec_ctx_result_valid,
+    input  dec_result_t dec_ctx_result
+);
+
+  // Refused heads that may wait for their completion at one time
+  localparam int unsigned ErrorSlots = 8;
+  localparam int unsigned ErrorCountW = $clog2(ErrorSlots + 1);
+  localparam int unsigned RetireDepth = JobSlots + ErrorSlots;
+  localparam int unsigned RetirePtrW = $clog2(RetireDepth) + 1;
+
+  typedef enum logic [1:0] {
+    SLOT_EMPTY,
+    SLOT_FETCHING,
+    SLOT_WAITING,
+    SLOT_HELD
+  } slot_state_e;
+
+  typedef struct packed {
+    logic                 decode;
+    logic [QueueIdW-1:0]  queue_index;
+    logic [RingSlotW-1:0] sq_index;
+    logic [15:0]          tag;
+    logic [KW-1:0]        k;
+    logic                 fetch_error;
+    logic [7:0]           reason;
+  } retire_entry_t;
+
+  // Head prefetch
+  logic        [NumQueues-1:0]               fetch_want;
+  logic                                      fetch_issue_valid;
+  logic        [ QueueIdW-1:0]               fetch_issue_queue;
+  logic                                      fetched_valid;
+  logic                                      fetched_ready;
+  logic        [ QueueIdW-1:0]               fetched_queue;
+  desc_t                                     fetched_desc;
+  logic                                      fetched_error;
+
+  slot_state_e [NumQueues-1:0]               head_state_q;
+  logic        [NumQueues-1:0]               head_error_q;
+  logic        [NumQueues-1:0]               head_fetch_error_q;
+  logic        [NumQueues-1:0][         7:0] head_reason_q;
+  ctx_desc_t                                 head_desc_q        [NumQueues];
+  logic        [NumQueues-1:0][RingIdxW-1:0] index_mask;
+  logic        [NumQueues-1:0][RingIdxW-1:0] sq_head_next;
+
+  for (genvar queue_index = 0; queue_index < NumQueues; queue_index++) begin : g_want
+    assign fetch_want[queue_index] = regs_ctx_enable[queue_index] &&
+        (head_state_q[queue_index] == SLOT_EMPTY) &&
+        (ctx_regs_sq_head[queue_index] != regs_ctx_sq_tail[queue_index]);
+    assign index_mask[queue_index] =
+        (RingIdxW'(2) << regs_ctx_sq_size_log2[queue_index]) - RingIdxW'(1);
+    assign sq_head_next[queue_index] =
+        (ctx_regs_sq_head[queue_index] + 1'b1) & index_mask[queue_index];
+  end
+
+  mct_desc_ctx_fetch #(
+      .NumQueues(NumQueues),
+      .AxiDataW (AxiDataW)
+  ) u_fetch (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .fetch_want            (fetch_want),
+      .regs_ctx_sq_base      (regs_ctx_sq_base),
+      .regs_ctx_sq_size_log2 (regs_ctx_sq_size_log2),
+      .sq_head               (ctx_regs_sq_head),
+      .fetch_issue_valid     (fetch_issue_valid),
+      .fetch_issue_queue     (fetch_issue_queue),
+      .ctx_dma_desc_req_valid(ctx_dma_desc_req_valid),
+      .dma_ctx_desc_req_ready(dma_ctx_desc_req_ready),
+      .ctx_dma_desc_req_addr (ctx_dma_desc_req_addr),
+      .ctx_dma_desc_req_beats(ctx_dma_desc_req_beats),
+      .dma_ctx_desc_valid    (dma_ctx_desc_valid),
+      .ctx_dma_desc_ready    (ctx_dma_desc_ready),
+      .dma_ctx_desc_data     (dma_ctx_desc_data),
+      .dma_ctx_desc_last     (dma_ctx_desc_last),
+      .dma_ctx_desc_resp     (dma_ctx_desc_resp),
+      .fetched_valid         (fetched_valid),
+      .fetched_ready         (fetched_ready),
+      .fetched_queue         (fetched_queue),
+      .fetched_desc          (fetched_desc),
+      .fetched_error         (fetched_error)
+  );
+
+  // Validation
+  logic                       head_load_valid;
+  logic        [QueueIdW-1:0] head_load_queue;
+  ctx_desc_t                  head_load_desc;
+  logic                       check_done_valid;
+  logic        [QueueIdW-1:0] check_done_queue;
+  head_class_e                check_done_class;
+  logic                       check_done_fetch_error;
+  logic        [         7:0] check_done_reason;
+
+  mct_desc_ctx_check u_check (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .fetched_valid         (fetched_valid),
+      .fetched_ready         (fetched_ready),
+      .fetched_queue         (fetched_queue),
+      .fetched_desc          (fetched_desc),
+      .fetched_error         (fetched_error),
+      .head_load_valid       (head_load_valid),
+      .head_load_queue       (head_load_queue),
+      .head_load_desc        (head_load_desc),
+      .check_done_valid      (check_done_valid),
+      .check_done_queue      (check_done_queue),
+      .check_done_class      (check_done_class),
+      .check_done_fetch_error(check_done_fetch_error),
+      .check_done_reason     (check_done_reason)
+  );
+
+  // A refused head shows only once a retire entry is set aside for it, so a
+  // held head never has to be withdrawn when the retire queue fills up.
+  logic [ErrorCountW-1:0] error_count_q;
+  logic                   publish_valid;
+  logic [   QueueIdW-1:0] publish_queue;
+  logic                   error_retired;
+
+  always_comb begin
+    publish_valid = 1'b0;
+    publish_queue = '0;
+    for (int queue_index = NumQueues - 1; queue_index >= 0; queue_index--) begin
+      if (head_state_q[queue_index] == SLOT_WAITING) begin
+        publish_valid = (error_count_q < ErrorCountW'(ErrorSlots));
+        publish_queue = QueueIdW'(queue_index);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_count_q <= '0;
+    end else begin
+      error_count_q <= error_count_q + ErrorCountW'(publish_valid) - ErrorCountW'(error_retired);
+    end
+  end
+
+  // Head state per queue
+  logic                      accept;
+  logic      [ QueueIdW-1:0] accept_queue;
+  logic      [RingSlotW-1:0] accept_sq_index;
+  logic                      accept_decode;
+  ctx_desc_t                 accept_desc;
+  logic                      accept_fetch_error;
+  logic      [          7:0] accept_reason;
+
+  assign accept = regs_ctx_accept_valid;
+  assign accept_queue = regs_ctx_accept_queue;
+
+  always_comb begin
+    logic [RingIdxW-1:0] slot_mask;
+    slot_mask = '0;
+    accept_decode = 1'b0;
+    accept_desc = '0;
+    accept_fetch_error = 1'b0;
+    accept_reason = '0;
+    accept_sq_index = '0;
+    for (int queue_index = 0; queue_index < NumQueues; queue_index++) begin
+      if (accept_queue == QueueIdW'(queue_index)) begin
+        slot_mask = (RingIdxW'(1) << regs_ctx_sq_size_log2[queue_index]) - RingIdxW'(1);
+        accept_sq_index = RingSlotW'(ctx_regs_sq_head[queue_index] & slot_mask);
+        accept_decode = !head_error_q[queue_index];
+        accept_desc = head_desc_q[queue_index];
+        accept_fetch_error = head_fetch_error_q[queue_index];
+        accept_reason = head_reason_q[queue_index];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int queue_index = 0; queue_index < NumQueues; queue_index++) begin
+        head_state_q[queue_index] <= SLOT_EMPTY;
+        head_error_q[queue_index] <= 1'b0;
+        ctx_regs_sq_head[queue_index] <= '0;
+      end
+    end else begin
+      for (int queue_index = 0; queue_index < NumQueues; queue_index++) begin
+        case (head_state_q[queue_index])
+          SLOT_EMPTY: begin
+            if (fetch_issue_valid && fetch_issue_queue == QueueIdW'(queue_index)) begin
+              head_state_q[queue_index] <= SLOT_FETCHING;
+            end
+          end
+          SLOT_FETCHING: begin
+            if (check_done_valid && check_done_queue == QueueIdW'(queue_index)) begin
+              head_state_q[queue_index] <=
+                  (check_done_class == HEAD_ERROR) ? SLOT_WAITING : SLOT_HELD;
+              head_error_q[queue_index] <= (check_done_class == HEAD_ERROR);
+            end
+          end
+          SLOT_WAITING: begin
+            if (publish_valid && publish_queue == QueueIdW'(queue_index)) begin
+              head_state_q[queue_index] <= SLOT_HELD;
+            end
+          end
+          default: begin
+            if (accept && accept_queue == QueueIdW'(queue_index)) begin
+              head_state_q[queue_index] <= SLOT_EMPTY;
+              ctx_regs_sq_head[queue_index] <= sq_head_next[queue_index];
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int queue_index = 0; queue_index < NumQueues; queue_index++) begin
+      if (head_load_valid && head_load_queue == QueueIdW'(queue_index)) begin
+        head_desc_q[queue_index] <= head_load_desc;
+      end
+      if (check_done_valid && check_done_queue == QueueIdW'(queue_index)) begin
+        ctx_regs_head_class[queue_index] <= check_done_class;
+        head_fetch_error_q[queue_index] <= check_done_fetch_error;
+        head_reason_q[queue_index] <= check_done_reason;
+      end
+    end
+  end
+
+  for (genvar queue_index = 0; queue_index < NumQueues; queue_index++) begin : g_status
+    assign ctx_regs_head_valid[queue_index] = (head_state_q[queue_index] == SLOT_HELD);
+    assign ctx_regs_fetch_busy[queue_index] = (head_state_q[queue_index] == SLOT_FETCHING) ||
+        (head_state_q[queue_index] == SLOT_WAITING);
+  end
+
+  // Job table, setup and the decoder side
+  logic                      jobs_room;
+  logic                      jobs_empty;
+  logic                      setup_start_valid;
+  logic                      setup_start_ready;
+  logic       [      KW-1:0] setup_k;
+  logic       [      KW-1:0] setup_f1;
+  logic       [      KW-1:0] setup_f2;
+  logic       [    NcbW-1:0] setup_ncb;
+  logic       [     RvW-1:0] setup_rv;
+  logic                      setup_done_valid;
+  ctx_setup_t                setup_result;
+  logic                      retire_valid;
+  logic       [QueueIdW-1:0] retire_queue;
+  cpl_t                      retire_cpl;
+  logic                      retire_take;
+
+  mct_desc_ctx_setup #(
+      .NumSiso(NumSiso)
+  ) u_setup (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .setup_start_valid(setup_start_valid),
+      .setup_start_ready(setup_start_ready),
+      .setup_k          (setup_k),
+      .setup_f1         (setup_f1),
+      .setup_f2         (setup_f2),
+      .setup_ncb        (setup_ncb),
+      .setup_rv         (setup_rv),
+      .setup_done_valid (setup_done_valid),
+      .setup_result     (setup_result)
+  );
+
+  mct_desc_ctx_jobs u_jobs (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .accept_valid        (accept && accept_decode),
+      .accept_queue        (accept_queue),
+      .accept_sq_index     (accept_sq_index),
+      .accept_desc         (accept_desc),
+      .regs_ctx_crc_poly1  (regs_ctx_crc_poly1),
+      .regs_ctx_crc_poly2  (regs_ctx_crc_poly2),
+      .regs_ctx_colperm    (regs_ctx_colperm),
+      .jobs_room           (jobs_room),
+      .jobs_empty          (jobs_empty),
+      .setup_start_valid   (setup_start_valid),
+      .setup_start_ready   (setup_start_ready),
+      .setup_k             (setup_k),
+      .setup_f1            (setup_f1),
+      .setup_f2            (setup_f2),
+      .setup_ncb           (setup_ncb),
+      .setup_rv            (setup_rv),
+      .setup_done_valid    (setup_done_valid),
+      .setup_result        (setup_result),
+      .ctx_cb_alloc_valid  (ctx_cb_alloc_valid),
+      .cb_ctx_alloc_ready  (cb_ctx_alloc_ready),
+      .ctx_cb_alloc_words  (ctx_cb_alloc_words),
+      .cb_ctx_alloc_base   (cb_ctx_alloc_base),
+      .ctx_rr_job_valid    (ctx_rr_job_valid),
+      .rr_ctx_job_ready    (rr_ctx_job_ready),
+      .ctx_rr_job          (ctx_rr_job),
+      .rr_ctx_done_valid   (rr_ctx_done_valid),
+      .rr_ctx_done         (rr_ctx_done),
+      .ctx_dec_cfg_valid   (ctx_dec_cfg_valid),
+      .ctx_dec_cfg         (ctx_dec_cfg),
+      .ctx_dec_pending     (ctx_dec_pending),
+      .dec_ctx_commit      (dec_ctx_commit),
+      .dec_ctx_result_valid(dec_ctx_result_valid),
+      .dec_ctx_result      (dec_ctx_result),
+      .retire_valid        (retire_valid),
+      .retire_queue        (retire_queue),
+      .retire_cpl          (retire_cpl),
+      .retire_take         (retire_take)
+  );
+
+  assign ctx_regs_room_decode = jobs_room;
+  assign ctx_regs_room_encode = 1'b0;
+
+  // Retire queue in acceptance order
+  retire_entry_t                  retire_q        [RetireDepth];
+  logic          [RetirePtrW-1:0] retire_wr_q;
+  logic          [RetirePtrW-1:0] retire_rd_q;
+  retire_entry_t                  retire_head;
+  logic                           retire_nonempty;
+  logic                           cpl_load;
+
+  function automatic logic [RetirePtrW-1:0] retire_advance(logic [RetirePtrW-1:0] ptr);
+    logic [RetirePtrW-2:0] index;
+    index = ptr[RetirePtrW-2:0];
+    if (int'(index) == RetireDepth - 1) begin
+      return {~ptr[RetirePtrW-1], {(RetirePtrW - 1) {1'b0}}};
+    end
+    return ptr + 1'b1;
+  endfunction
+
+  assign retire_head = retire_q[retire_rd_q[RetirePtrW-2:0]];
+  assign retire_nonempty = (retire_wr_q != retire_rd_q);
+  assign cpl_load = retire_nonempty && (!retire_head.decode || retire_valid) &&
+      (!ctx_regs_cpl_valid || ctx_regs_cpl_ready);
+  assign retire_take = cpl_load && retire_head.decode;
+  assign error_retired = cpl_load && !retire_head.decode;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_wr_q <= '0;
+      retire_rd_q <= '0;
+    end else begin
+      if (accept) begin
+        retire_wr_q <= retire_advance(retire_wr_q);
+      end
+      if (cpl_load) begin
+        retire_rd_q <= retire_advance(retire_rd_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      retire_q[retire_wr_q[RetirePtrW-2:0]] <= '{
+          decode: accept_decode,
+          queue_index: accept_queue,
+          sq_index: accept_sq_index,
+          tag: accept_desc.tag,
+          k: accept_desc.k,
+          fetch_error: accept_fetch_error,
+          reason: accept_reason
+      };
+    end
+  end
+
+  // Completion towards the queue manager
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_regs_cpl_valid <= 1'b0;
+    end else if (cpl_load) begin
+      ctx_regs_cpl_valid <= 1'b1;
+    end else if (ctx_regs_cpl_ready) begin
+      ctx_regs_cpl_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cpl_load) begin
+      if (retire_head.decode) begin
+        ctx_regs_cpl_queue <= retire_queue;
+        ctx_regs_cpl <= retire_cpl;
+      end else begin
+        ctx_regs_cpl_queue <= retire_head.queue_index;
+        ctx_regs_cpl <= '0;
+        ctx_regs_cpl.status <= retire_head.fetch_error ? CPL_FETCH_ERR : CPL_INVALID;
+        ctx_regs_cpl.reason <= retire_head.reason;
+        ctx_regs_cpl.tag <= retire_head.tag;
+        ctx_regs_cpl.sq_index <= 16'(retire_head.sq_index);
+        ctx_regs_cpl.k <= retire_head.k;
+      end
+    end
+  end
+
+  assign ctx_regs_idle = !retire_nonempty && !ctx_regs_cpl_valid && jobs_empty;
+
+endmodule

@@ -1,0 +1,365 @@
+// Derived values of one decode job, computed bit-serially without a divider.
+// We first take K/2 modulo every candidate p at once to pick P, then divide
+// K by P while reducing f1, f2 and M modulo P from the same bit stream. The
+// last phase runs the lane recurrences for the QPP seeds, the two small
+// quotients by M and the code block region size. A job takes about 50 cycles
+// whatever its K.
+module mct_desc_ctx_setup
+  import mct_pkg::*;
+  import mct_desc_ctx_pkg::*;
+#(
+    parameter int unsigned NumSiso = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic            setup_start_valid,
+    output logic            setup_start_ready,
+    input  logic [  KW-1:0] setup_k,
+    input  logic [  KW-1:0] setup_f1,
+    input  logic [  KW-1:0] setup_f2,
+    input  logic [NcbW-1:0] setup_ncb,
+    input  logic [ RvW-1:0] setup_rv,
+
+    output logic       setup_done_valid,
+    output ctx_setup_t setup_result
+);
+
+  localparam int unsigned ScanCycles = HalfKW;
+  localparam int unsigned DivideCycles = KW;
+  localparam int unsigned QuotientBits = 4;
+  localparam int unsigned RepeatW = 7;
+  localparam int unsigned LaneStart = QuotientBits + 1;
+  localparam int unsigned RegionBits = HalfKW;
+  localparam int unsigned RegionEnd = RegionBits + LaneCountW + 1;
+  localparam int unsigned FinishCycles =
+      (LaneStart + NumSiso > RegionEnd) ? LaneStart + NumSiso : RegionEnd;
+  localparam int unsigned StepW = 5;
+  localparam int unsigned ResidueW = SisoIdW + 1;
+  localparam int unsigned SpanW = 16;
+
+  typedef enum logic [2:0] {
+    SETUP_IDLE,
+    SETUP_SCAN,
+    SETUP_PICK,
+    SETUP_DIVIDE,
+    SETUP_FINISH
+  } setup_state_e;
+
+  // One step of a bit-serial residue: (2·r + bit) mod p with r below p
+  function automatic logic [ResidueW-1:0] residue_step(logic [ResidueW-1:0] residue, logic bit_in,
+                                                       logic [ResidueW-1:0] modulus);
+    logic [ResidueW:0] doubled;
+    doubled = {residue, bit_in};
+    if (doubled >= (ResidueW + 1)'(modulus)) begin
+      doubled = doubled - (ResidueW + 1)'(modulus);
+    end
+    return doubled[ResidueW-1:0];
+  endfunction
+
+  // Sum of two residues modulo p
+  function automatic logic [ResidueW-1:0] residue_add(
+      logic [ResidueW-1:0] a, logic [ResidueW-1:0] b, logic [ResidueW-1:0] modulus);
+    logic [ResidueW:0] sum;
+    sum = (ResidueW + 1)'(a) + (ResidueW + 1)'(b);
+    if (sum >= (ResidueW + 1)'(modulus)) begin
+      sum = sum - (ResidueW + 1)'(modulus);
+    end
+    return sum[ResidueW-1:0];
+  endfunction
+
+  setup_state_e             state_q;
+  logic         [StepW-1:0] step_q;
+  logic                     start;
+  logic                     phase_end;
+
+  assign setup_start_ready = (state_q == SETUP_IDLE);
+  assign start = setup_start_valid && setup_start_ready;
+
+  always_comb begin
+    case (state_q)
+      SETUP_SCAN:   phase_end = (int'(step_q) == ScanCycles - 1);
+      SETUP_PICK:   phase_end = 1'b1;
+      SETUP_DIVIDE: phase_end = (int'(step_q) == DivideCycles - 1);
+      SETUP_FINISH: phase_end = (int'(step_q) == FinishCycles - 1);
+      default:      phase_end = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= SETUP_IDLE;
+      step_q <= '0;
+      setup_done_valid <= 1'b0;
+    end else begin
+      setup_done_valid <= (state_q == SETUP_FINISH) && phase_end;
+      if (start) begin
+        state_q <= SETUP_SCAN;
+        step_q  <= '0;
+      end else if (phase_end) begin
+        step_q <= '0;
+        case (state_q)
+          SETUP_SCAN:   state_q <= SETUP_PICK;
+          SETUP_PICK:   state_q <= SETUP_DIVIDE;
+          SETUP_DIVIDE: state_q <= SETUP_FINISH;
+          default:      state_q <= SETUP_IDLE;
+        endcase
+      end else if (state_q != SETUP_IDLE) begin
+        step_q <= step_q + 1'b1;
+      end
+    end
+  end
+
+  // Job inputs
+  logic [KW-1:0] k_q;
+  logic [KW-1:0] f1_q;
+  logic [KW-1:0] f2_q;
+  logic [RvW-1:0] rv_q;
+  logic [RowsW-1:0] rows;
+  logic [NcbW-1:0] kw;
+
+  assign rows = RowsW'((setup_k + KW'(35)) >> 5);
+  assign kw   = NcbW'(rows) * NcbW'(96);
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      k_q <= setup_k;
+      f1_q <= setup_f1;
+      f2_q <= setup_f2;
+      rv_q <= setup_rv;
+      setup_result.rows <= rows;
+      setup_result.ncb <= (setup_ncb == '0) ? kw : setup_ncb;
+    end
+  end
+
+  // K/2 modulo every candidate lane count
+  logic [HalfKW-1:0] scan_bits_q;
+  logic [NumSiso-1:0][ResidueW-1:0] scan_residue_q;
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      scan_bits_q <= setup_k[KW-1:1];
+      scan_residue_q <= '0;
+    end else if (state_q == SETUP_SCAN) begin
+      scan_bits_q <= scan_bits_q << 1;
+      for (int unsigned lanes = 1; lanes <= NumSiso; lanes++) begin
+        scan_residue_q[lanes-1] <=
+            residue_step(scan_residue_q[lanes-1], scan_bits_q[HalfKW-1], ResidueW'(lanes));
+      end
+    end
+  end
+
+  // Repeat count of k0: ceil(Ncb / 8R)
+  logic [SpanW-1:0] repeat_rest_q;
+  logic [SpanW-1:0] repeat_step_q;
+  logic [QuotientBits-1:0] repeat_q;
+
+  always_ff @(posedge clk) begin
+    if (state_q == SETUP_SCAN && step_q == '0) begin
+      repeat_rest_q <= SpanW'(setup_result.ncb) + (SpanW'(setup_result.rows) << 3) - SpanW'(1);
+      repeat_step_q <= SpanW'(setup_result.rows) << (3 + QuotientBits - 1);
+      repeat_q <= '0;
+    end else if (state_q == SETUP_SCAN && int'(step_q) <= QuotientBits) begin
+      if (repeat_rest_q >= repeat_step_q) begin
+        repeat_rest_q <= repeat_rest_q - repeat_step_q;
+      end
+      repeat_q <= {repeat_q[QuotientBits-2:0], repeat_rest_q >= repeat_step_q};
+      repeat_step_q <= repeat_step_q >> 1;
+    end
+  end
+
+  // Lane count: the largest p with 2p | K and K/p at least 32
+  logic [LaneCountW-1:0] pick_p;
+
+  always_comb begin
+    pick_p = LaneCountW'(1);
+    for (int unsigned lanes = 2; lanes <= NumSiso; lanes++) begin
+      if (scan_residue_q[lanes-1] == '0 && (KW + 6)'(lanes) * (KW + 6)'(WindowSteps) <=
+          (KW + 6)'(k_q)) begin
+        pick_p = LaneCountW'(lanes);
+      end
+    end
+  end
+
+  // M = K / P together with f1, f2 and M modulo P
+  logic [ResidueW-1:0] p_q;
+  logic [KW-1:0] k_bits_q;
+  logic [KW-1:0] f1_bits_q;
+  logic [KW-1:0] f2_bits_q;
+  logic [ResidueW-1:0] divide_rest_q;
+  logic [KW-2:0] m_q;
+  logic [ResidueW-1:0] m_residue_q;
+  logic [ResidueW-1:0] f1_residue_q;
+  logic [ResidueW-1:0] f2_residue_q;
+  logic [KW-1:0] f_sum_q;
+  logic [KW-1:0] f_twice_q;
+  logic [RepeatW-1:0] k0_factor_q;
+  logic [NcbW-1:0] k0_q;
+  logic [ResidueW:0] divide_next;
+  logic divide_bit;
+  logic [KW-1:0] m_final;
+
+  assign divide_next = {divide_rest_q, k_bits_q[KW-1]};
+  assign divide_bit = (divide_next >= (ResidueW + 1)'(p_q));
+  assign m_final = {m_q, divide_bit};
+
+  logic [KW:0] f_sum_full;
+  logic [KW:0] f_twice_full;
+
+  assign f_sum_full   = (KW + 1)'(f1_q) + (KW + 1)'(f2_q);
+  assign f_twice_full = (KW + 1)'(f2_q) << 1;
+
+  always_ff @(posedge clk) begin
+    if (state_q == SETUP_PICK) begin
+      p_q <= ResidueW'(pick_p);
+      k_bits_q <= k_q;
+      f1_bits_q <= f1_q;
+      f2_bits_q <= f2_q;
+      divide_rest_q <= '0;
+      m_q <= '0;
+      m_residue_q <= '0;
+      f1_residue_q <= '0;
+      f2_residue_q <= '0;
+      k0_q <= '0;
+      k0_factor_q <= RepeatW'((RepeatW'(repeat_q) * RepeatW'(rv_q) + RepeatW'(1)) << 1);
+      f_sum_q <= (f_sum_full >= (KW + 1)'(k_q)) ? KW'(f_sum_full - (KW + 1)'(k_q)) :
+          KW'(f_sum_full);
+      f_twice_q <= (f_twice_full >= (KW + 1)'(k_q)) ? KW'(f_twice_full - (KW + 1)'(k_q)) :
+          KW'(f_twice_full);
+    end else if (state_q == SETUP_DIVIDE) begin
+      k_bits_q <= k_bits_q << 1;
+      f1_bits_q <= f1_bits_q << 1;
+      f2_bits_q <= f2_bits_q << 1;
+      divide_rest_q <= divide_bit ? ResidueW'(divide_next - (ResidueW + 1)'(p_q)) :
+          ResidueW'(divide_next);
+      m_q <= {m_q[KW-3:0], divide_bit};
+      m_residue_q <= residue_step(m_residue_q, divide_bit, p_q);
+      f1_residue_q <= residue_step(f1_residue_q, f1_bits_q[KW-1], p_q);
+      f2_residue_q <= residue_step(f2_residue_q, f2_bits_q[KW-1], p_q);
+      if (int'(step_q) < RepeatW) begin
+        k0_q <= (k0_q << 1) + (k0_factor_q[RepeatW-1] ? NcbW'(setup_result.rows) : '0);
+        k0_factor_q <= k0_factor_q << 1;
+      end
+    end
+  end
+
+  // Finish: g = f2·M mod P, lane seeds, quotients by M and the region size
+  logic [ResidueW-1:0] g_q;
+  logic [QuotientBits-1:0] g_bits_q;
+  logic [ResidueW-1:0] lane_value_q;
+  logic [ResidueW-1:0] lane_step_q;
+  logic [ResidueW-1:0] lane_step_step_q;
+  logic [ResidueW-1:0] lane_c_q;
+  logic [ResidueW-1:0] lane_c_step_q;
+  logic [SpanW-1:0] m_shifted_q;
+  logic [QuotientBits-1:0] delta_q_q;
+  logic [KW-1:0] delta_r_q;
+  logic [QuotientBits-1:0] second_q_q;
+  logic [KW-1:0] second_r_q;
+  logic [RegionBits-1:0] region_bits_q;
+  logic [ResidueW-1:0] region_rest_q;
+  logic [RegionBits-1:0] region_rows_q;
+  logic [KW-1:0] region_words_q;
+  logic [LaneCountW-1:0] region_p_q;
+  logic [ResidueW:0] region_next;
+  logic region_bit;
+  logic [ResidueW+1:0] g_next;
+  int unsigned lane;
+
+  assign region_next = {region_rest_q, region_bits_q[RegionBits-1]};
+  assign region_bit = (region_next >= (ResidueW + 1)'(NumSiso));
+  assign lane = int'(step_q) - LaneStart;
+
+  always_comb begin
+    g_next = ((ResidueW + 2)'(g_q) << 1) +
+        (g_bits_q[QuotientBits-1] ? (ResidueW + 2)'(f2_residue_q) : '0);
+    if (g_next >= ((ResidueW + 2)'(p_q) << 1)) begin
+      g_next = g_next - ((ResidueW + 2)'(p_q) << 1);
+    end else if (g_next >= (ResidueW + 2)'(p_q)) begin
+      g_next = g_next - (ResidueW + 2)'(p_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == SETUP_DIVIDE && phase_end) begin
+      g_q <= '0;
+      g_bits_q <= QuotientBits'(residue_step(m_residue_q, divide_bit, p_q));
+      m_shifted_q <= SpanW'(m_final) << (QuotientBits - 1);
+      delta_r_q <= f_sum_q;
+      second_r_q <= f_twice_q;
+      delta_q_q <= '0;
+      second_q_q <= '0;
+      region_bits_q <= RegionBits'(m_final >> 1) - RegionBits'(1);
+      region_rest_q <= '0;
+      region_rows_q <= '0;
+      region_words_q <= '0;
+      region_p_q <= LaneCountW'(p_q);
+      setup_result.qpp <= '0;
+    end else if (state_q == SETUP_FINISH) begin
+      if (int'(step_q) < QuotientBits) begin
+        g_q <= ResidueW'(g_next);
+        g_bits_q <= g_bits_q << 1;
+        if (SpanW'(delta_r_q) >= m_shifted_q) begin
+          delta_r_q <= KW'(SpanW'(delta_r_q) - m_shifted_q);
+        end
+        if (SpanW'(second_r_q) >= m_shifted_q) begin
+          second_r_q <= KW'(SpanW'(second_r_q) - m_shifted_q);
+        end
+        delta_q_q   <= {delta_q_q[QuotientBits-2:0], SpanW'(delta_r_q) >= m_shifted_q};
+        second_q_q  <= {second_q_q[QuotientBits-2:0], SpanW'(second_r_q) >= m_shifted_q};
+        m_shifted_q <= m_shifted_q >> 1;
+      end
+
+      if (int'(step_q) == QuotientBits) begin
+        lane_value_q <= '0;
+        lane_step_q <= residue_add(f1_residue_q, g_q, p_q);
+        lane_step_step_q <= residue_add(g_q, g_q, p_q);
+        lane_c_q <= '0;
+        lane_c_step_q <= residue_add(f2_residue_q, f2_residue_q, p_q);
+      end
+
+      if (int'(step_q) >= LaneStart && lane < NumSiso) begin
+        setup_result.qpp.lane_q0[lane] <= SisoIdW'(lane_value_q);
+        setup_result.qpp.lane_c[lane] <= SisoIdW'(lane_c_q);
+        lane_value_q <= residue_add(lane_value_q, lane_step_q, p_q);
+        lane_step_q <= residue_add(lane_step_q, lane_step_step_q, p_q);
+        lane_c_q <= residue_add(lane_c_q, lane_c_step_q, p_q);
+      end
+
+      if (int'(step_q) < RegionBits) begin
+        region_bits_q <= region_bits_q << 1;
+        region_rest_q <= region_bit ? ResidueW'(region_next - (ResidueW + 1)'(NumSiso)) :
+            ResidueW'(region_next);
+        region_rows_q <= {region_rows_q[RegionBits-2:0], region_bit};
+      end else if (int'(step_q) < RegionBits + LaneCountW) begin
+        region_words_q <= (region_words_q << 1) +
+            (region_p_q[LaneCountW-1] ? KW'(region_rows_q) + KW'(1) : '0);
+        region_p_q <= region_p_q << 1;
+      end
+
+      if (phase_end) begin
+        setup_result.qpp.delta_q0 <= delta_q_q;
+        setup_result.qpp.delta_r0 <= delta_r_q;
+        setup_result.qpp.second_q <= second_q_q;
+        setup_result.qpp.second_r <= second_r_q;
+      end
+    end
+  end
+
+  // Fields known after the division
+  always_ff @(posedge clk) begin
+    if (state_q == SETUP_DIVIDE && phase_end) begin
+      setup_result.p <= LaneCountW'(p_q);
+      setup_result.m <= m_final;
+      setup_result.windows <= WindowsW'(m_final >> 5);
+      setup_result.last_window_r4 <= 5'(WindowSteps / 2) + 5'(m_q[3:0]);
+      // Rate recovery starts its walk at k0, so we hand it over below Ncb. One
+      // subtraction is enough because k0 stays below 2·Ncb for every valid Ncb.
+      setup_result.k0 <= (k0_q >= setup_result.ncb) ? k0_q - setup_result.ncb : k0_q;
+    end
+    if (state_q == SETUP_FINISH && phase_end) begin
+      setup_result.cb_words <= CbWordsW'(region_words_q);
+    end
+  end
+
+endmodule
