@@ -134,7 +134,9 @@ Ncb read back as 0.
 The decoder input is sat6(b) at each position of d0, d1 and d2, where sat6
 clamps to -31..31. Filler positions of d0 and d1 are then set to +31, the
 strongest 0. The tail values are kept separately per block as in the table
-above.
+above, as a ``tail_llr_t`` whose entry t of each field belongs to trellis
+step K+t (for example sys1 is x(K), x(K+1), x(K+2), taken from d0(K), d2(K) and
+d1(K+1)).
 
 Decoder arithmetic
 ------------------
@@ -296,10 +298,24 @@ lane hits its own bank. Any S consecutive rows of one sub-block also hit
 distinct banks, for every P, so fills are conflict-free except where they
 cross a sub-block boundary.
 
-The largest word index is reached at K = 6,104 (P = 14, M = 436, 218 rows):
-floor(217/16)·14 + 13 = 195. Extrinsic banks therefore have 196 words, and
-so does each code block region. The hard-decision store has 196 chunks of 32
-bits, indexed by (chunk of 32 offsets in a sub-block, sub-block).
+In the large build the largest word index is reached at K = 6,104 (P = 14,
+M = 436, 218 rows): floor(217/16)·14 + 13 = 195. Extrinsic banks therefore
+have 196 words, and so does the largest code block region. The small build
+has a quarter of the banks, each four times deeper. The package computes
+every size from the engine count by walking all legal K:
+
+====================================  =========  =========
+store, words per bank                 large      small
+====================================  =========  =========
+code block region, extrinsic bank     196        768
+code block pool (two regions + 1/8)   416        1,632
+hard-decision chunks of 32 bits       196        192
+boundary words per constituent        20         48
+====================================  =========  =========
+
+The hard-decision store is indexed by (chunk of 32 offsets in a sub-block,
+sub-block), and the boundary store by window in the same layout as the steps:
+window w of lane b sits in bank (w + b) mod S at word floor(w/S)·P + b.
 
 Because f1 is odd and f2 even, π(x) has the parity of x, so in interleaved
 order the even step of a radix-4 pair still reads the even half. Each half has
@@ -469,11 +485,19 @@ idle                            out        no window input or backward pass in p
 
 Window inputs arrive on consecutive cycles. The output of radix-4 step j of a
 window of n steps appears exactly SisoOutLat + n - 1 - j cycles after the
-cycle of that window's in_last. A new window may start any cycle after the
-previous in_last, but window i+1 must not start before n(i-1) + 1 cycles after
-the in_last of window i-1, so the engine can hold two windows. Lanes of one
-pass have equal window lengths, so the sequencer only inserts idle cycles
-between passes when the last window is longer than the first.
+cycle of that window's in_last, with SisoOutLat = 11. The beta at the window
+start follows n + 4 cycles after in_last, and the alpha at the lane end 3
+cycles after the in_last of a lane-last window. Both are valid only in their
+valid cycle. The in_last of window i must come at least n(i-1) cycles after
+the in_last of window i-1, so the backward passes and output windows run back
+to back without overlap. Lanes of one pass have equal window lengths, so the
+sequencer only inserts idle cycles between passes when the last window is
+longer than the first. ``cfg_algo`` and ``cfg_scale`` must not change while
+the engine is busy.
+
+``mct_tail_beta`` takes the three systematic and parity tail LLRs of one
+constituent (index t for step K+t) with ``in_valid`` and gives ``out_beta``
+with ``out_valid`` two cycles later, held until the next result.
 
 **QPP address unit.** ``mct_qpp_agu`` holds a ``qpp_state_t`` for step pair
 (t, t+1) and offers, from that registered state, the row of each half

@@ -173,7 +173,8 @@ Registers are 32 bits wide at word-aligned addresses. Reads of write-only
 fields return 0. An access to an unmapped address, a write to a read-only
 register, and every disallowed write listed below complete with PSLVERR and
 change nothing. Every access completes in one wait state (PREADY rises in the
-second cycle of the access phase). Byte strobes are honoured on RW registers.
+second cycle of the access phase). Byte strobes are honoured on every
+writable register, W1C and write-only ones included.
 
 Global registers:
 
@@ -230,8 +231,8 @@ offset  name             access  reset  fields
 0x30    CQ_HEAD          RW      0      12:0 consumer index with wrap bit (doorbell)
 0x34    IRQ_COALESCE     RW      0x1    7:0 count threshold (0 reads as 1), 31:16 timer in
                                         units of 16 cycles (0 for none)
-0x38    STAT_DONE        RO      0      completions written
-0x3C    STAT_ERROR       RO      0      completions with a status other than OK
+0x38    STAT_DONE        RO      0      completions written with an OKAY response
+0x3C    STAT_ERROR       RO      0      of those, completions with a status other than OK
 ======  ===============  ======  =====  ====================================================
 
 A ring of 2^n entries uses indices with n+1 bits, the top one the wrap bit.
@@ -284,9 +285,14 @@ FENCE_SET, FENCE_CLEAR             at the next half-iteration boundary of the ac
 SQ/CQ base and size                only while the queue is drained, otherwise PSLVERR
 SQ_TAIL                            at once; PSLVERR if the new tail is beyond 2·size, or more than
                                    size ahead of SQ_HEAD
-CQ_HEAD                            at once; PSLVERR if the new head is beyond 2·size, or passes
-                                   CQ_TAIL
+CQ_HEAD                            at once; PSLVERR if the new head is beyond 2·size, passes
+                                   CQ_TAIL, or falls more than one ring behind the reserved
+                                   slots
 =================================  ==============================================================
+
+An accepted write to SQ_BASE or SQ_SIZE clears SQ_HEAD and SQ_TAIL, and one
+to CQ_BASE or CQ_SIZE clears CQ_HEAD, CQ_TAIL and the completion slot
+reservations. A size above 12 is refused with PSLVERR.
 
 A queue is drained when it is disabled, no job of it is in the block, no
 flush is running, no completion write is outstanding, SQ_HEAD equals SQ_TAIL,
@@ -297,6 +303,12 @@ A FENCE_SET that would leave no engine unfenced is refused with PSLVERR. A
 decode job's results never depend on fencing, because the number of lanes P
 depends only on K and the build, and lanes are run in passes over the
 unfenced engines.
+
+The queue manager accepts at most one descriptor every six cycles, across all
+queues. STAT_DONE counts completions whose write response was OKAY, and
+STAT_ERROR those among them with a status other than OK. Both wrap at 2^32.
+A completion write that fails still advances CQ_TAIL, and ERROR keeps the
+first failing queue until software clears it.
 
 Where two requests meet on one resource, the outcome is as follows:
 

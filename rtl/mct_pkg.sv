@@ -1,6 +1,9 @@
 // Shared widths, limits and structs of the turbo decoder subsystem
 package mct_pkg;
 
+  // Shared limits are listed whole, so a build or unit may leave some unused
+  /* verilator lint_off UNUSEDPARAM */
+
   // Build limits (the large build uses every maximum)
   localparam int unsigned SisoMax = 16;
   localparam int unsigned SisoIdW = 4;
@@ -48,9 +51,9 @@ package mct_pkg;
   localparam int unsigned WindowsW = 8;
   localparam int unsigned RowW = 12;
   localparam int unsigned CbPoolWords = 416;
-  localparam int unsigned CbAddrW = 9;
+  localparam int unsigned CbAddrW = 11;
   localparam int unsigned ExtBankWords = 196;
-  localparam int unsigned ExtAddrW = 8;
+  localparam int unsigned ExtAddrW = 10;
   localparam int unsigned BoundaryWords = 20;
   localparam int unsigned HdWords = 196;
   localparam int unsigned JobSlots = 8;
@@ -59,15 +62,15 @@ package mct_pkg;
   // Log-MAP correction, indexed by the metric difference
   localparam int unsigned MaxStarTableSize = 9;
   localparam logic [1:0] MaxStarTable[MaxStarTableSize] = '{
-    2'd3,
-    2'd2,
-    2'd2,
-    2'd2,
-    2'd1,
-    2'd1,
-    2'd1,
-    2'd1,
-    2'd1
+      2'd3,
+      2'd2,
+      2'd2,
+      2'd2,
+      2'd1,
+      2'd1,
+      2'd1,
+      2'd1,
+      2'd1
   };
 
   // Default global tables
@@ -242,7 +245,7 @@ package mct_pkg;
   } qpp_state_t;
 
   // SISO engine timing: cycles from a window's last input to the output of its last radix-4 step
-  localparam int unsigned SisoOutLat = 4;
+  localparam int unsigned SisoOutLat = 11;
 
   // Decode block context, prepared in a shadow slot and committed to the decoder
   typedef struct packed {
@@ -315,10 +318,152 @@ package mct_pkg;
 
   // Default LTE inter-column permutation of the sub-block interleaver
   localparam logic [SubblockCols-1:0][4:0] ColPermDefault = {
-    5'd31, 5'd15, 5'd23, 5'd7, 5'd27, 5'd11, 5'd19, 5'd3,
-    5'd29, 5'd13, 5'd21, 5'd5, 5'd25, 5'd9, 5'd17, 5'd1,
-    5'd30, 5'd14, 5'd22, 5'd6, 5'd26, 5'd10, 5'd18, 5'd2,
-    5'd28, 5'd12, 5'd20, 5'd4, 5'd24, 5'd8, 5'd16, 5'd0
+    5'd31,
+    5'd15,
+    5'd23,
+    5'd7,
+    5'd27,
+    5'd11,
+    5'd19,
+    5'd3,
+    5'd29,
+    5'd13,
+    5'd21,
+    5'd5,
+    5'd25,
+    5'd9,
+    5'd17,
+    5'd1,
+    5'd30,
+    5'd14,
+    5'd22,
+    5'd6,
+    5'd26,
+    5'd10,
+    5'd18,
+    5'd2,
+    5'd28,
+    5'd12,
+    5'd20,
+    5'd4,
+    5'd24,
+    5'd8,
+    5'd16,
+    5'd0
   };
+
+  // Radix-4 trellis helpers of the SISO engine
+  // A symbol is 2·u0 + u1 and a branch label is 8·u0 + 4·z0 + 2·u1 + z1.
+  localparam int unsigned R4Symbols = 4;
+  localparam int unsigned R4Labels = 16;
+  localparam int unsigned R4GammaW = 9;
+  localparam int unsigned R4Pairs = 6;
+  localparam int unsigned R4PairFirst[R4Pairs] = '{0, 2, 0, 0, 1, 1};
+  localparam int unsigned R4PairSecond[R4Pairs] = '{1, 3, 2, 3, 2, 3};
+
+  function automatic int unsigned trellis_next(int unsigned state, int unsigned u);
+    return 4 * (u ^ ((state >> 1) & 1) ^ (state & 1)) + (state >> 1);
+  endfunction
+
+  function automatic int unsigned trellis_parity(int unsigned state, int unsigned u);
+    return u ^ ((state >> 2) & 1) ^ ((state >> 1) & 1);
+  endfunction
+
+  function automatic int unsigned r4_end_state(int unsigned state, int unsigned symbol);
+    return trellis_next(trellis_next(state, symbol >> 1), symbol & 1);
+  endfunction
+
+  function automatic int unsigned r4_label(int unsigned state, int unsigned symbol);
+    int unsigned middle;
+    middle = trellis_next(state, symbol >> 1);
+    return 8 * (symbol >> 1) + 4 * trellis_parity(
+        state, symbol >> 1
+    ) + 2 * (symbol & 1) + trellis_parity(
+        middle, symbol & 1
+    );
+  endfunction
+
+  // Neighbour i of a state, two steps back for alpha and two steps ahead for beta
+  function automatic int unsigned r4_neighbour(bit backward, int unsigned state, int unsigned i);
+    return backward ? 2 * i + state / 4 : 4 * (state % 2) + i;
+  endfunction
+
+  function automatic int unsigned r4_path_label(bit backward, int unsigned state, int unsigned i);
+    int unsigned from;
+    int unsigned to;
+    int unsigned label;
+    from = backward ? state : r4_neighbour(backward, state, i);
+    to = backward ? r4_neighbour(backward, state, i) : state;
+    label = 0;
+    for (int unsigned symbol = 0; symbol < R4Symbols; symbol++) begin
+      if (r4_end_state(from, symbol) == to) label = r4_label(from, symbol);
+    end
+    return label;
+  endfunction
+
+
+  // Lanes of a block: the largest p up to the engine count with 2p dividing K and K/p >= 32
+  function automatic int unsigned lanes_for(int unsigned k, int unsigned num_siso);
+    for (int unsigned p = num_siso; p > 1; p--) begin
+      if ((k % (2 * p)) == 0 && (k / p) >= WindowSteps) return p;
+    end
+    return 1;
+  endfunction
+
+  // Words per bank of one block in the lane-parallel layout
+  function automatic int unsigned region_words(int unsigned k, int unsigned num_siso);
+    int unsigned p;
+    p = lanes_for(k, num_siso);
+    return ((k / p / 2 - 1) / num_siso + 1) * p;
+  endfunction
+
+  // Chunks of 32 decisions, indexed by (chunk of a sub-block, sub-block)
+  function automatic int unsigned hd_chunks(int unsigned k, int unsigned num_siso);
+    int unsigned p;
+    p = lanes_for(k, num_siso);
+    return ((k / p + 31) / 32) * p;
+  endfunction
+
+  // Boundary words per bank: windows in the lane-parallel layout
+  function automatic int unsigned boundary_words(int unsigned k, int unsigned num_siso);
+    int unsigned p;
+    p = lanes_for(k, num_siso);
+    return ((k / p / WindowSteps - 1) / num_siso + 1) * p;
+  endfunction
+
+  // Store sizes of a build, the worst case over every legal K
+  function automatic int unsigned ext_bank_words(int unsigned num_siso);
+    int unsigned most;
+    most = 0;
+    for (int unsigned k = KMin; k <= KMax; k += 8) begin
+      if (region_words(k, num_siso) > most) most = region_words(k, num_siso);
+    end
+    return most;
+  endfunction
+
+  function automatic int unsigned hd_words(int unsigned num_siso);
+    int unsigned most;
+    most = 0;
+    for (int unsigned k = KMin; k <= KMax; k += 8) begin
+      if (hd_chunks(k, num_siso) > most) most = hd_chunks(k, num_siso);
+    end
+    return most;
+  endfunction
+
+  function automatic int unsigned bnd_words(int unsigned num_siso);
+    int unsigned most;
+    most = 0;
+    for (int unsigned k = KMin; k <= KMax; k += 8) begin
+      if (boundary_words(k, num_siso) > most) most = boundary_words(k, num_siso);
+    end
+    return most;
+  endfunction
+
+  // Code block pool: two of the largest blocks plus an eighth of one for short blocks
+  function automatic int unsigned cb_pool_words(int unsigned num_siso);
+    return 2 * ext_bank_words(num_siso) + ext_bank_words(num_siso) / 8;
+  endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -1,11 +1,14 @@
 // Reset synchronizer wrapper: asynchronous assertion, two-flop release
 module mct_reset_sync (
-  input  logic clk,
-  input  logic rst_n,
-  output logic rst_sync_n
+    input  logic clk,
+    input  logic rst_n,
+    output logic rst_sync_n
 );
 
+  // The second flop drives asynchronous resets downstream, which is the purpose of this cell
+  /* verilator lint_off SYNCASYNCNET */
   logic [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

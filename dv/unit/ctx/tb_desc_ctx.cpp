@@ -1,4 +1,5 @@
 // Verilator testbench of mct_desc_ctx against ctx_reference.h
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -26,8 +27,18 @@ constexpr unsigned kQueues = NUM_QUEUES;
 constexpr unsigned kDataW = AXI_DATA_W;
 constexpr unsigned kBeats = 512 / kDataW;
 constexpr unsigned kJobSlots = 8;
-constexpr unsigned kCbPoolWords = 416;
 constexpr uint32_t kPoly1 = 0x864CFB, kPoly2 = 0x800063;
+
+// Code block pool of the build: two of the largest regions plus an eighth of one
+unsigned pool_words() {
+  static unsigned words = 0;
+  if (words == 0) {
+    unsigned most = 0;
+    for (unsigned k = 40; k <= 6144; k += 8) most = std::max(most, ctx_ref::derive(kSiso, k, 1, 0, 0, 0).cb_words);
+    words = 2 * most + most / 8;
+  }
+  return words;
+}
 
 // Bit access on Verilator ports of any width
 uint64_t get_bits(uint64_t value, unsigned lsb, unsigned width) {
@@ -85,10 +96,10 @@ const Layout kDecCfg({{"skip", 1}, {"slot", 3}, {"k", 13}, {"p", 5}, {"m", 13}, 
                       {"lane_c", 64}, {"delta_q0", 4}, {"delta_r0", 13}, {"second_q", 4},
                       {"second_r", 13}, {"algo", 1}, {"scale", 5}, {"it_min", 4},
                       {"it_max", 4}, {"stop", 2}, {"crc", 2}, {"crc_poly", 24},
-                      {"cb_base", 9}, {"out_addr", 40}});
+                      {"cb_base", 11}, {"out_addr", 40}});
 const Layout kRrJob({{"slot", 3}, {"k", 13}, {"filler", 13}, {"e", 20}, {"rv", 2},
                      {"rows", 8}, {"ncb", 15}, {"k0", 15}, {"harq", 2}, {"colperm", 160},
-                     {"p", 5}, {"m", 13}, {"cb_base", 9}, {"llr_addr", 40},
+                     {"p", 5}, {"m", 13}, {"cb_base", 11}, {"llr_addr", 40},
                      {"harq_in_addr", 40}, {"harq_out_addr", 40}});
 
 struct Job {
@@ -371,7 +382,7 @@ class Bench {
                std::to_string(d.cb_words) + " for K=" + std::to_string(job.desc.k));
         }
         job.cb_base = cb_next_;
-        cb_next_ = (cb_next_ + 37) % kCbPoolWords;
+        cb_next_ = (cb_next_ + 37) % pool_words();
         alloc_count_++;
       }
     }
@@ -470,7 +481,7 @@ class Bench {
     }
     expect_field("rr p", field("p", 5), d.p, job);
     expect_field("rr m", field("m", 13), d.m, job);
-    expect_field("rr cb_base", field("cb_base", 9), job.cb_base, job);
+    expect_field("rr cb_base", field("cb_base", 11), job.cb_base, job);
     expect_field("rr llr_addr", field("llr_addr", 40), job.desc.in, job);
     expect_field("rr harq_in_addr", field("harq_in_addr", 40), job.desc.harq_in, job);
     expect_field("rr harq_out_addr", field("harq_out_addr", 40), job.desc.harq_out, job);
@@ -507,7 +518,7 @@ class Bench {
     expect_field("cfg stop", field("stop", 2), job.desc.stop, job);
     expect_field("cfg crc", field("crc", 2), job.desc.crc, job);
     expect_field("cfg crc_poly", field("crc_poly", 24), job.poly, job);
-    expect_field("cfg cb_base", field("cb_base", 9), job.cb_base, job);
+    expect_field("cfg cb_base", field("cb_base", 11), job.cb_base, job);
     expect_field("cfg out_addr", field("out_addr", 40), job.desc.out, job);
   }
 
@@ -594,7 +605,7 @@ class Bench {
 
 // The small build's region can outgrow the code block pool, so general tests stay below that
 bool region_fits(unsigned k) {
-  return ctx_ref::derive(kSiso, k, 1, 0, 0, 0).cb_words <= kCbPoolWords;
+  return ctx_ref::derive(kSiso, k, 1, 0, 0, 0).cb_words <= pool_words();
 }
 
 template <typename Rng>
