@@ -1,0 +1,117 @@
+// Rate recovery written straight from the specification formulas
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <vector>
+
+namespace rr {
+
+enum Harq { kHarqNone = 0, kHarqStore = 1, kHarqCombine = 2 };
+
+struct Params {
+  int k = 40;
+  int filler = 0;
+  int e = 132;
+  int rv = 0;
+  int ncb = 0;  // resolved, never 0
+  int harq = kHarqNone;
+  std::array<int, 32> colperm{};
+};
+
+struct Result {
+  std::vector<int8_t> buffer;               // Kw soft values in circular-buffer order
+  std::array<std::vector<int>, 3> stream;   // d0, d1, d2 after sat6 and filler, K+4 each
+};
+
+inline int rows_of(int k) { return (k + 4 + 31) / 32; }
+inline int kw_of(int k) { return 96 * rows_of(k); }
+
+inline int start_position(int k, int ncb, int rv) {
+  int rows = rows_of(k);
+  int ratio = (ncb + 8 * rows - 1) / (8 * rows);
+  return rows * (2 * ratio * rv + 2);
+}
+
+inline int sat(int value, int limit) {
+  return value > limit ? limit : (value < -limit ? -limit : value);
+}
+
+// Stream and v index of circular-buffer position n
+inline void position_source(int n, int kpi, int& stream, int& index) {
+  if (n < kpi) {
+    stream = 0;
+    index = n;
+  } else {
+    stream = 1 + ((n - kpi) & 1);
+    index = (n - kpi) >> 1;
+  }
+}
+
+// Padded y index behind v index k of a stream
+inline int y_index(const Params& p, int stream, int k) {
+  int rows = rows_of(p.k);
+  int kpi = 32 * rows;
+  int col = k / rows;
+  int row = k % rows;
+  int y = p.colperm[col] + 32 * row;
+  if (stream == 2) y = (y + 1) % kpi;
+  return y;
+}
+
+inline bool is_null(const Params& p, int n) {
+  int rows = rows_of(p.k);
+  int kpi = 32 * rows;
+  int nd = kpi - (p.k + 4);
+  int stream, index;
+  position_source(n, kpi, stream, index);
+  int y = y_index(p, stream, index);
+  if (y < nd) return true;
+  return stream < 2 && (y - nd) < p.filler;
+}
+
+inline Result recover(const Params& p, const std::vector<int8_t>& llr,
+                      const std::vector<int8_t>& harq_in) {
+  int rows = rows_of(p.k);
+  int kpi = 32 * rows;
+  int kw = 3 * kpi;
+  int nd = kpi - (p.k + 4);
+  Result result;
+  result.buffer.assign(kw, 0);
+
+  // Initial soft buffer
+  for (int n = 0; n < kw; n++) {
+    if (p.harq == kHarqCombine && n < p.ncb && !is_null(p, n)) result.buffer[n] = harq_in[n];
+  }
+
+  // Bit selection in reverse
+  int k0 = start_position(p.k, p.ncb, p.rv);
+  int used = 0;
+  for (long j = 0; used < p.e; j++) {
+    int n = static_cast<int>((k0 + j) % p.ncb);
+    if (is_null(p, n)) continue;
+    result.buffer[n] = static_cast<int8_t>(sat(result.buffer[n] + llr[used], 127));
+    used++;
+  }
+
+  // Inverse column permutation
+  std::array<int, 32> inverse{};
+  for (int col = 0; col < 32; col++) inverse[p.colperm[col]] = col;
+
+  // Decoder streams
+  for (int stream = 0; stream < 3; stream++) {
+    result.stream[stream].assign(p.k + 4, 0);
+    for (int x = 0; x < p.k + 4; x++) {
+      int y = x + nd;
+      int z = (stream == 2) ? (y - 1 + kpi) % kpi : y;
+      int k = inverse[z % 32] * rows + z / 32;
+      int n = (stream == 0) ? k : kpi + 2 * k + (stream - 1);
+      int value = sat(result.buffer[n], 31);
+      if (stream < 2 && x < p.filler) value = 31;
+      result.stream[stream][x] = value;
+    }
+  }
+  return result;
+}
+
+}  // namespace rr

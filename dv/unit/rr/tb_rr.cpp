@@ -1,0 +1,795 @@
+// Unit testbench of mct_rate_recovery
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <string>
+#include <tuple>
+#include <type_traits>
+#include <vector>
+
+#include "Vmct_rate_recovery.h"
+#include "rr_reference.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kBeatBytes = AXI_DATA_W / 8;
+constexpr int kSiso = NUM_SISO;
+#ifndef CB_ADDR_BITS
+#define CB_ADDR_BITS 10
+#endif
+constexpr int kCbAddrBits = CB_ADDR_BITS;
+constexpr int kChBits = 6;
+constexpr int kMemBytes = 1 << 24;
+constexpr int kRespSlvErr = 2;
+constexpr int kRespDecErr = 3;
+constexpr uint64_t kTimeout = 4000000;
+
+const std::array<int, 32> kLtePermutation = {0, 16, 8, 24, 4, 20, 12, 28, 2, 18, 10,
+                                             26, 6, 22, 14, 30, 1, 17, 9, 25, 5, 21,
+                                             13, 29, 3, 19, 11, 27, 7, 23, 15, 31};
+
+class Random {
+ public:
+  explicit Random(uint64_t seed) : state_(seed) {}
+  uint64_t next() {
+    uint64_t z = (state_ += 0x9E3779B97F4A7C15ull);
+    z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+    z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+    return z ^ (z >> 31);
+  }
+  int below(int bound) { return bound > 0 ? static_cast<int>(next() % bound) : 0; }
+  bool percent(int chance) { return below(100) < chance; }
+
+ private:
+  uint64_t state_;
+};
+
+// Bit access on Verilator wide values
+template <typename T>
+void set_bits(T& wide, int lsb, int width, uint64_t value) {
+  for (int bit = 0; bit < width; bit++) {
+    int at = lsb + bit;
+    uint32_t mask = 1u << (at % 32);
+    if ((value >> bit) & 1) {
+      wide[at / 32] |= mask;
+    } else {
+      wide[at / 32] &= ~mask;
+    }
+  }
+}
+
+template <typename T>
+uint64_t get_bits(const T& wide, int lsb, int width) {
+  if constexpr (std::is_integral_v<T>) {
+    return (static_cast<uint64_t>(wide) >> lsb) & ((width >= 64) ? ~0ull : ((1ull << width) - 1));
+  } else {
+    uint64_t value = 0;
+    for (int bit = 0; bit < width; bit++) {
+      int at = lsb + bit;
+      value |= static_cast<uint64_t>((wide[at / 32] >> (at % 32)) & 1) << bit;
+    }
+    return value;
+  }
+}
+
+struct ErrorPlan {
+  int llr_beat = -1;   // beat of the job's LLR stream that fails
+  int hin_beat = -1;
+  int hout_request = -1;
+  int resp = kRespSlvErr;
+};
+
+struct JobSpec {
+  rr::Params params;
+  uint64_t llr_addr = 0;
+  uint64_t hin_addr = 0;
+  uint64_t hout_addr = 0;
+  int cb_base = 0;
+  int slot = 0;
+  ErrorPlan errors;
+  std::vector<int8_t> harq_in;  // expected HARQ-in contents, from the reference
+  std::string name;
+};
+
+struct ReadBeat {
+  std::vector<uint8_t> data;
+  uint64_t ready_cycle;
+  int resp;
+};
+
+struct WriteRequest {
+  uint64_t addr;
+  int beats;
+  int received = 0;
+  std::vector<uint8_t> data;
+  uint64_t done_cycle = 0;
+  int resp = 0;
+  int job = 0;
+};
+
+struct Expect {
+  JobSpec spec;
+  rr::Result result;
+  std::map<std::tuple<int, int, int, int>, int> writes;  // stream, half, bank, addr
+  std::array<int, 12> tail{};
+  int p = 1;
+  int m = 40;
+};
+
+class Bench {
+ public:
+  Bench(uint64_t seed, bool stalls, int latency)
+      : random_(seed), stalls_(stalls), latency_(latency), memory_(kMemBytes, 0) {
+    top_ = std::make_unique<Vmct_rate_recovery>(&context_);
+    reset();
+  }
+
+  std::vector<uint8_t>& memory() { return memory_; }
+
+  void reset() {
+    top_->rst_n = 0;
+    top_->clk = 0;
+    top_->eval();
+    for (int i = 0; i < 4; i++) tick();
+    top_->rst_n = 1;
+    tick();
+  }
+
+  // Runs the jobs to completion and returns the number of failed checks
+  int run(std::vector<JobSpec>& jobs, const std::string& label) {
+    failures_ = 0;
+    label_ = label;
+    pending_.clear();
+    for (auto& job : jobs) pending_.push_back(job);
+    expected_.clear();
+    llr_beats_.clear();
+    hin_beats_.clear();
+    writes_.clear();
+    uint64_t start = cycle_;
+    size_t done = 0;
+    while (done < jobs.size()) {
+      if (cycle_ - start > kTimeout) {
+        fail("timeout with " + std::to_string(jobs.size() - done) + " jobs open");
+        break;
+      }
+      done += step();
+    }
+    return failures_;
+  }
+
+  std::vector<std::tuple<int, uint64_t, uint64_t, uint64_t>> timings;  // k, combine, deint, fill
+
+ private:
+  void fail(const std::string& message) {
+    if (failures_ < 8) std::printf("  %s: %s\n", label_.c_str(), message.c_str());
+    failures_++;
+  }
+
+  void tick() {
+    top_->clk = 1;
+    top_->eval();
+    top_->clk = 0;
+    top_->eval();
+    cycle_++;
+  }
+
+  static int lanes_of(int k) {
+    for (int p = kSiso; p >= 1; p--) {
+      if (k % (2 * p) == 0 && k / p >= 32) return p;
+    }
+    return 1;
+  }
+
+  Expect build_expect(const JobSpec& spec) {
+    Expect expect;
+    expect.spec = spec;
+    std::vector<int8_t> llr(spec.params.e);
+    for (int i = 0; i < spec.params.e; i++) llr[i] = static_cast<int8_t>(memory_[spec.llr_addr + i]);
+    std::vector<int8_t> harq_in = spec.harq_in;
+    expect.result = rr::recover(spec.params, llr, harq_in);
+    int k = spec.params.k;
+    expect.p = lanes_of(k);
+    expect.m = k / expect.p;
+    for (int stream = 0; stream < 3; stream++) {
+      for (int x = 0; x < k; x++) {
+        int sub = x / expect.m;
+        int offset = x - sub * expect.m;
+        int row = offset / 2;
+        int bank = (row + sub) % kSiso;
+        int word = (row / kSiso) * expect.p + sub;
+        expect.writes[{stream, offset % 2, bank, spec.cb_base + word}] =
+            expect.result.stream[stream][x];
+      }
+    }
+    auto d = [&](int stream, int t) { return expect.result.stream[stream][k + t]; };
+    // sys1, par1, sys2, par2, three steps each
+    expect.tail = {d(0, 0), d(2, 0), d(1, 1), d(1, 0), d(0, 1), d(2, 1),
+                   d(0, 2), d(2, 2), d(1, 3), d(1, 2), d(0, 3), d(2, 3)};
+    return expect;
+  }
+
+  void drive_job() {
+    if (pending_.empty()) {
+      top_->ctx_rr_job_valid = 0;
+      return;
+    }
+    const JobSpec& spec = pending_.front();
+    const rr::Params& p = spec.params;
+    int rows = rr::rows_of(p.k);
+    int k0 = rr::start_position(p.k, p.ncb, p.rv);
+    if (k0 >= p.ncb) k0 -= p.ncb;
+    int lanes = lanes_of(p.k);
+    auto& job = top_->ctx_rr_job;
+    for (int word = 0; word < static_cast<int>(sizeof(job) / 4); word++) job[word] = 0;
+    int at = 0;
+    set_bits(job, at, 40, spec.hout_addr);
+    at += 40;
+    set_bits(job, at, 40, spec.hin_addr);
+    at += 40;
+    set_bits(job, at, 40, spec.llr_addr);
+    at += 40;
+    set_bits(job, at, kCbAddrBits - 1, spec.cb_base);
+    at += kCbAddrBits - 1;
+    set_bits(job, at, 13, p.k / lanes);
+    at += 13;
+    set_bits(job, at, 5, lanes);
+    at += 5;
+    for (int col = 0; col < 32; col++) {
+      set_bits(job, at, 5, p.colperm[col]);
+      at += 5;
+    }
+    set_bits(job, at, 2, p.harq);
+    at += 2;
+    set_bits(job, at, 15, k0);
+    at += 15;
+    set_bits(job, at, 15, p.ncb);
+    at += 15;
+    set_bits(job, at, 8, rows);
+    at += 8;
+    set_bits(job, at, 2, p.rv);
+    at += 2;
+    set_bits(job, at, 20, p.e);
+    at += 20;
+    set_bits(job, at, 13, p.filler);
+    at += 13;
+    set_bits(job, at, 13, p.k);
+    at += 13;
+    set_bits(job, at, 3, spec.slot);
+    top_->ctx_rr_job_valid = stalls_ ? random_.percent(70) : 1;
+  }
+
+  // Read client model: requests are served from memory as seen at acceptance
+  template <typename Req, typename Data>
+  void read_client_drive(std::deque<ReadBeat>& beats, Req& req_ready, uint8_t& valid, Data& data,
+                         uint8_t& last, uint8_t& resp, std::deque<int>& lasts) {
+    req_ready = stalls_ ? random_.percent(60) : 1;
+    valid = 0;
+    if (!beats.empty() && beats.front().ready_cycle <= cycle_ && (!stalls_ || random_.percent(80))) {
+      valid = 1;
+      for (int byte = 0; byte < kBeatBytes; byte++) set_bits(data, byte * 8, 8, beats.front().data[byte]);
+      last = lasts.front() == 1;
+      resp = beats.front().resp;
+    } else {
+      last = 0;
+      resp = 0;
+    }
+  }
+
+  void accept_read(std::deque<ReadBeat>& beats, std::deque<int>& lasts, uint64_t addr, int count,
+                   int& job_beat, int error_beat, int error_resp) {
+    if (addr % kBeatBytes != 0) fail("unaligned read request");
+    if (count < 1) fail("read request of zero beats");
+    uint64_t ready = cycle_ + latency_ + (stalls_ ? random_.below(30) : 0);
+    for (int beat = 0; beat < count; beat++) {
+      ReadBeat entry;
+      entry.data.assign(memory_.begin() + addr + beat * kBeatBytes,
+                        memory_.begin() + addr + (beat + 1) * kBeatBytes);
+      entry.ready_cycle = ready;
+      entry.resp = (job_beat == error_beat) ? error_resp : 0;
+      job_beat++;
+      beats.push_back(entry);
+      lasts.push_back(beat == count - 1 ? 1 : 0);
+    }
+  }
+
+  int step() {
+    int finished = 0;
+    Expect* current = expected_.empty() ? nullptr : &expected_.front();
+
+    // Drive inputs
+    drive_job();
+    read_client_drive(llr_beats_, top_->dma_rr_llr_req_ready, top_->dma_rr_llr_valid,
+                      top_->dma_rr_llr_data, top_->dma_rr_llr_last, top_->dma_rr_llr_resp, llr_lasts_);
+    read_client_drive(hin_beats_, top_->dma_rr_hin_req_ready, top_->dma_rr_hin_valid,
+                      top_->dma_rr_hin_data, top_->dma_rr_hin_last, top_->dma_rr_hin_resp, hin_lasts_);
+    top_->dma_rr_hout_req_ready = stalls_ ? random_.percent(60) : 1;
+    top_->dma_rr_hout_ready = stalls_ ? random_.percent(70) : 1;
+    top_->dma_rr_hout_rsp_valid = 0;
+    top_->dma_rr_hout_rsp_resp = 0;
+    bool respond = !writes_.empty() && writes_.front().received == writes_.front().beats &&
+                   writes_.front().done_cycle <= cycle_;
+    if (respond) {
+      top_->dma_rr_hout_rsp_valid = 1;
+      top_->dma_rr_hout_rsp_resp = writes_.front().resp;
+    }
+    top_->eval();
+
+    // Sample handshakes
+    bool job_fire = top_->ctx_rr_job_valid && top_->rr_ctx_job_ready;
+    bool llr_req = top_->rr_dma_llr_req_valid && top_->dma_rr_llr_req_ready;
+    bool hin_req = top_->rr_dma_hin_req_valid && top_->dma_rr_hin_req_ready;
+    bool llr_beat = top_->dma_rr_llr_valid && top_->rr_dma_llr_ready;
+    bool hin_beat = top_->dma_rr_hin_valid && top_->rr_dma_hin_ready;
+    bool hout_req = top_->rr_dma_hout_req_valid && top_->dma_rr_hout_req_ready;
+    bool hout_beat = top_->rr_dma_hout_valid && top_->dma_rr_hout_ready;
+    uint64_t llr_addr = top_->rr_dma_llr_req_addr;
+    int llr_count = top_->rr_dma_llr_req_beats;
+    uint64_t hin_addr = top_->rr_dma_hin_req_addr;
+    int hin_count = top_->rr_dma_hin_req_beats;
+    uint64_t hout_addr = top_->rr_dma_hout_req_addr;
+    int hout_count = top_->rr_dma_hout_req_beats;
+    std::vector<uint8_t> hout_data(kBeatBytes);
+    for (int byte = 0; byte < kBeatBytes; byte++) hout_data[byte] = get_bits(top_->rr_dma_hout_data, byte * 8, 8);
+    bool hout_last = top_->rr_dma_hout_last;
+    uint64_t strobes = get_bits(top_->rr_dma_hout_strb, 0, kBeatBytes);
+    bool done = top_->rr_ctx_done_valid;
+    int done_word = top_->rr_ctx_done;
+
+    // Code block buffer writes of this cycle
+    std::vector<std::tuple<int, int, int, int, int>> cb_writes;
+    for (int stream = 0; stream < 3; stream++) {
+      for (int half = 0; half < 2; half++) {
+        for (int bank = 0; bank < kSiso; bank++) {
+          int port = (stream * 2 + half) * kSiso + bank;
+          if (get_bits(top_->rr_cb_wr_en, port, 1)) {
+            int addr = get_bits(top_->rr_cb_wr_addr, port * kCbAddrBits, kCbAddrBits);
+            int data = get_bits(top_->rr_cb_wr_data, port * kChBits, kChBits);
+            if (data >= 32) data -= 64;
+            cb_writes.emplace_back(stream, half, bank, addr, data);
+          }
+        }
+      }
+    }
+    bool tail_write = top_->rr_cb_tail_wr_en;
+    int tail_slot = top_->rr_cb_tail_wr_slot;
+    std::array<int, 12> tail{};
+    for (int i = 0; i < 12; i++) {
+      int value = get_bits(top_->rr_cb_tail_wr_data, i * kChBits, kChBits);
+      tail[i] = value >= 32 ? value - 64 : value;
+    }
+
+    tick();
+
+    // Update the models
+    if (job_fire) {
+      expected_.push_back(build_expect(pending_.front()));
+      expected_.back().spec = pending_.front();
+      accept_cycle_.push_back(cycle_);
+      pending_.pop_front();
+      llr_job_beat_ = 0;
+      hin_job_beat_ = 0;
+      hout_job_request_ = 0;
+      first_write_.push_back(0);
+      current = &expected_.front();
+    }
+    Expect* newest = expected_.empty() ? nullptr : &expected_.back();
+    if (llr_req && newest) {
+      accept_read(llr_beats_, llr_lasts_, llr_addr, llr_count, llr_job_beat_, newest->spec.errors.llr_beat,
+                  newest->spec.errors.resp);
+    }
+    if (hin_req && newest) {
+      for (auto& write : writes_) {
+        if (write.job < jobs_done_ - 1 + static_cast<int>(expected_.size())) {
+          fail("HARQ-in read issued before an earlier HARQ-out write response");
+          break;
+        }
+      }
+      accept_read(hin_beats_, hin_lasts_, hin_addr, hin_count, hin_job_beat_, newest->spec.errors.hin_beat,
+                  newest->spec.errors.resp);
+    }
+    if (llr_beat) {
+      llr_beats_.pop_front();
+      llr_lasts_.pop_front();
+    }
+    if (hin_beat) {
+      hin_beats_.pop_front();
+      hin_lasts_.pop_front();
+    }
+    if (hout_req && newest) {
+      WriteRequest request;
+      request.addr = hout_addr;
+      request.beats = hout_count;
+      request.job = jobs_done_ + static_cast<int>(expected_.size()) - 1;
+      request.resp = (hout_job_request_ == newest->spec.errors.hout_request) ? newest->spec.errors.resp : 0;
+      hout_job_request_++;
+      if (hout_addr % kBeatBytes != 0) fail("unaligned HARQ-out request");
+      writes_.push_back(request);
+    }
+    if (hout_beat) {
+      WriteRequest* target = nullptr;
+      for (auto& write : writes_) {
+        if (write.received < write.beats) {
+          target = &write;
+          break;
+        }
+      }
+      if (!target) {
+        fail("HARQ-out data beat without a request, job " + std::to_string(jobs_done_) + " cycle " +
+             std::to_string(cycle_));
+      } else {
+        for (int byte = 0; byte < kBeatBytes; byte++) {
+          target->data.push_back(((strobes >> byte) & 1) ? hout_data[byte] : 0);
+        }
+        target->received++;
+        if (hout_last != (target->received == target->beats)) fail("HARQ-out last flag misplaced");
+        if (target->received == target->beats) target->done_cycle = cycle_ + 10 + (stalls_ ? random_.below(40) : 0);
+      }
+    }
+    if (respond) {
+      WriteRequest& write = writes_.front();
+      if (write.resp == 0) {
+        for (size_t byte = 0; byte < write.data.size(); byte++) memory_[write.addr + byte] = write.data[byte];
+      }
+      writes_.pop_front();
+    }
+
+    for (auto& write : cb_writes) {
+      if (!current) {
+        fail("code block write with no job open");
+        break;
+      }
+      auto key = std::make_tuple(std::get<0>(write), std::get<1>(write), std::get<2>(write), std::get<3>(write));
+      if (first_write_.front() == 0) first_write_.front() = cycle_;
+      auto found = current->writes.find(key);
+      if (found == current->writes.end()) {
+        fail("unexpected code block write stream " + std::to_string(std::get<0>(write)) + " half " +
+             std::to_string(std::get<1>(write)) + " bank " + std::to_string(std::get<2>(write)) + " addr " +
+             std::to_string(std::get<3>(write)));
+      } else {
+        if (found->second != std::get<4>(write)) {
+          fail("code block value stream " + std::to_string(std::get<0>(write)) + " bank " +
+               std::to_string(std::get<2>(write)) + " addr " + std::to_string(std::get<3>(write)) + ": got " +
+               std::to_string(std::get<4>(write)) + ", expected " + std::to_string(found->second));
+        }
+        current->writes.erase(found);
+      }
+    }
+    if (tail_write) {
+      if (!current) {
+        fail("tail write with no job open");
+      } else {
+        if (tail_slot != current->spec.slot) fail("tail slot");
+        for (int i = 0; i < 12; i++) {
+          if (tail[i] != current->tail[i]) {
+            fail("tail value " + std::to_string(i) + ": got " + std::to_string(tail[i]) + ", expected " +
+                 std::to_string(current->tail[i]));
+          }
+        }
+        tail_cycle_ = cycle_;
+        tail_seen_ = true;
+      }
+    }
+
+    if (done) {
+      if (!current) {
+        fail("done with no job open");
+      } else {
+        finish(*current, done_word);
+        expected_.pop_front();
+        accept_cycle_.pop_front();
+        first_write_.pop_front();
+        jobs_done_++;
+        finished = 1;
+      }
+    }
+    return finished;
+  }
+
+  void finish(Expect& expect, int done_word) {
+    const JobSpec& spec = expect.spec;
+    int slot = (done_word >> 10) & 7;
+    int error = (done_word >> 9) & 1;
+    int reason = (done_word >> 1) & 0xFF;
+    int partial = done_word & 1;
+    bool error_planned = spec.errors.llr_beat >= 0 || spec.errors.hin_beat >= 0 || spec.errors.hout_request >= 0;
+    if (slot != spec.slot) fail("done slot " + std::to_string(slot) + ", expected " + std::to_string(spec.slot));
+    if (!error_planned) {
+      if (error) fail("unexpected DMA error, reason " + std::to_string(reason));
+      if (partial) fail("unexpected harq_partial");
+      if (!expect.writes.empty()) {
+        fail(std::to_string(expect.writes.size()) + " code block positions never written");
+      }
+      if (!tail_seen_) fail("no tail write");
+      if (spec.params.harq != rr::kHarqNone) {
+        int kw = rr::kw_of(spec.params.k);
+        int wrong = 0;
+        for (int n = 0; n < kw; n++) {
+          int8_t got = static_cast<int8_t>(memory_[spec.hout_addr + n]);
+          if (got != expect.result.buffer[n]) {
+            if (wrong < 3) {
+              fail("HARQ-out byte " + std::to_string(n) + ": got " + std::to_string(got) + ", expected " +
+                   std::to_string(expect.result.buffer[n]));
+            }
+            wrong++;
+          }
+        }
+        if (wrong > 3) fail(std::to_string(wrong) + " HARQ-out bytes wrong");
+      }
+      timings.emplace_back(spec.params.k, first_write_.front() - accept_cycle_.front(),
+                           tail_cycle_ - first_write_.front(), tail_cycle_ - accept_cycle_.front());
+    } else {
+      int channel = spec.errors.llr_beat >= 0 ? 1 : spec.errors.hin_beat >= 0 ? 2 : 3;
+      int want = channel + (spec.errors.resp == kRespDecErr ? 128 : 0);
+      if (!error) fail("DMA error not reported");
+      if (reason != want) fail("DMA reason " + std::to_string(reason) + ", expected " + std::to_string(want));
+      if (partial != (channel == 3 ? 1 : 0)) fail("harq_partial " + std::to_string(partial));
+    }
+    tail_seen_ = false;
+  }
+
+  Random random_;
+  bool stalls_;
+  int latency_;
+  std::vector<uint8_t> memory_;
+  VerilatedContext context_;
+  std::unique_ptr<Vmct_rate_recovery> top_;
+  uint64_t cycle_ = 0;
+  int failures_ = 0;
+  std::string label_;
+  std::deque<JobSpec> pending_;
+  std::deque<Expect> expected_;
+  std::deque<uint64_t> accept_cycle_;
+  std::deque<uint64_t> first_write_;
+  std::deque<ReadBeat> llr_beats_;
+  std::deque<ReadBeat> hin_beats_;
+  std::deque<int> llr_lasts_;
+  std::deque<int> hin_lasts_;
+  std::deque<WriteRequest> writes_;
+  int llr_job_beat_ = 0;
+  int hin_job_beat_ = 0;
+  int hout_job_request_ = 0;
+  int jobs_done_ = 0;
+  uint64_t tail_cycle_ = 0;
+  bool tail_seen_ = false;
+};
+
+// Job construction
+struct Layout {
+  uint64_t next = 0x10000;
+  uint64_t take(int bytes) {
+    uint64_t at = next;
+    next += (bytes + 4095) / 4096 * 4096 + 4096;
+    return at;
+  }
+};
+
+class Cases {
+ public:
+  Cases(Bench& bench, Random& random) : bench_(bench), random_(random) {}
+
+  JobSpec make(int k, int e, int rv, int harq, int filler = 0, int ncb = 0) {
+    JobSpec spec;
+    spec.params.k = k;
+    spec.params.e = e;
+    spec.params.rv = rv;
+    spec.params.harq = harq;
+    spec.params.filler = filler;
+    spec.params.ncb = ncb ? ncb : rr::kw_of(k);
+    spec.params.colperm = kLtePermutation;
+    spec.slot = slot_++ % 8;
+    spec.cb_base = random_.below(416);
+    spec.llr_addr = layout_.take(e);
+    spec.hin_addr = layout_.take(rr::kw_of(k));
+    spec.hout_addr = layout_.take(rr::kw_of(k));
+    fill_llr(spec, 127);
+    fill_harq_in(spec, 127);
+    return spec;
+  }
+
+  void fill_llr(JobSpec& spec, int range) {
+    for (int i = 0; i < spec.params.e; i++) {
+      bench_.memory()[spec.llr_addr + i] = static_cast<uint8_t>(random_.below(2 * range + 2) - range - 1);
+    }
+  }
+
+  void fill_harq_in(JobSpec& spec, int range) {
+    int kw = rr::kw_of(spec.params.k);
+    spec.harq_in.resize(kw);
+    for (int n = 0; n < kw; n++) {
+      int8_t value = static_cast<int8_t>(random_.below(2 * range + 2) - range - 1);
+      bench_.memory()[spec.hin_addr + n] = static_cast<uint8_t>(value);
+      spec.harq_in[n] = value;
+    }
+  }
+
+  void random_permutation(JobSpec& spec) {
+    for (int col = 0; col < 32; col++) spec.params.colperm[col] = col;
+    for (int col = 31; col > 0; col--) std::swap(spec.params.colperm[col], spec.params.colperm[random_.below(col + 1)]);
+  }
+
+  Layout& layout() { return layout_; }
+
+ private:
+  Bench& bench_;
+  Random& random_;
+  Layout layout_;
+  int slot_ = 0;
+};
+
+int passed = 0;
+int failed = 0;
+
+void report(const std::string& name, int failures) {
+  if (failures == 0) {
+    std::printf("PASS %s\n", name.c_str());
+    passed++;
+  } else {
+    std::printf("FAIL %s (%d checks)\n", name.c_str(), failures);
+    failed++;
+  }
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  std::string only;
+  for (int arg = 1; arg < argc; arg++) {
+    if (argv[arg][0] != '+') only = argv[arg];
+  }
+  Random random(0x5EED0001);
+  Bench bench(7, true, 24);
+  Cases cases(bench, random);
+
+  auto run = [&](const std::string& name, std::vector<JobSpec> jobs) {
+    if (!only.empty() && name.find(only) == std::string::npos) return;
+    report(name, bench.run(jobs, name));
+  };
+
+  // Small and large blocks, every redundancy version
+  run("k40_rv0", {cases.make(40, 132, 0, rr::kHarqNone)});
+  run("k48_rv1_store", {cases.make(48, 160, 1, rr::kHarqStore)});
+  run("k56_rv2_combine", {cases.make(56, 180, 2, rr::kHarqCombine)});
+  run("k64_rv3_store", {cases.make(64, 204, 3, rr::kHarqStore)});
+  run("k1024_rv0to3", {cases.make(1024, 3084, 0, rr::kHarqCombine), cases.make(1024, 3084, 1, rr::kHarqStore),
+                       cases.make(1024, 2000, 2, rr::kHarqNone), cases.make(1024, 3500, 3, rr::kHarqCombine)});
+  run("k6120", {cases.make(6120, 18372, 0, rr::kHarqNone)});
+  run("k6136", {cases.make(6136, 18420, 1, rr::kHarqStore)});
+  run("k6144", {cases.make(6144, 18444, 2, rr::kHarqCombine)});
+
+  // Heavy puncturing from rv 3 wraps the circular buffer
+  run("rv3_puncture", {cases.make(6144, 6152, 3, rr::kHarqStore), cases.make(1024, 1032, 3, rr::kHarqCombine),
+                       cases.make(40, 40, 3, rr::kHarqNone)});
+
+  // Repetition beyond Kw, several passes
+  run("repetition", {cases.make(40, 1000, 1, rr::kHarqCombine), cases.make(1024, 8000, 3, rr::kHarqStore),
+                     cases.make(512, 4000, 0, rr::kHarqNone)});
+
+  // Filler bits
+  run("filler", {cases.make(1024, 3100, 0, rr::kHarqStore, 40), cases.make(6144, 18444, 1, rr::kHarqNone, 200),
+                 cases.make(40, 140, 2, rr::kHarqCombine, 8), cases.make(2048, 6000, 3, rr::kHarqCombine, 1000)});
+
+  // Short Ncb after a full one
+  {
+    int kw = rr::kw_of(1024);
+    run("short_ncb_after_full", {cases.make(1024, 3100, 0, rr::kHarqStore), cases.make(1024, 3100, 1, rr::kHarqStore, 0, 1500),
+                                 cases.make(1024, 1500, 2, rr::kHarqCombine, 16, 1024),
+                                 cases.make(40, 300, 3, rr::kHarqStore, 0, 49), cases.make(1024, 2000, 0, rr::kHarqStore, 0, kw)});
+  }
+
+  // Combining at saturation
+  {
+    auto first = cases.make(1024, 5000, 0, rr::kHarqCombine);
+    for (int i = 0; i < first.params.e; i++) bench.memory()[first.llr_addr + i] = (i % 3) ? 0x7F : 0x80;
+    for (int n = 0; n < static_cast<int>(first.harq_in.size()); n++) {
+      int8_t value = (n % 5 == 0) ? -128 : (n % 2 ? 120 : -120);
+      first.harq_in[n] = value;
+      bench.memory()[first.hin_addr + n] = static_cast<uint8_t>(value);
+    }
+    auto second = cases.make(6144, 20000, 2, rr::kHarqCombine);
+    cases.fill_llr(second, 40);
+    for (int n = 0; n < static_cast<int>(second.harq_in.size()); n++) {
+      second.harq_in[n] = static_cast<int8_t>(n % 2 ? 127 : -127);
+      bench.memory()[second.hin_addr + n] = static_cast<uint8_t>(second.harq_in[n]);
+    }
+    run("combine_saturation", {first, second});
+  }
+
+  // Chained HARQ: each job combines into the previous job's output in place
+  {
+    std::vector<JobSpec> chain;
+    auto first = cases.make(2048, 6156, 0, rr::kHarqStore);
+    chain.push_back(first);
+    uint64_t buffer = first.hout_addr;
+    for (int rv = 1; rv < 4; rv++) {
+      auto next = cases.make(2048, 3000 + 1000 * rv, rv, rr::kHarqCombine);
+      next.hin_addr = buffer;
+      next.hout_addr = buffer;
+      chain.push_back(next);
+    }
+    // Expected HARQ-in of each job is the reference output of the one before
+    std::vector<int8_t> previous;
+    for (size_t i = 0; i < chain.size(); i++) {
+      std::vector<int8_t> llr(chain[i].params.e);
+      for (int j = 0; j < chain[i].params.e; j++) llr[j] = static_cast<int8_t>(bench.memory()[chain[i].llr_addr + j]);
+      if (i > 0) chain[i].harq_in = previous;
+      previous = rr::recover(chain[i].params, llr, chain[i].harq_in).buffer;
+    }
+    run("harq_chain", chain);
+  }
+
+  // Software column permutation
+  {
+    auto a = cases.make(1024, 3084, 1, rr::kHarqCombine, 24);
+    cases.random_permutation(a);
+    auto b = cases.make(6144, 18444, 3, rr::kHarqStore);
+    cases.random_permutation(b);
+    auto c = cases.make(40, 200, 0, rr::kHarqNone, 16);
+    cases.random_permutation(c);
+    run("column_permutation", {a, b, c});
+  }
+
+  // DMA errors, each followed by a clean job
+  {
+    auto a = cases.make(1024, 3084, 0, rr::kHarqCombine);
+    a.errors.llr_beat = 20;
+    auto b = cases.make(1024, 3084, 1, rr::kHarqCombine);
+    b.errors.hin_beat = 5;
+    b.errors.resp = kRespDecErr;
+    auto c = cases.make(2048, 6156, 2, rr::kHarqStore);
+    c.errors.hout_request = 2;
+    auto d = cases.make(1024, 3084, 3, rr::kHarqCombine);
+    run("dma_errors", {a, cases.make(512, 1600, 0, rr::kHarqStore), b, c, d});
+  }
+
+  // Random jobs
+  {
+    std::vector<JobSpec> jobs;
+    for (int i = 0; i < 24; i++) {
+      int k = 40 + 8 * random.below((6144 - 40) / 8 + 1);
+      if (i % 4 == 0) k = 40 + 8 * random.below(40);
+      int kw = rr::kw_of(k);
+      int ncb = random.percent(50) ? kw : k + random.below(kw - k + 1);
+      int e = k + random.below(random.percent(20) ? 3 * kw : kw);
+      int harq = random.below(3);
+      int filler = random.percent(30) ? random.below(std::min(k, 500)) : 0;
+      auto job = cases.make(k, e, random.below(4), harq, filler, ncb);
+      if (random.percent(30)) cases.random_permutation(job);
+      jobs.push_back(job);
+    }
+    run("random_jobs", jobs);
+  }
+
+  // Cycle counts without backpressure
+  if (only.empty() || only == "timing") {
+    Bench quiet(11, false, 24);
+    Cases timed(quiet, random);
+    std::vector<JobSpec> jobs = {timed.make(6144, 18444, 0, rr::kHarqNone), timed.make(6120, 18372, 0, rr::kHarqNone),
+                                 timed.make(4600, 13812, 0, rr::kHarqNone), timed.make(6144, 18444, 0, rr::kHarqCombine)};
+    int failures = quiet.run(jobs, "timing");
+    for (size_t i = 0; i < quiet.timings.size(); i++) {
+      auto [k, combine, deint, fill] = quiet.timings[i];
+      std::printf("  K=%d harq=%d: accept to first write %llu, deinterleave %llu, fill %llu cycles\n", k,
+                  jobs[i].params.harq, static_cast<unsigned long long>(combine),
+                  static_cast<unsigned long long>(deint), static_cast<unsigned long long>(fill));
+    }
+    if (quiet.timings.size() == 4) {
+      double base = static_cast<double>(std::get<3>(quiet.timings[0]));
+      for (int i = 1; i < 3; i++) {
+        double ratio = std::get<3>(quiet.timings[i]) / base;
+        std::printf("  fill ratio K=%d to K=6144: %.3f\n", std::get<0>(quiet.timings[i]), ratio);
+        if (ratio > 1.4) failures++;
+      }
+    } else {
+      failures++;
+    }
+    report("timing", failures);
+  }
+
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

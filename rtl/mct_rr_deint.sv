@@ -1,0 +1,327 @@
+// Deinterleave pass: rate-recovery buffer rows into the code block buffer.
+//
+// We read one interleaver row of all 32 columns of the three arrays per cycle,
+// undo the column permutation and saturate to channel width. A writer then
+// cuts each row into chunks of up to 2S consecutive steps that stay inside one
+// sub-block, so every half of every stream writes distinct banks, and takes the
+// four tail columns of the last row.
+module mct_rr_deint
+  import mct_pkg::*;
+#(
+    parameter int unsigned NumSiso  = 16,
+    parameter int unsigned BufAddrW = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Job values, stable during the pass
+    input logic [       RowsW-1:0]               cfg_rows,
+    input logic [             4:0]               cfg_nd,
+    input logic [          KW-1:0]               cfg_k,
+    input logic [          KW-1:0]               cfg_filler,
+    input logic [  LaneCountW-1:0]               cfg_p,
+    input logic [          KW-1:0]               cfg_m,
+    input logic [     CbAddrW-1:0]               cfg_cb_base,
+    input logic [    JobSlotW-1:0]               cfg_slot,
+    input logic [SubblockCols-1:0][BufAddrW-1:0] cfg_word_init,
+    input logic [SubblockCols-1:0][         4:0] cfg_tau,
+
+    input  logic start,
+    output logic done,
+
+    // Rate-recovery buffer reads
+    output logic [2:0][SubblockCols-1:0]               buf_rd_en,
+    output logic [2:0][SubblockCols-1:0][BufAddrW-1:0] buf_rd_addr,
+    input  logic [2:0][SubblockCols-1:0][   SoftW-1:0] buf_rd_data,
+
+    // Code block buffer writes
+    output logic      [         2:0][1:0][NumSiso-1:0]            rr_cb_wr_en,
+    output logic      [         2:0][1:0][NumSiso-1:0][CbAddrW:0] rr_cb_wr_addr,
+    output logic      [         2:0][1:0][NumSiso-1:0][  ChW-1:0] rr_cb_wr_data,
+    output logic                                                  rr_cb_tail_wr_en,
+    output logic      [JobSlotW-1:0]                              rr_cb_tail_wr_slot,
+    output tail_llr_t                                             rr_cb_tail_wr_data
+);
+
+  localparam int unsigned Cols = SubblockCols;
+  localparam int unsigned Streams = 3;
+  localparam int unsigned Chunk = 2 * NumSiso;
+  localparam int unsigned SisoW = (NumSiso > 1) ? $clog2(NumSiso) : 1;
+  localparam int unsigned RowBits = Streams * Cols * ChW;
+  localparam logic signed [SoftW-1:0] ChHigh = SoftW'(ChMax);
+  localparam logic signed [SoftW-1:0] ChLow = -SoftW'(ChMax);
+  localparam logic [ChW-1:0] FillerValue = ChW'(ChMax);
+  localparam int unsigned TailCol = Cols - 4;
+  localparam int unsigned PortW = CbAddrW + 1;
+
+  typedef logic [Streams-1:0][Cols-1:0][ChW-1:0] row_t;
+
+  function automatic logic [ChW-1:0] sat_ch(input logic [SoftW-1:0] value);
+    logic signed [SoftW-1:0] v;
+    v = $signed(value);
+    if (v > ChHigh) begin
+      return ChW'(ChMax);
+    end else if (v < ChLow) begin
+      return ChW'(-ChMax);
+    end else begin
+      return v[ChW-1:0];
+    end
+  endfunction
+
+  // Row reader
+  logic reading_q;
+  logic [RowsW-1:0] read_row_q;
+  logic [Cols-1:0][BufAddrW-1:0] word_q;
+  logic [Cols-1:0][4:0] sel_q;
+  logic data_valid_q;
+  logic [SoftW-1:0] carry_q;
+  logic read_fire;
+  logic [1:0] row_count;
+  logic row_pop;
+  row_t row_in;
+  row_t row_head;
+  logic row_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The row FIFO is sized by its count, so its full flag is not needed
+  logic row_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign read_fire = reading_q && ((2'(row_count) + 2'(data_valid_q) - 2'(row_pop)) < 2'd2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reading_q    <= 1'b0;
+      read_row_q   <= '0;
+      data_valid_q <= 1'b0;
+    end else begin
+      data_valid_q <= read_fire;
+      if (start) begin
+        reading_q  <= 1'b1;
+        read_row_q <= '0;
+      end else if (read_fire) begin
+        read_row_q <= read_row_q + 1'b1;
+        reading_q  <= (read_row_q + 1'b1) != cfg_rows;
+      end
+    end
+  end
+
+  // Each row read moves every column one bank up, wrapping into the next word
+  always_ff @(posedge clk) begin
+    if (start) begin
+      word_q <= cfg_word_init;
+    end else if (read_fire) begin
+      word_q[0] <= word_q[Cols-1] + 1'b1;
+      for (int bank = 1; bank < Cols; bank++) begin
+        word_q[bank] <= word_q[bank-1];
+      end
+    end
+    if (read_fire) begin
+      for (int col = 0; col < Cols; col++) begin
+        sel_q[col] <= cfg_tau[col] + read_row_q[4:0];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int array = 0; array < Streams; array++) begin
+      buf_rd_en[array]   = {Cols{read_fire}};
+      buf_rd_addr[array] = word_q;
+    end
+  end
+
+  // Column permutation; v2 holds y2 one column on, so column 0 comes from the previous row
+  always_comb begin
+    for (int col = 0; col < Cols; col++) begin
+      row_in[0][col] = sat_ch(buf_rd_data[0][sel_q[col]]);
+      row_in[1][col] = sat_ch(buf_rd_data[1][sel_q[col]]);
+      if (col == 0) begin
+        row_in[2][col] = sat_ch(carry_q);
+      end else begin
+        row_in[2][col] = sat_ch(buf_rd_data[2][sel_q[col-1]]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_valid_q) begin
+      carry_q <= buf_rd_data[2][sel_q[Cols-1]];
+    end
+  end
+
+  mct_rr_fifo #(
+      .Depth(2),
+      .Width(RowBits)
+  ) u_row_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (start),
+      .push     (data_valid_q),
+      .push_data(row_in),
+      .pop      (row_pop),
+      .head_data(row_head),
+      .empty    (row_empty),
+      .full     (row_full),
+      .count    (row_count)
+  );
+
+  // Chunk writer
+  logic writing_q;
+  logic [KW-1:0] step_q;
+  logic [5:0] col_q;
+  logic [LaneCountW-1:0] sub_q;
+  logic [KW-1:0] offset_q;
+  logic [SisoW-1:0] row_low_q;
+  logic [PortW-1:0] word_base_q;
+  logic [KW-1:0] length;
+  logic [KW-1:0] half_length;
+  logic chunk_fire;
+  logic row_end;
+  logic last_chunk;
+  logic [SisoW:0] rotate_sum;
+  logic [SisoW-1:0] rotate;
+  logic [Streams-1:0][Chunk-1:0][ChW-1:0] chunk_values;
+
+  always_comb begin
+    length = KW'(Chunk);
+    if (KW'(Cols) - KW'(col_q) < length) begin
+      length = KW'(Cols) - KW'(col_q);
+    end
+    if (cfg_m - offset_q < length) begin
+      length = cfg_m - offset_q;
+    end
+    if (cfg_k - step_q < length) begin
+      length = cfg_k - step_q;
+    end
+  end
+
+  assign half_length = length >> 1;
+  assign chunk_fire = writing_q && !row_empty;
+  assign last_chunk = (step_q + length) == cfg_k;
+  assign row_end = ((KW'(col_q) + length) == KW'(Cols)) || last_chunk;
+  assign row_pop = chunk_fire && row_end;
+  assign rotate_sum = (SisoW + 1)'(row_low_q) + (SisoW + 1)'(sub_q);
+  assign rotate = (rotate_sum >= (SisoW + 1)'(NumSiso)) ?
+      SisoW'(rotate_sum - (SisoW + 1)'(NumSiso)) : SisoW'(rotate_sum);
+
+  always_comb begin
+    for (int stream = 0; stream < Streams; stream++) begin
+      for (int index = 0; index < Chunk; index++) begin
+        logic [4:0] col;
+        col = col_q[4:0] + 5'(index);
+        chunk_values[stream][index] = row_head[stream][col];
+        if ((stream < 2) && ((step_q + KW'(index)) < cfg_filler)) begin
+          chunk_values[stream][index] = FillerValue;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writing_q   <= 1'b0;
+      step_q      <= '0;
+      col_q       <= '0;
+      sub_q       <= '0;
+      offset_q    <= '0;
+      row_low_q   <= '0;
+      word_base_q <= '0;
+    end else if (start) begin
+      writing_q   <= 1'b1;
+      step_q      <= '0;
+      col_q       <= 6'(cfg_nd);
+      sub_q       <= '0;
+      offset_q    <= '0;
+      row_low_q   <= '0;
+      word_base_q <= '0;
+    end else if (chunk_fire) begin
+      step_q <= step_q + length;
+      col_q  <= row_end ? '0 : col_q + 6'(length);
+      if (last_chunk) begin
+        writing_q <= 1'b0;
+      end
+      if (offset_q + length == cfg_m) begin
+        sub_q       <= sub_q + 1'b1;
+        offset_q    <= '0;
+        row_low_q   <= '0;
+        word_base_q <= PortW'(sub_q) + 1'b1;
+      end else begin
+        offset_q <= offset_q + length;
+        if ((KW'(row_low_q) + half_length) >= KW'(NumSiso)) begin
+          row_low_q   <= SisoW'(KW'(row_low_q) + half_length - KW'(NumSiso));
+          word_base_q <= word_base_q + PortW'(cfg_p);
+        end else begin
+          row_low_q <= SisoW'(KW'(row_low_q) + half_length);
+        end
+      end
+    end
+  end
+
+  // Chunk to banks; write ports are registered
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_cb_wr_en <= '0;
+    end else begin
+      for (int stream = 0; stream < Streams; stream++) begin
+        for (int half = 0; half < 2; half++) begin
+          for (int bank = 0; bank < NumSiso; bank++) begin
+            logic [SisoW:0] lane;
+            lane = (SisoW + 1)'(bank) + ((SisoW + 1)'(bank) < (SisoW + 1)'(rotate) ?
+                (SisoW + 1)'(NumSiso) : '0) - (SisoW + 1)'(rotate);
+            rr_cb_wr_en[stream][half][bank] <= chunk_fire && (KW'(lane) < half_length);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chunk_fire) begin
+      for (int stream = 0; stream < Streams; stream++) begin
+        for (int half = 0; half < 2; half++) begin
+          for (int bank = 0; bank < NumSiso; bank++) begin
+            logic [  SisoW:0] lane;
+            logic [PortW-1:0] word;
+            lane = (SisoW + 1)'(bank) + ((SisoW + 1)'(bank) < (SisoW + 1)'(rotate) ?
+                (SisoW + 1)'(NumSiso) : '0) - (SisoW + 1)'(rotate);
+            word = word_base_q;
+            if (((SisoW + 1)'(row_low_q) + lane) >= (SisoW + 1)'(NumSiso)) begin
+              word = word_base_q + PortW'(cfg_p);
+            end
+            rr_cb_wr_addr[stream][half][bank] <= PortW'(cfg_cb_base) + word;
+            rr_cb_wr_data[stream][half][bank] <= chunk_values[stream][2*lane[SisoW-1:0]+half];
+          end
+        end
+      end
+    end
+  end
+
+  // Tails sit in the last four columns of the last row
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_cb_tail_wr_en <= 1'b0;
+      done <= 1'b0;
+    end else begin
+      rr_cb_tail_wr_en <= chunk_fire && last_chunk;
+      done <= rr_cb_tail_wr_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chunk_fire && last_chunk) begin
+      rr_cb_tail_wr_slot <= cfg_slot;
+      rr_cb_tail_wr_data.sys1[0] <= row_head[0][TailCol];
+      rr_cb_tail_wr_data.sys1[1] <= row_head[2][TailCol];
+      rr_cb_tail_wr_data.sys1[2] <= row_head[1][TailCol+1];
+      rr_cb_tail_wr_data.par1[0] <= row_head[1][TailCol];
+      rr_cb_tail_wr_data.par1[1] <= row_head[0][TailCol+1];
+      rr_cb_tail_wr_data.par1[2] <= row_head[2][TailCol+1];
+      rr_cb_tail_wr_data.sys2[0] <= row_head[0][TailCol+2];
+      rr_cb_tail_wr_data.sys2[1] <= row_head[2][TailCol+2];
+      rr_cb_tail_wr_data.sys2[2] <= row_head[1][TailCol+3];
+      rr_cb_tail_wr_data.par2[0] <= row_head[1][TailCol+2];
+      rr_cb_tail_wr_data.par2[1] <= row_head[0][TailCol+3];
+      rr_cb_tail_wr_data.par2[2] <= row_head[2][TailCol+3];
+    end
+  end
+
+endmodule
