@@ -273,7 +273,10 @@ below). h(i) is stable when i is at least 2 and h(i) equals h(i-1). The block
 stops after iteration i when i reaches it_max, or when i is at least it_min
 and the stop rule holds: stop=crc needs a passing CRC, stop=stability needs
 stable decisions, stop=either needs one of the two, and stop=none never stops
-early. The completion reports i, whether a CRC was selected, whether it
+early. The verdict on h(i) is ready only during the next constituent-1
+half-iteration, which the array starts speculatively. A stop discards that
+half-iteration. Its extrinsic writes may have reached the memory, which is
+harmless because the next block's first half-iteration reads no extrinsic. The completion reports i, whether a CRC was selected, whether it
 passed for h(i), and the output is h(i).
 
 **CRC.** A polynomial register holds the 24 coefficients below x^24, bit 23
@@ -403,7 +406,10 @@ order when the decoder pulses ``dec_cb_release_valid`` with
 ``ctx_dec_cfg_valid`` and ``ctx_dec_cfg`` (``dec_cfg_t``). The decoder pulses
 ``dec_ctx_commit`` in the cycle that it copies the slot into its active
 registers, at a block boundary. A slot is offered only after rate recovery has
-finished its job. The decoder reports each block, in order, with
+finished its job. ``ctx_dec_pending`` is high while a decode job is accepted
+and not yet offered, which lets the decoder count idle cycles with the next
+block ready and not ready separately. In ``dec_cfg_t``, ``windows`` is W and
+``last_window_r4`` the number of radix-4 steps in the last window (16 to 31). The decoder reports each block, in order, with
 ``dec_ctx_result_valid`` and ``dec_ctx_result`` (``dec_result_t``) after the
 B responses of its output writes.
 

@@ -1,0 +1,36 @@
+# Reference model library, self-checks and the accuracy run
+BUILD_DIR ?= ../../build/model
+CXX ?= g++
+CXXFLAGS ?= -O2 -std=c++17 -Wall -Wextra -pthread
+
+LIB_SOURCES := mct_codec.cpp mct_decoder_model.cpp mct_logmap.cpp mct_job.cpp
+LIB_OBJECTS := $(LIB_SOURCES:%.cpp=$(BUILD_DIR)/%.o)
+LIB := $(BUILD_DIR)/libmct_model.a
+
+.PHONY: all lib test accuracy clean
+
+all: $(BUILD_DIR)/selftest $(BUILD_DIR)/accuracy
+
+lib: $(LIB)
+
+$(BUILD_DIR)/%.o: %.cpp mct_model.h
+	@mkdir -p $(BUILD_DIR)
+	$(CXX) $(CXXFLAGS) -c $< -o $@
+
+$(LIB): $(LIB_OBJECTS)
+	ar rcs $@ $^
+
+$(BUILD_DIR)/selftest: selftest.cpp $(LIB)
+	$(CXX) $(CXXFLAGS) $< $(LIB) -o $@
+
+$(BUILD_DIR)/accuracy: accuracy.cpp $(LIB)
+	$(CXX) $(CXXFLAGS) $< $(LIB) -o $@
+
+test: $(BUILD_DIR)/selftest
+	$(BUILD_DIR)/selftest
+
+accuracy: $(BUILD_DIR)/accuracy
+	$(BUILD_DIR)/accuracy $(ACCURACY_ARGS)
+
+clean:
+	rm -rf $(BUILD_DIR)

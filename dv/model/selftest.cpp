@@ -1,0 +1,655 @@
+// Self-checks of the reference model
+#include <cstdio>
+#include <cstdlib>
+#include <functional>
+#include <set>
+#include <string>
+
+#include "mct_model.h"
+
+using namespace mct;
+
+namespace {
+
+int passed = 0;
+int failed = 0;
+
+void check(bool condition, const std::string& name) {
+  if (condition) {
+    ++passed;
+  } else {
+    ++failed;
+    std::printf("FAIL %s\n", name.c_str());
+  }
+}
+
+// Polynomial long division over GF(2), kept apart from crc24
+uint32_t long_division_remainder(const std::vector<uint8_t>& bits, uint32_t poly) {
+  std::vector<uint8_t> work(bits);
+  work.resize(bits.size() + 24, 0);
+  for (size_t i = 0; i < bits.size(); ++i) {
+    if (!work[i]) continue;
+    for (unsigned j = 1; j <= 24; ++j) work[i + j] ^= (poly >> (24 - j)) & 1u;
+  }
+  uint32_t remainder = 0;
+  for (unsigned j = 0; j < 24; ++j) remainder = remainder << 1 | work[bits.size() + j];
+  return remainder;
+}
+
+std::vector<uint8_t> random_bits(unsigned count, Rng& rng) {
+  std::vector<uint8_t> bits(count);
+  for (auto& bit : bits) bit = rng.next() >> 63;
+  return bits;
+}
+
+void test_crc() {
+  Rng rng(11);
+  for (uint32_t poly : {kCrcPoly24A, kCrcPoly24B}) {
+    for (unsigned length : {40u, 64u, 1000u, 6144u}) {
+      std::vector<uint8_t> bits = random_bits(length, rng);
+      const std::vector<uint8_t> head(bits.begin(), bits.end() - 24);
+      check(crc24(head, poly) == long_division_remainder(head, poly),
+            "crc register equals long division, length " + std::to_string(length));
+      crc24_attach(bits, poly);
+      check(crc24(bits, poly) == 0, "crc attach then check, length " + std::to_string(length));
+      bits[rng.below(length)] ^= 1;
+      check(crc24(bits, poly) != 0, "crc detects one flipped bit");
+    }
+  }
+  std::vector<uint8_t> bits = random_bits(200, rng);
+  crc24_attach(bits, kCrcPoly24B);
+  check(crc24(bits, kCrcPoly24A) != 0, "crc24b block fails the crc24a check");
+}
+
+void test_qpp() {
+  // Rule 6 against a brute-force permutation check
+  Rng rng(12);
+  int agree = 0, cases = 0;
+  for (unsigned trial = 0; trial < 400; ++trial) {
+    const unsigned k = 40 + 8 * rng.below(60);
+    const unsigned f1 = 1 + 2 * rng.below(k / 2);
+    const unsigned f2 = 2 * rng.below(k / 2);
+    std::vector<uint8_t> seen(k, 0);
+    bool permutation = true;
+    for (unsigned x = 0; x < k; ++x) {
+      const unsigned y = qpp(k, f1, f2, x);
+      if (seen[y]) permutation = false;
+      seen[y] = 1;
+    }
+    ++cases;
+    if (permutation == qpp_is_permutation(k, f1, f2)) ++agree;
+  }
+  check(agree == cases, "qpp rule 6 matches a brute-force permutation check");
+  check(!qpp_is_permutation(6136, 1, 2), "K=6136 f1=1 f2=2 is not a permutation");
+  check(qpp_is_permutation(6144, 263, 480), "LTE pair of K=6144 is a permutation");
+  check(qpp_is_permutation(40, 3, 10), "LTE pair of K=40 is a permutation");
+
+  // Every picked pair passes validation
+  bool all_valid = true;
+  for (unsigned k = 40; k <= 6144; k += 8) {
+    unsigned f1, f2;
+    pick_qpp(k, k, f1, f2);
+    if (!qpp_is_permutation(k, f1, f2) || f1 >= k || f2 >= k || f2 % 2 || f1 % 2 == 0) {
+      all_valid = false;
+    }
+  }
+  check(all_valid, "pick_qpp gives a valid pair for every K");
+
+  // Quotient and remainder recurrence of the address unit
+  for (unsigned k : {40u, 1024u, 6104u, 6120u, 6136u, 6144u}) {
+    for (unsigned siso : {16u, 4u}) {
+      unsigned f1, f2;
+      pick_qpp(k, 7, f1, f2);
+      const LaneGeometry g = lane_geometry(k, siso);
+      const QppSeed seed = qpp_seed(k, f1, f2, g);
+      bool ok = true;
+      unsigned rem = 0;
+      unsigned delta_q = seed.delta_q0, delta_r = seed.delta_r0;
+      std::vector<unsigned> lane_q(seed.lane_q0, seed.lane_q0 + g.p);
+      for (unsigned t = 0; t < g.m; ++t) {
+        for (unsigned b = 0; b < g.p; ++b) {
+          if (lane_q[b] * g.m + rem != qpp(k, f1, f2, b * g.m + t)) ok = false;
+        }
+        // Lane b moves by delta(t) + M c(b)
+        unsigned sum = rem + delta_r;
+        const unsigned carry = sum >= g.m ? 1 : 0;
+        rem = sum - carry * g.m;
+        for (unsigned b = 0; b < g.p; ++b) {
+          lane_q[b] = (lane_q[b] + delta_q + seed.lane_c[b] + carry) % g.p;
+        }
+        sum = delta_r + seed.second_r;
+        const unsigned carry2 = sum >= g.m ? 1 : 0;
+        delta_r = sum - carry2 * g.m;
+        delta_q = (delta_q + seed.second_q + carry2) % g.p;
+      }
+      check(ok, "qpp seed recurrence, K=" + std::to_string(k) + " S=" + std::to_string(siso));
+    }
+  }
+}
+
+// Shift-register form of the constituent: a(k) = u + a(k-2) + a(k-3), z = a + a(k-1) + a(k-3)
+void reference_constituent(const std::vector<uint8_t>& u, std::vector<int>& z, int tail_x[3],
+                           int tail_z[3]) {
+  int history[4] = {0, 0, 0, 0};  // a(k), a(k-1), a(k-2), a(k-3)
+  z.resize(u.size());
+  for (size_t i = 0; i < u.size(); ++i) {
+    const int a = u[i] ^ history[1] ^ history[2];
+    z[i] = a ^ history[0] ^ history[2];
+    history[2] = history[1];
+    history[1] = history[0];
+    history[0] = a;
+  }
+  for (int t = 0; t < 3; ++t) {
+    tail_x[t] = history[1] ^ history[2];
+    tail_z[t] = history[0] ^ history[2];
+    history[2] = history[1];
+    history[1] = history[0];
+    history[0] = 0;
+  }
+}
+
+void test_encoder() {
+  Rng rng(13);
+  for (unsigned k : {40u, 512u, 6144u}) {
+    unsigned f1, f2;
+    pick_qpp(k, 3, f1, f2);
+    const unsigned filler = k == 512 ? 16 : 0;
+    std::vector<uint8_t> info = random_bits(k, rng);
+    for (unsigned i = 0; i < filler; ++i) info[i] = 0;
+    const Streams s = turbo_encode(info, filler, f1, f2);
+
+    std::vector<uint8_t> interleaved(k);
+    for (unsigned i = 0; i < k; ++i) interleaved[i] = info[qpp(k, f1, f2, i)];
+    std::vector<int> z1, z2;
+    int x1[3], t1[3], x2[3], t2[3];
+    reference_constituent(info, z1, x1, t1);
+    reference_constituent(interleaved, z2, x2, t2);
+
+    bool ok = true;
+    for (unsigned i = 0; i < k; ++i) {
+      const bool null = i < filler;
+      if (s.d[0][i] != (null ? kNull : info[i])) ok = false;
+      if (s.d[1][i] != (null ? kNull : z1[i])) ok = false;
+      if (s.d[2][i] != z2[i]) ok = false;
+    }
+    const int expected_tail[3][4] = {{x1[0], t1[1], x2[0], t2[1]},
+                                     {t1[0], x1[2], t2[0], x2[2]},
+                                     {x1[1], t1[2], x2[1], t2[2]}};
+    for (int stream = 0; stream < 3; ++stream) {
+      for (int t = 0; t < 4; ++t) {
+        if (s.d[stream][k + t] != expected_tail[stream][t]) ok = false;
+      }
+    }
+    check(ok, "encoder against shift-register form, K=" + std::to_string(k));
+  }
+}
+
+void test_subblock() {
+  // K=6144: R=193, ND=28, v2 position 193 is column 1 row 0 and carries y2(17)
+  const CircularBuffer cb = circular_buffer(6144, 0, kLteColumnPermutation);
+  check(cb.rows == 193 && cb.kpi == 6176 && cb.nd == 28 && cb.kw == 18528,
+        "K=6144 geometry R=193 Kpi=6176 ND=28 Kw=18528");
+  check(cb.source[cb.kpi + 2 * 193 + 1] == kNull, "K=6144 v2(193) carries y2(17), a null");
+  check(cb.source[cb.kpi + 2 * 194 + 1] == static_cast<int>(2 * cb.d + 21),
+        "K=6144 v2(194) carries y2(49) = d2(21)");
+  check(cb.source[193] == kNull, "K=6144 v0(193) carries y0(16), a null");
+  check(cb.source[193 + 30] == 948,
+        "K=6144 v0(223) is column 1 row 30, y0(976) = d0(948)");
+  check(cb.source[cb.kpi + 1] == kNull, "K=6144 v2(0) carries y2(1), a null");
+  check(cb.source[cb.kw - 1] == kNull, "K=6144 last v2 wraps to y2(0), a null");
+  check(cb.source[cb.kpi + 2 * (cb.kpi - 2) + 1] == static_cast<int>(2 * cb.d + 6116),
+        "K=6144 v2 column 31 row 191 carries y2(6144) = d2(6116)");
+  check(start_position(193, 18528, 2) == 9650, "K=6144 rv=2 k0 = 9650");
+  check(start_position(193, 18528, 0) == 386, "K=6144 rv=0 k0 = 386");
+
+  // K=40: R=2, ND=20; v2(1) is column 0 row 1 and carries y2(33) = d2(13)
+  const CircularBuffer small = circular_buffer(40, 0, kLteColumnPermutation);
+  check(small.rows == 2 && small.nd == 20 && small.kw == 192, "K=40 geometry");
+  check(small.source[64 + 2 * 1 + 1] == static_cast<int>(2 * 44 + 13),
+        "K=40 v2(1) carries y2(33) = d2(13)");
+  check(small.source[64 + 2 * 2 + 1] == kNull, "K=40 v2(2) carries y2(17), a null");
+  check(small.source[64 + 2 * 3 + 1] == static_cast<int>(2 * 44 + 29),
+        "K=40 v2(3) carries y2(49) = d2(29)");
+  check(small.source[64 + 2 * 3] == static_cast<int>(44 + 28), "K=40 v1(3) carries y1(48) = d1(28)");
+  check(start_position(2, 40, 3) == 40, "K=40 Ncb=40 rv=3 k0 = 40");
+
+  // Nulls: 3 ND plus two filler bits per filler position
+  for (unsigned filler : {0u, 8u, 40u}) {
+    const CircularBuffer f = circular_buffer(1024, filler, kLteColumnPermutation);
+    unsigned nulls = 0;
+    for (int source : f.source) nulls += source == kNull;
+    check(nulls == 3 * f.nd + 2 * filler, "null count with F=" + std::to_string(filler));
+  }
+
+  // Every stream position lands where the source table says
+  const CircularBuffer c = circular_buffer(528, 0, kLteColumnPermutation);
+  bool ok = true;
+  for (unsigned s = 0; s < 3; ++s) {
+    for (unsigned i = 0; i < c.d; ++i) {
+      if (c.source[c.position[s][i]] != static_cast<int>(s * c.d + i)) ok = false;
+    }
+  }
+  check(ok, "position and source tables are inverse");
+}
+
+void test_rate_matching() {
+  Rng rng(14);
+  struct Case {
+    unsigned k, filler, e, rv, ncb;
+  };
+  const Case cases[] = {{6144, 0, 3 * 6148, 0, 0},  {40, 0, 132, 0, 0},  {40, 0, 400, 3, 40},
+                        {1024, 24, 5000, 2, 2000}, {1024, 0, 1100, 3, 0}, {512, 8, 3000, 1, 1600}};
+  for (const Case& c : cases) {
+    unsigned f1, f2;
+    pick_qpp(c.k, 5, f1, f2);
+    std::vector<uint8_t> info = random_bits(c.k, rng);
+    const Streams s = turbo_encode(info, c.filler, f1, f2);
+    const CircularBuffer cb = circular_buffer(c.k, c.filler, kLteColumnPermutation);
+    const std::vector<uint8_t> bits = rate_match(s, cb, c.ncb, c.rv, c.e);
+    const std::vector<unsigned> positions = bit_selection(cb, c.ncb, c.rv, c.e);
+
+    std::vector<int8_t> llrs(bits.size());
+    for (size_t i = 0; i < bits.size(); ++i) llrs[i] = bits[i] ? -5 : 5;
+    Job job;
+    job.k = c.k;
+    job.filler = c.filler;
+    job.e = c.e;
+    job.rv = c.rv;
+    job.ncb = c.ncb;
+    job.harq = kHarqStore;
+    const RateRecoveryResult r = rate_recover(job, llrs, {}, Tables());
+
+    std::vector<int> count(cb.kw, 0);
+    for (unsigned n : positions) ++count[n];
+    bool ok = true;
+    const std::vector<int>* recovered[3] = {&r.input.sys, &r.input.par1, &r.input.par2};
+    for (unsigned stream = 0; stream < 3; ++stream) {
+      for (unsigned i = 0; i < c.k; ++i) {
+        const int bit = s.d[stream][i];
+        int expected;
+        if (stream < 2 && i < c.filler) {
+          expected = kChannelMax;
+        } else {
+          const int magnitude = std::min(kChannelMax, 5 * count[cb.position[stream][i]]);
+          expected = bit ? -magnitude : magnitude;
+        }
+        if ((*recovered[stream])[i] != expected) ok = false;
+      }
+    }
+    const unsigned ncb = effective_ncb(c.ncb, cb.kw);
+    for (unsigned n = ncb; n < cb.kw; ++n) {
+      if (r.harq_out[n] != 0) ok = false;
+    }
+    for (unsigned n = 0; n < cb.kw; ++n) {
+      if (cb.source[n] == kNull && r.harq_out[n] != 0) ok = false;
+    }
+    check(ok, "rate matching then recovery restores streams, K=" + std::to_string(c.k) +
+                  " E=" + std::to_string(c.e) + " rv=" + std::to_string(c.rv));
+
+    // Tails follow the placement table
+    const TailLlrs& t = r.input.tail;
+    auto sign = [&](int stream, unsigned index) {
+      const int magnitude = std::min(kChannelMax, 5 * count[cb.position[stream][index]]);
+      return s.d[stream][index] ? -magnitude : magnitude;
+    };
+    const unsigned k = c.k;
+    const bool tails = t.sys1[0] == sign(0, k) && t.par1[0] == sign(1, k) &&
+                       t.sys1[1] == sign(2, k) && t.par1[1] == sign(0, k + 1) &&
+                       t.sys1[2] == sign(1, k + 1) && t.par1[2] == sign(2, k + 1) &&
+                       t.sys2[0] == sign(0, k + 2) && t.par2[0] == sign(1, k + 2) &&
+                       t.sys2[1] == sign(2, k + 2) && t.par2[1] == sign(0, k + 3) &&
+                       t.sys2[2] == sign(1, k + 3) && t.par2[2] == sign(2, k + 3);
+    check(tails, "tail values after recovery, K=" + std::to_string(c.k));
+  }
+
+  // Combining saturates at 127 and starts from harq_in only below Ncb
+  Job job;
+  job.k = 40;
+  job.e = 132;
+  job.ncb = 100;
+  job.harq = kHarqCombine;
+  const CircularBuffer cb = circular_buffer(40, 0, kLteColumnPermutation);
+  std::vector<int8_t> harq_in(cb.kw, 120);
+  std::vector<int8_t> llrs(job.e, 100);
+  const RateRecoveryResult r = rate_recover(job, llrs, harq_in, Tables());
+  bool ok = true;
+  for (unsigned n = 0; n < cb.kw; ++n) {
+    int expected = 0;
+    if (n < 100 && cb.source[n] != kNull) expected = 127;
+    if (r.harq_out[n] != expected) ok = false;
+  }
+  check(ok, "combining saturates and ignores harq_in at and beyond Ncb");
+}
+
+void test_layout() {
+  for (unsigned siso : {16u, 4u, 1u, 7u}) {
+    bool inverse = true, lanes_distinct = true, rows_distinct = true;
+    unsigned largest_word = 0;
+    for (unsigned k = 40; k <= 6144; k += 8) {
+      const LaneGeometry g = lane_geometry(k, siso);
+      for (unsigned x = 0; x < k; ++x) {
+        const BankLocation l = bank_location(x, g, siso);
+        largest_word = std::max(largest_word, l.word);
+        if (bank_position(l.half, l.bank, l.word, k, g, siso) != static_cast<int>(x)) {
+          inverse = false;
+        }
+      }
+      for (unsigned row = 0; row < g.m / 2; ++row) {
+        std::set<unsigned> banks;
+        for (unsigned b = 0; b < g.p; ++b) banks.insert(bank_location(b * g.m + 2 * row, g, siso).bank);
+        if (banks.size() != g.p) lanes_distinct = false;
+      }
+      for (unsigned b = 0; b < g.p; ++b) {
+        for (unsigned row = 0; row + siso <= g.m / 2; row += 3) {
+          std::set<unsigned> banks;
+          for (unsigned i = 0; i < siso; ++i) {
+            banks.insert(bank_location(b * g.m + 2 * (row + i), g, siso).bank);
+          }
+          if (banks.size() != siso) rows_distinct = false;
+        }
+      }
+    }
+    const std::string tag = " S=" + std::to_string(siso);
+    check(inverse, "bank_position inverts bank_location" + tag);
+    check(lanes_distinct, "all lanes of one row hit distinct banks" + tag);
+    check(rows_distinct, "S consecutive rows of a sub-block hit distinct banks" + tag);
+    if (siso == 16) check(largest_word == 195, "largest word index is 195 for S=16");
+    if (siso == 16) {
+      const LaneGeometry g = lane_geometry(6104, 16);
+      check(region_words(g, 16) == 196, "K=6104 region has 196 words");
+    }
+  }
+
+  // Geometry examples of the architecture
+  const LaneGeometry a = lane_geometry(6144, 16);
+  check(a.p == 16 && a.m == 384 && a.windows == 12 && a.last_window_steps == 32, "K=6144 S=16");
+  const LaneGeometry b = lane_geometry(6144, 4);
+  check(b.p == 4 && b.m == 1536 && b.windows == 48, "K=6144 S=4");
+  const LaneGeometry c = lane_geometry(40, 16);
+  check(c.p == 1 && c.windows == 1 && c.last_window_steps == 40, "K=40");
+  const LaneGeometry d = lane_geometry(6104, 16);
+  check(d.p == 14 && d.m == 436 && d.windows == 13 && d.last_window_steps == 52, "K=6104");
+  check(lane_geometry(6136, 16).p == 13 && lane_geometry(6120, 16).p == 15 &&
+            lane_geometry(6040, 16).p == 10,
+        "K=6136, 6120, 6040 give P=13, 15, 10");
+}
+
+unsigned k_for_lanes(unsigned p, unsigned siso) {
+  for (unsigned k = 40; k <= 6144; k += 8) {
+    if (lane_geometry(k, siso).p == p && k / p >= 64) return k;
+  }
+  for (unsigned k = 40; k <= 6144; k += 8) {
+    if (lane_geometry(k, siso).p == p) return k;
+  }
+  return 0;
+}
+
+void test_noiseless_decode() {
+  Rng rng(15);
+  for (unsigned siso : {16u, 4u}) {
+    for (unsigned p = 1; p <= siso; ++p) {
+      const unsigned k = k_for_lanes(p, siso);
+      if (k == 0) continue;
+      unsigned f1, f2;
+      pick_qpp(k, p, f1, f2);
+      const std::vector<uint8_t> info = random_bits(k, rng);
+      const DecoderInput input = noiseless_input(turbo_encode(info, 0, f1, f2), 0);
+      bool ok = true;
+      for (unsigned algo : {kAlgoMaxLog, kAlgoLogMap}) {
+        for (unsigned scale : {16u, 12u, 0u}) {
+          DecoderConfig config;
+          config.k = k;
+          config.f1 = f1;
+          config.f2 = f2;
+          config.num_siso = siso;
+          config.algo = algo;
+          config.scale = scale;
+          config.it_max = 2;
+          const DecoderResult r = decode_fixed(config, input);
+          if (r.bits != info || r.iterations != 2) ok = false;
+        }
+      }
+      check(ok, "noiseless decode, P=" + std::to_string(p) + " K=" + std::to_string(k) +
+                    " S=" + std::to_string(siso));
+    }
+  }
+  for (unsigned k : {6144u, 6136u, 6120u, 6104u, 6040u, 40u}) {
+    unsigned f1, f2;
+    pick_qpp(k, 1, f1, f2);
+    std::vector<uint8_t> info = random_bits(k, rng);
+    const DecoderInput input = noiseless_input(turbo_encode(info, 0, f1, f2), 0);
+    DecoderConfig config;
+    config.k = k;
+    config.f1 = f1;
+    config.f2 = f2;
+    config.it_max = 1;
+    check(decode_fixed(config, input).bits == info, "noiseless decode K=" + std::to_string(k));
+  }
+}
+
+void test_stop_rules() {
+  const unsigned k = 1024;
+  unsigned f1, f2;
+  pick_qpp(k, 2, f1, f2);
+  Job job;
+  job.k = k;
+  job.f1 = f1;
+  job.f2 = f2;
+  job.e = 3 * (k + 4);
+  ImageOptions options;
+  options.seed = 99;
+  options.crc_attach = kCrcPoly2;
+  options.ebn0_db = 1.5;
+  const JobImages images = make_job_images(job, Tables(), options);
+  std::vector<int8_t> llrs(images.in.begin(), images.in.end());
+  const DecoderInput input = rate_recover(job, llrs, {}, Tables()).input;
+
+  DecoderConfig config;
+  config.k = k;
+  config.f1 = f1;
+  config.f2 = f2;
+  config.it_max = 8;
+  config.crc = kCrcPoly2;
+  config.crc_poly = kCrcPoly24B;
+  config.keep_extrinsics = true;
+
+  config.stop = kStopNone;
+  const DecoderResult full = decode_fixed(config, input);
+  check(full.iterations == 8 && full.extrinsics.size() == 16, "stop=none runs it_max");
+  check(full.bits == images.info && full.crc_pass, "1.5 dB block decodes with a passing CRC");
+
+  config.stop = kStopCrc;
+  const DecoderResult crc = decode_fixed(config, input);
+  check(crc.iterations < 8 && crc.crc_pass, "stop=crc stops early");
+  config.it_min = 6;
+  check(decode_fixed(config, input).iterations == std::max(6u, crc.iterations),
+        "it_min holds the stop back");
+  config.it_min = 0;
+
+  config.stop = kStopStability;
+  const DecoderResult stable = decode_fixed(config, input);
+  check(stable.iterations >= 2 && stable.iterations < 8, "stop=stability stops early");
+  check(stable.iterations >= crc.iterations, "stability needs one iteration more than CRC");
+
+  config.crc = kCrcPoly1;
+  config.crc_poly = kCrcPoly24A;
+  config.stop = kStopCrc;
+  const DecoderResult wrong = decode_fixed(config, input);
+  check(wrong.iterations == 8 && !wrong.crc_pass && wrong.crc_checked,
+        "wrong polynomial never passes and runs to it_max");
+
+  config.stop = kStopEither;
+  check(decode_fixed(config, input).iterations == stable.iterations,
+        "stop=either with a failing CRC stops on stability");
+
+  config.crc = kCrcNone;
+  config.stop = kStopCrc;
+  const DecoderResult none = decode_fixed(config, input);
+  check(none.iterations == 8 && !none.crc_checked && !none.crc_pass,
+        "stop=crc without a polynomial never stops early");
+
+  // Half-iteration extrinsics of a shorter run are a prefix of the longer one
+  config.stop = kStopNone;
+  config.it_max = 3;
+  const DecoderResult shorter = decode_fixed(config, input);
+  bool prefix = shorter.extrinsics.size() == 6;
+  for (size_t h = 0; prefix && h < 6; ++h) prefix = shorter.extrinsics[h] == full.extrinsics[h];
+  check(prefix, "extrinsics do not depend on it_max");
+}
+
+void test_double_decoder() {
+  Rng rng(16);
+  const unsigned k = 1024;
+  unsigned f1, f2;
+  pick_qpp(k, 9, f1, f2);
+  const std::vector<uint8_t> info = random_bits(k, rng);
+  const Streams s = turbo_encode(info, 0, f1, f2);
+  std::vector<double> d[3];
+  for (int stream = 0; stream < 3; ++stream) {
+    for (int bit : s.d[stream]) d[stream].push_back(bit ? -4.0 : 4.0);
+  }
+  check(decode_double(double_input(d, k), f1, f2, 1) == info, "double decoder, noiseless");
+
+  // At 1.2 dB both decoders recover the block
+  const double gain = 2.0 / noise_variance(1.2);
+  for (int stream = 0; stream < 3; ++stream) {
+    std::vector<uint8_t> bits(s.d[stream].begin(), s.d[stream].end());
+    const std::vector<double> y = awgn_samples(bits, 1.2, rng);
+    for (size_t i = 0; i < y.size(); ++i) d[stream][i] = gain * y[i];
+  }
+  check(decode_double(double_input(d, k), f1, f2, 8) == info, "double decoder at 1.2 dB");
+}
+
+void test_descriptor() {
+  Job job;
+  job.op = kOpDecode;
+  job.algo = kAlgoLogMap;
+  job.crc = kCrcPoly2;
+  job.stop = kStopEither;
+  job.harq = kHarqCombine;
+  job.rv = 2;
+  job.tag = 0xBEEF;
+  job.k = 6144;
+  job.f1 = 263;
+  job.f2 = 480;
+  job.e = 18444;
+  job.scale = 12;
+  job.it_min = 1;
+  job.it_max = 8;
+  job.in_addr = 0x100000;
+  job.harq_in_addr = 0x200000;
+  job.harq_out_addr = 0x200000;
+  job.out_addr = 0xFF00000040ull;
+  const DescriptorWords words = pack_descriptor(job);
+  const Job back = unpack_descriptor(words);
+  check(pack_descriptor(back) == words && back.out_addr == 0xFF00000040ull,
+        "descriptor pack and unpack round trip");
+  check(words[0] == (0u | 1u << 4 | 2u << 5 | 3u << 7 | 2u << 9 | 2u << 11 | 0xBEEFu << 16),
+        "descriptor word 0 layout");
+  check(validate_descriptor(words) == kReasonNone, "valid descriptor passes");
+
+  auto reason = [&](std::function<void(Job&)> change) {
+    Job j = job;
+    change(j);
+    return validate_descriptor(pack_descriptor(j));
+  };
+  check(reason([](Job& j) { j.op = 2; }) == kReasonOp, "op 2 is OP");
+  check(reason([](Job& j) { j.k = 6148; }) == kReasonKRange, "K=6148 is K_RANGE");
+  check(reason([](Job& j) { j.k = 36; }) == kReasonKRange, "K=36 is K_RANGE");
+  check(reason([](Job& j) { j.f1 = 262; }) == kReasonF1Even, "even f1");
+  check(reason([](Job& j) { j.f2 = 481; }) == kReasonF2Odd, "odd f2");
+  check(reason([](Job& j) { j.f1 = 6145; }) == kReasonFRange, "f1 above K");
+  check(reason([](Job& j) { j.k = 6136; j.f1 = 1; j.f2 = 2; }) == kReasonQppNotPerm,
+        "K=6136 f1=1 f2=2 is QPP_NOT_PERM");
+  check(reason([](Job& j) { j.e = 6143; }) == kReasonEBelowK, "E below K");
+  check(reason([](Job& j) { j.crc = 3; }) == kReasonReserved, "crc 3 is RESERVED");
+  check(reason([](Job& j) { j.filler = 6144; }) == kReasonFiller, "F = K is FILLER");
+  check(reason([](Job& j) { j.ncb = 6000; }) == kReasonNcb, "Ncb below K");
+  check(reason([](Job& j) { j.ncb = 18529; }) == kReasonNcb, "Ncb above Kw");
+  check(reason([](Job& j) { j.ncb = 18528; }) == kReasonNone, "Ncb = Kw is valid");
+  check(reason([](Job& j) { j.it_max = 0; j.it_min = 0; }) == kReasonIter, "it_max 0");
+  check(reason([](Job& j) { j.it_max = 2; j.it_min = 3; }) == kReasonIter, "it_min above it_max");
+  check(reason([](Job& j) { j.scale = 17; }) == kReasonScale, "scale 17");
+  check(reason([](Job& j) { j.harq_in_addr = 0x200020; }) == kReasonAlign, "harq_in misaligned");
+  check(reason([](Job& j) { j.harq = kHarqNone; j.harq_in_addr = 0x20; j.harq_out_addr = 0x20; }) ==
+            kReasonNone,
+        "unused addresses need no alignment");
+  check(reason([](Job& j) { j.op = kOpEncode; j.scale = 17; j.it_max = 0; }) == kReasonNone,
+        "encode ignores scale and iterations");
+  check(reason([](Job& j) { j.f1 = 262; j.e = 10; }) == kReasonF1Even, "first failing rule wins");
+  DescriptorWords reserved = words;
+  reserved[5] = 1;
+  check(validate_descriptor(reserved) == kReasonReserved, "word 5 is reserved");
+  reserved = words;
+  reserved[13] |= 0x100;
+  check(validate_descriptor(reserved) == kReasonReserved, "address bit 40 is reserved");
+
+  Expected expected;
+  expected.status = kStatusOk;
+  expected.tag = 0xBEEF;
+  expected.iterations = 5;
+  expected.crc_pass = true;
+  expected.crc_checked = true;
+  expected.k = 6144;
+  const std::array<uint32_t, 4> cpl = pack_completion(expected, 0x1003);
+  check(cpl[0] == 0xBEEF0000u && cpl[1] == (0x1003u | 5u << 16 | 3u << 20) && cpl[2] == 6144,
+        "completion record layout");
+}
+
+void test_job_level() {
+  // An encode job and a decode job of the same block agree
+  Job job;
+  job.k = 2048;
+  pick_qpp(job.k, 4, job.f1, job.f2);
+  job.e = 6300;
+  job.rv = 1;
+  job.crc = kCrcPoly1;
+  job.stop = kStopCrc;
+  job.harq = kHarqCombine;
+  Tables tables;
+  ImageOptions options;
+  options.seed = 5;
+  options.crc_attach = kCrcPoly1;
+  options.ebn0_db = 0.8;
+  options.random_harq_in = false;
+  const JobImages images = make_job_images(job, tables, options);
+  const Expected expected =
+      expect_job(pack_descriptor(job), images.in, images.harq_in, tables, 16);
+  check(expected.out == pack_bits(images.info) && expected.crc_pass,
+        "decode job with HARQ from an earlier transmission recovers the block");
+  check(expected.writes_harq_out && expected.harq_out.size() == 6240,
+        "HARQ-out image holds Kw bytes");
+
+  Job encode = job;
+  encode.op = kOpEncode;
+  const JobImages enc = make_job_images(encode, tables, options);
+  const Expected encoded = expect_job(pack_descriptor(encode), enc.in, {}, tables, 16);
+  const CircularBuffer cb = circular_buffer(job.k, 0, tables.colperm);
+  const std::vector<uint8_t> bits =
+      rate_match(turbo_encode(enc.info, 0, job.f1, job.f2), cb, 0, job.rv, job.e);
+  check(encoded.out == pack_bits(bits) && encoded.out.size() == (job.e + 7) / 8,
+        "encode job output is the packed rate-matched bits");
+
+  Job bad = job;
+  bad.f1 = 2;
+  const Expected invalid = expect_job(pack_descriptor(bad), images.in, images.harq_in, tables, 16);
+  check(invalid.status == kStatusInvalid && invalid.reason == kReasonF1Even, "invalid job");
+}
+
+}  // namespace
+
+int main() {
+  test_crc();
+  test_qpp();
+  test_encoder();
+  test_subblock();
+  test_rate_matching();
+  test_layout();
+  test_noiseless_decode();
+  test_stop_rules();
+  test_double_decoder();
+  test_descriptor();
+  test_job_level();
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}
