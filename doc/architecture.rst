@@ -511,7 +511,24 @@ with ``out_valid`` two cycles later, held until the next result.
 (``sub_even[S]``, ``sub_odd[S]``). Commands are ``cmd_init`` (state of t = 0),
 ``cmd_load`` with ``load_state``, ``cmd_forward`` (t + 2) and
 ``cmd_backward`` (t - 2), one per cycle. The configuration is ``cfg_k``,
-``cfg_p``, ``cfg_m``, ``cfg_seed`` and ``cfg_interleave``.
+``cfg_p``, ``cfg_m``, ``cfg_seed`` and ``cfg_interleave``. Each command moves
+two steps. Besides δ(t) the unit holds δ(t+1), δ(t-1) and δ(t-2), each moving
+by 4·f2 mod K per command, so every register takes one modular add a cycle and
+forward and backward commands may follow each other in any order without a
+load. The unit registers its block constants (4·f2 mod K, multiples of P,
+2·c(b)) from the configuration, so a forward, backward or load command must not
+come in the first cycle of a new configuration. ``cmd_init`` may.
+
+**Networks and RAM wrappers.** ``mct_perm_net`` is a registered N-by-N
+crossbar with a select width parameter ``SelW``. In gather mode output i takes
+input sel[i] when sel_valid[i] is set, and in scatter mode input j goes to
+output sel[j] when in_valid[j] is set. Output data holds while its valid is
+low. The RAM wrappers ``mct_ram_1r1w`` and ``mct_ram_1p`` have one cycle of
+read latency, and read data is defined only in the cycle after a read. A read
+and a write of one address in one cycle return the old word. For synthesis an
+array that fits a macro shape exactly, or any array over 4,096 bits, is tiled
+from the fakeregfile (one read and one write port) or fakeram7 (one port)
+shape with the least area, and smaller arrays stay flops.
 
 A job whose rate recovery failed with a DMA error still passes through the
 decoder in order, with ``skip`` set in its ``dec_cfg_t``. The decoder then

@@ -1,0 +1,31 @@
+# Code block buffer bench for both builds: make -C dv/unit/cb_buffer
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
+ROOT := $(abspath ../../..)
+OUT ?= $(ROOT)/build/cb_buffer
+JOBS ?= 2
+
+SOURCES := $(ROOT)/rtl/mct_pkg.sv $(ROOT)/rtl/mct_ram_1r1w.sv $(ROOT)/rtl/mct_cb_buffer.sv \
+	$(ROOT)/rtl/sva/mct_cb_buffer_checker.sv
+PKG := $(ROOT)/rtl/mct_pkg.sv
+SIZES := -DCB_ADDR_W=$(shell sed -n 's/.*CbAddrW = \([0-9]*\);.*/\1/p' $(PKG))
+BENCHES := $(OUT)/s16/Vmct_cb_buffer $(OUT)/s4/Vmct_cb_buffer
+
+.PHONY: all run clean
+all: run
+
+$(OUT)/s%/Vmct_cb_buffer: $(SOURCES) tb_cb_buffer.cpp
+	mkdir -p $(OUT)/s$*
+	verilator --cc --exe --build -j $(JOBS) --threads 1 --assert -Wno-fatal -Wno-lint -Wno-style \
+		--top-module mct_cb_buffer -GNumSiso=$* -CFLAGS "-O1 -std=c++17 -DLANES=$* $(SIZES)" \
+		--Mdir $(OUT)/s$* $(SOURCES) tb_cb_buffer.cpp
+
+run: $(BENCHES)
+	@status=0; : > $(OUT)/run.log; \
+	for bench in $(BENCHES); do $$bench | tee -a $(OUT)/run.log || status=1; done; \
+	echo "$$(grep -c '^PASS ' $(OUT)/run.log) passed, $$(grep -c '^FAIL ' $(OUT)/run.log) failed"; \
+	exit $$status
+
+clean:
+	rm -rf $(OUT)

@@ -1,0 +1,83 @@
+// Command and configuration checks for mct_qpp_agu
+module mct_qpp_agu_checker
+  import mct_pkg::*;
+#(
+    parameter int unsigned Lanes = SisoMax
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic       [        KW-1:0] cfg_k,
+    input logic       [LaneCountW-1:0] cfg_p,
+    input logic       [        KW-1:0] cfg_m,
+    input qpp_seed_t                   cfg_seed,
+    input logic                        cfg_interleave,
+    input logic                        cmd_init,
+    input logic                        cmd_load,
+    input logic                        cmd_forward,
+    input logic                        cmd_backward,
+    // The step count is not checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input qpp_state_t                  state_q
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  logic checks_on;
+  logic updated_q;
+  logic [LaneCountW-1:0] p_q;
+  logic [KW-1:0] m_q;
+  logic any_cmd;
+  logic state_in_range;
+
+  assign any_cmd = cmd_init || cmd_load || cmd_forward || cmd_backward;
+
+  // Range of the state just written, against the P and M it was written with
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_on <= 1'b0;
+      updated_q <= 1'b0;
+      p_q <= '0;
+      m_q <= '0;
+    end else begin
+      checks_on <= 1'b1;
+      updated_q <= any_cmd;
+      if (any_cmd) begin
+        p_q <= cfg_p;
+        m_q <= cfg_m;
+      end
+    end
+  end
+
+  always_comb begin
+    state_in_range = (state_q.rem < m_q) && (state_q.delta_r < m_q) &&
+        (int'(state_q.delta_q) < int'(p_q));
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (lane < int'(p_q) && int'(state_q.lane_q[lane]) >= int'(p_q)) begin
+        state_in_range = 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!checks_on) $onehot0(
+      {cmd_init, cmd_load, cmd_forward, cmd_backward}
+  ))
+  else $error("more than one address unit command");
+
+  assert property (@(posedge clk) disable iff (!checks_on)
+                   any_cmd |-> (cfg_p >= 1) && (int'(cfg_p) <= Lanes) && !cfg_m[0] &&
+                   (int'(cfg_p) * int'(cfg_m) == int'(cfg_k)))
+  else $error("address unit command with an inconsistent K, P or M");
+
+  // The block constants inside the unit trail the configuration by one cycle
+  assert property (@(posedge clk) disable iff (!checks_on)
+                   cmd_load || cmd_forward || cmd_backward |->
+                   $stable(
+      {cfg_p, cfg_m, cfg_seed, cfg_interleave}
+  ))
+  else $error("address unit stepped in the first cycle of a new configuration");
+
+  assert property (@(posedge clk) disable iff (!checks_on) updated_q |-> state_in_range)
+  else $error("address unit state out of range");
+
+endmodule
+
+bind mct_qpp_agu mct_qpp_agu_checker #(.Lanes(Lanes)) u_qpp_agu_checker (.*);
