@@ -354,6 +354,22 @@ offset, row r of v2 holds y2 positions 32r+1 to 32r+31 and 32r+32, so the
 deinterleave pass keeps column 31's value of the previous row read and uses it
 as position 32r of the current row. Position 0 of y2 is always null.
 
+Rate recovery keeps up to two jobs in flight. While one job deinterleaves,
+the next one sets up and prefetches its LLR and HARQ-in streams, and its
+combine pass starts writing the buffer once the deinterleave has read the
+last row and every earlier HARQ-out write has its response. When a job needs
+only one pass over the circular buffer (E at most Ncb - 3·ND - 2·F), HARQ-out
+streams from that pass: the beats from the one holding k0 to the end go
+first, then those from 0 up to k0, and the beat holding k0 is written twice
+with complementary byte strobes. Jobs with more passes write HARQ-out in a
+pass of their own. After a DMA error, HARQ-out requests that were already
+issued complete with every strobe off.
+
+The DMA read buffer gives 16 beats each to the descriptor and encoder input
+clients and 96 beats each to the LLR and HARQ-in streams, which is what the
+two streams need to run at full rate behind a memory with 100 cycles of mean
+latency.
+
 Unit interfaces
 ---------------
 

@@ -156,7 +156,9 @@ word   bits     field         meaning
 1      19:16    iterations    full iterations run (decode)
 1      20       crc_pass      the CRC passed on the output
 1      21       crc_checked   a CRC polynomial was selected
-1      22       harq_partial  HARQ-out writing began and did not finish
+1      22       harq_partial  HARQ-out writing began and did not finish (it may
+                              begin during the combine pass, so it can go with a
+                              DMA_ERROR of any channel)
 2      12:0     k             K of the descriptor (0 for FETCH_ERROR)
 =====  =======  ============  ==================================================
 

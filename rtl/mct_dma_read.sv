@@ -46,7 +46,7 @@ module mct_dma_read
   // Buffer beats per client; LLR and HARQ-in get most because they stream
   function automatic int unsigned share(int unsigned client);
     case (client)
-      RdClientLlr, RdClientHarqIn: return 48;
+      RdClientLlr, RdClientHarqIn: return 96;
       default: return 16;
     endcase
   endfunction

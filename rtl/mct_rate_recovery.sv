@@ -1,11 +1,12 @@
 // Rate recovery and HARQ combining.
 //
-// Jobs run one at a time through the single rate-recovery buffer. After a short
-// setup that builds the per-column tables, the combine pass folds the LLR
-// stream (and HARQ-in for combine jobs) into the buffer, an optional pass
-// streams the buffer to HARQ-out, and the deinterleave pass fills the job's
-// code block region. A job is reported once its last buffer write and its
-// HARQ-out write responses are in.
+// Two jobs can be in flight. The front job builds its column tables, issues its
+// LLR and HARQ-in reads and then waits for the single rate-recovery buffer,
+// while the back job deinterleaves that buffer into its code block region. The
+// combine pass folds the LLRs (and HARQ-in) into the buffer and, when it is the
+// only pass, streams HARQ-out as it goes, otherwise a separate pass reads the
+// buffer out. A job is reported after its last buffer write and the responses
+// of its HARQ-out writes.
 module mct_rate_recovery
   import mct_pkg::*;
 #(
@@ -76,6 +77,8 @@ module mct_rate_recovery
   localparam int unsigned ReadCredit = 128;
   localparam int unsigned WriteCredit = 64;
   localparam int unsigned SetupW = 6;
+  localparam int unsigned LiveW = EW + 1;
+  localparam int unsigned PrefetchBeats = 16;
   localparam logic [1:0] RespDecErr = 2'b11;
   localparam logic [7:0] DecErrFlag = 8'h80;
 
@@ -83,11 +86,26 @@ module mct_rate_recovery
     ST_IDLE,
     ST_PREP,
     ST_SETUP,
+    ST_WAIT,
     ST_WALK,
     ST_HOUT,
-    ST_DEINT,
-    ST_FINISH
+    ST_DRAIN,
+    ST_PASS
   } state_e;
+
+  // What the deinterleave pass keeps while the next job sets up
+  typedef struct packed {
+    logic [JobSlotW-1:0] slot;
+    logic [RowsW-1:0] rows;
+    logic [4:0] nd;
+    logic [KW-1:0] k;
+    logic [KW-1:0] filler;
+    logic [LaneCountW-1:0] p;
+    logic [KW-1:0] m;
+    logic [CbAddrW-1:0] cb_base;
+    logic [Cols-1:0][BufAddrW-1:0] word_init;
+    logic [Cols-1:0][4:0] tau;
+  } deint_cfg_t;
 
   state_e state_q;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -103,11 +121,15 @@ module mct_rate_recovery
   logic [NcbW-1:0] k0_q;
   logic [NcbW-1:0] k0_index_q;
   logic k0_region_q;
+  logic signed [LiveW-1:0] live_q;
+  logic stream_q;
   logic [RowsW-1:0] rows_odd;
   logic combine;
   logic harq_out;
+  logic hout_pass;
   logic [BeatCountW-1:0] kw_beats;
   logic [BeatCountW-1:0] k0_beat;
+  logic k0_partial;
 
   // Column tables
   logic [SetupW-1:0] setup_col_q;
@@ -125,23 +147,39 @@ module mct_rate_recovery
   // Pass control
   logic walk_start;
   logic hout_start;
-  logic deint_start;
+  logic hin_start;
+  logic hout_stream_start;
   logic walk_done;
   logic hout_done;
   logic hout_pass_done_q;
-  logic deint_done;
   logic walk_kill;
   logic streams_quiet;
+  logic hout_quiet;
+  logic handoff;
+  logic buffer_busy_q;
 
-  // Errors
-  logic read_error_q;
-  logic hout_error_q;
+  // Back job: deinterleave and report
+  logic back_valid_q;
+  logic back_busy_q;
+  deint_cfg_t back_cfg_q;
+  logic back_error_q;
+  logic [7:0] back_reason_q;
+  logic back_hout_started_q;
+  logic hout_back_q;
+  logic deint_start_q;
+  logic deint_reading;
+  logic deint_done;
+  logic report;
+
+  // Errors of the front job
   logic error_q;
   logic [7:0] reason_q;
   logic llr_error;
   logic hin_error;
   logic hout_error;
+  logic [7:0] hout_reason;
   logic hout_started_q;
+  logic hout_stop;
 
   // DMA bookkeeping
   logic llr_beat;
@@ -149,6 +187,7 @@ module mct_rate_recovery
   logic llr_issuing;
   logic hin_issuing;
   logic hout_issuing;
+  logic hout_req_fire;
   logic [BeatCountW-1:0] llr_outstanding;
   logic [BeatCountW-1:0] hin_outstanding;
   logic [BeatCountW-1:0] hout_requested;
@@ -156,12 +195,29 @@ module mct_rate_recovery
   logic [BeatCountW-1:0] hout_sent_q;
   logic [BeatCountW-1:0] hout_taken_q;
   logic [BeatCountW-1:0] hout_rsp_pending_q;
+  logic [BeatCountW-1:0] hout_first_beats;
+  logic [BeatCountW-1:0] hout_second_beats;
+  logic [BeatCountW-1:0] hout_first_beats_q;
+  logic [BeatCountW-1:0] hout_second_beats_q;
+  logic [BeatCountW-1:0] hout_seg_beats;
+  logic [BeatCountW-1:0] hout_seg_sent_q;
+  logic hout_seg_q;
+  logic hout_split_q;
+  logic [AxiDataW/8-1:0] hout_upper_q;
+  logic hout_pad_q;
   logic hout_beat_valid;
   logic hout_beat_ready;
   logic [AxiDataW-1:0] hout_beat_data;
   logic hout_send;
-  logic hout_drop;
   logic walk_llr_ready;
+  logic llr_prefetch_valid;
+  logic llr_prefetch_empty;
+  logic llr_prefetch_full;
+  logic [AxiDataW-1:0] llr_prefetch_data;
+  logic hin_prefetch_valid;
+  logic hin_prefetch_empty;
+  logic hin_prefetch_full;
+  logic [AxiDataW-1:0] hin_prefetch_data;
   /* verilator lint_off UNUSEDSIGNAL */
   // Beat counts come from the request side, so the last flags and some totals go unused
   logic [BeatCountW-1:0] llr_requested;
@@ -169,6 +225,8 @@ module mct_rate_recovery
   logic [BeatCountW-1:0] hout_outstanding;
   logic llr_last_unused;
   logic hin_last_unused;
+  logic [$clog2(PrefetchBeats+1)-1:0] llr_prefetch_count;
+  logic [$clog2(PrefetchBeats+1)-1:0] hin_prefetch_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic walk_hin_ready;
 
@@ -191,10 +249,12 @@ module mct_rate_recovery
   assign rows_odd = job_q.rows | RowsW'(1);
   assign combine = (job_q.harq == HARQ_COMBINE);
   assign harq_out = (job_q.harq == HARQ_STORE) || (job_q.harq == HARQ_COMBINE);
+  assign hout_pass = harq_out && !stream_q;
   assign kw_beats = BeatCountW'(kw_q >> LaneW);
   assign k0_beat = BeatCountW'(k0_q >> LaneW);
+  assign k0_partial = (k0_q[LaneW-1:0] != '0);
 
-  // Job sequence
+  // Front job sequence
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ST_IDLE;
@@ -210,30 +270,39 @@ module mct_rate_recovery
         end
         ST_SETUP: begin
           if (error_q) begin
-            state_q <= ST_FINISH;
+            state_q <= ST_DRAIN;
           end else if (setup_last) begin
+            state_q <= ST_WAIT;
+          end
+        end
+        ST_WAIT: begin
+          if (error_q) begin
+            state_q <= ST_DRAIN;
+          end else if (!buffer_busy_q && !hout_back_q) begin
             state_q <= ST_WALK;
           end
         end
         ST_WALK: begin
-          if (read_error_q) begin
-            state_q <= ST_FINISH;
+          if (error_q) begin
+            state_q <= ST_DRAIN;
           end else if (walk_done) begin
-            state_q <= harq_out ? ST_HOUT : ST_DEINT;
+            state_q <= hout_pass ? ST_HOUT : ST_PASS;
           end
         end
         ST_HOUT: begin
-          if (hout_pass_done_q && (hout_taken_q == kw_beats)) begin
-            state_q <= error_q ? ST_FINISH : ST_DEINT;
+          if (error_q) begin
+            state_q <= ST_DRAIN;
+          end else if (hout_pass_done_q && (hout_taken_q == kw_beats)) begin
+            state_q <= ST_PASS;
           end
         end
-        ST_DEINT: begin
-          if (deint_done) begin
-            state_q <= ST_FINISH;
-          end
-        end
-        ST_FINISH: begin
+        ST_DRAIN: begin
           if (streams_quiet) begin
+            state_q <= ST_PASS;
+          end
+        end
+        ST_PASS: begin
+          if (!back_valid_q) begin
             state_q <= ST_IDLE;
           end
         end
@@ -244,16 +313,20 @@ module mct_rate_recovery
     end
   end
 
-  assign walk_start = (state_q == ST_SETUP) && setup_last && !error_q;
-  assign hout_start = (state_q == ST_WALK) && walk_done && harq_out && !read_error_q;
-  assign deint_start = ((state_q == ST_WALK) && walk_done && !harq_out && !read_error_q) ||
-                       ((state_q == ST_HOUT) && hout_pass_done_q && (hout_taken_q == kw_beats) &&
-                        !error_q);
-  assign walk_kill = read_error_q;
+  // The walk also waits for the back job's HARQ-out, which shares its beat FIFO
+  assign walk_start = (state_q == ST_WAIT) && !buffer_busy_q && !hout_back_q && !error_q;
+  assign hout_start = (state_q == ST_WALK) && walk_done && hout_pass && !error_q;
+  assign hin_start = (state_q == ST_SETUP) && (setup_col_q == SetupW'(1)) && combine;
+  assign hout_stream_start = (walk_start && stream_q) || hout_start;
+  assign handoff = (state_q == ST_PASS) && !back_valid_q;
+
+  // The walk belongs to the front job only while it combines or reads out
+  assign walk_kill = error_q && ((state_q == ST_WALK) || (state_q == ST_HOUT));
 
   // Nothing requested is still on its way, in either direction
+  assign hout_quiet = !hout_issuing && (hout_rsp_pending_q == '0);
   assign streams_quiet = (llr_outstanding == '0) && (hin_outstanding == '0) && !llr_issuing &&
-                         !hin_issuing && !hout_issuing && (hout_rsp_pending_q == '0);
+                         !hin_issuing && hout_quiet;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -291,6 +364,22 @@ module mct_rate_recovery
       // Index of k0 inside its array, for the column search below
       k0_region_q <= (k0_q >= kpi_q);
       k0_index_q  <= (k0_q >= kpi_q) ? (k0_q - kpi_q) >> 1 : k0_q;
+    end
+  end
+
+  // Live positions below Ncb are at least Ncb - 3·ND - 2·F. When E fits in that,
+  // the first pass is the only one and HARQ-out can stream from it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q   <= '0;
+      stream_q <= 1'b0;
+    end else if (state_q == ST_PREP) begin
+      live_q   <= LiveW'(job_q.ncb) - LiveW'(job_q.filler) - LiveW'(job_q.filler);
+      stream_q <= 1'b0;
+    end else if (state_q == ST_SETUP && setup_col_q == '0) begin
+      live_q <= live_q - LiveW'(nd_q) - LiveW'({nd_q, 1'b0});
+    end else if (state_q == ST_SETUP && setup_col_q == SetupW'(1)) begin
+      stream_q <= harq_out && ($signed(LiveW'(job_q.e)) <= live_q);
     end
   end
 
@@ -339,37 +428,33 @@ module mct_rate_recovery
     end
   end
 
-  // Error capture
-  assign llr_beat   = dma_rr_llr_valid && rr_dma_llr_ready;
-  assign hin_beat   = dma_rr_hin_valid && rr_dma_hin_ready;
-  assign llr_error  = llr_beat && (dma_rr_llr_resp != 2'b00);
-  assign hin_error  = hin_beat && (dma_rr_hin_resp != 2'b00);
+  // Error capture. HARQ-out responses belong to the back job while it still has
+  // writes open, because the front job starts its own only after those.
+  assign llr_beat = dma_rr_llr_valid && rr_dma_llr_ready;
+  assign hin_beat = dma_rr_hin_valid && rr_dma_hin_ready;
+  assign llr_error = llr_beat && (dma_rr_llr_resp != 2'b00);
+  assign hin_error = hin_beat && (dma_rr_hin_resp != 2'b00);
   assign hout_error = dma_rr_hout_rsp_valid && (dma_rr_hout_rsp_resp != 2'b00);
+  assign hout_reason = 8'(DMA_CH_HARQ_OUT) |
+      ((dma_rr_hout_rsp_resp == RespDecErr) ? DecErrFlag : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_error_q <= 1'b0;
-      hout_error_q <= 1'b0;
-      error_q      <= 1'b0;
-      reason_q     <= '0;
+      error_q  <= 1'b0;
+      reason_q <= '0;
     end else if (job_accept) begin
-      read_error_q <= 1'b0;
-      hout_error_q <= 1'b0;
-      error_q      <= 1'b0;
-      reason_q     <= '0;
+      error_q  <= 1'b0;
+      reason_q <= '0;
     end else if (!error_q) begin
       if (llr_error) begin
-        read_error_q <= 1'b1;
-        error_q      <= 1'b1;
-        reason_q     <= 8'(DMA_CH_LLR) | ((dma_rr_llr_resp == RespDecErr) ? DecErrFlag : '0);
+        error_q  <= 1'b1;
+        reason_q <= 8'(DMA_CH_LLR) | ((dma_rr_llr_resp == RespDecErr) ? DecErrFlag : '0);
       end else if (hin_error) begin
-        read_error_q <= 1'b1;
-        error_q      <= 1'b1;
-        reason_q     <= 8'(DMA_CH_HARQ_IN) | ((dma_rr_hin_resp == RespDecErr) ? DecErrFlag : '0);
-      end else if (hout_error) begin
-        hout_error_q <= 1'b1;
-        error_q <= 1'b1;
-        reason_q <= 8'(DMA_CH_HARQ_OUT) | ((dma_rr_hout_rsp_resp == RespDecErr) ? DecErrFlag : '0);
+        error_q  <= 1'b1;
+        reason_q <= 8'(DMA_CH_HARQ_IN) | ((dma_rr_hin_resp == RespDecErr) ? DecErrFlag : '0);
+      end else if (hout_error && !hout_back_q) begin
+        error_q  <= 1'b1;
+        reason_q <= hout_reason;
       end
     end
   end
@@ -400,7 +485,7 @@ module mct_rate_recovery
       .outstanding (llr_outstanding)
   );
 
-  // HARQ-in reads wait for every earlier HARQ-out write response
+  // HARQ-in reads wait for every HARQ-out write response of the back job
   mct_rr_req_gen #(
       .BeatBytes  (Lanes),
       .ReqBeats   (ReqBeats),
@@ -409,12 +494,12 @@ module mct_rate_recovery
   ) u_hin_req (
       .clk         (clk),
       .rst_n       (rst_n),
-      .start       ((state_q == ST_SETUP) && (setup_col_q == SetupW'(1)) && combine),
+      .start       (hin_start),
       .first_addr  (job_q.harq_in_addr + AddrW'({k0_beat, LaneW'(0)})),
       .first_beats (kw_beats - k0_beat),
       .second_addr (job_q.harq_in_addr),
-      .second_beats(BeatCountW'(k0_q >> LaneW) + BeatCountW'(k0_q[LaneW-1:0] != '0)),
-      .enable      (hout_rsp_pending_q == '0),
+      .second_beats(k0_beat + BeatCountW'(k0_partial)),
+      .enable      (!hout_back_q),
       .stop        (error_q),
       .beat_done   (hin_beat),
       .req_valid   (rr_dma_hin_req_valid),
@@ -426,10 +511,51 @@ module mct_rate_recovery
       .outstanding (hin_outstanding)
   );
 
-  assign rr_dma_llr_ready = read_error_q || walk_llr_ready;
-  assign rr_dma_hin_ready = read_error_q || walk_hin_ready;
+  // Prefetch FIFOs free the DMA buffer share early, so the walk does not hold back
+  // the other stream while it waits for one
+  assign rr_dma_llr_ready   = error_q || !llr_prefetch_full;
+  assign rr_dma_hin_ready   = error_q || !hin_prefetch_full;
+  assign llr_prefetch_valid = !llr_prefetch_empty;
+  assign hin_prefetch_valid = !hin_prefetch_empty;
 
-  // HARQ-out writes
+  mct_rr_fifo #(
+      .Depth(PrefetchBeats),
+      .Width(AxiDataW)
+  ) u_llr_prefetch (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (job_accept),
+      .push     (dma_rr_llr_valid && !error_q && !llr_prefetch_full),
+      .push_data(dma_rr_llr_data),
+      .pop      (llr_prefetch_valid && walk_llr_ready),
+      .head_data(llr_prefetch_data),
+      .empty    (llr_prefetch_empty),
+      .full     (llr_prefetch_full),
+      .count    (llr_prefetch_count)
+  );
+
+  mct_rr_fifo #(
+      .Depth(PrefetchBeats),
+      .Width(AxiDataW)
+  ) u_hin_prefetch (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (job_accept),
+      .push     (dma_rr_hin_valid && !error_q && !hin_prefetch_full),
+      .push_data(dma_rr_hin_data),
+      .pop      (hin_prefetch_valid && walk_hin_ready),
+      .head_data(hin_prefetch_data),
+      .empty    (hin_prefetch_empty),
+      .full     (hin_prefetch_full),
+      .count    (hin_prefetch_count)
+  );
+
+  // HARQ-out writes. A streamed job writes from the beat of k0 to the end and then
+  // from 0 up to k0, so the beat holding k0 goes out twice with split strobes.
+  assign hout_first_beats = stream_q ? kw_beats - k0_beat : kw_beats;
+  assign hout_second_beats = stream_q ? k0_beat + BeatCountW'(k0_partial) : '0;
+  assign hout_stop = hout_back_q ? back_error_q : error_q;
+
   mct_rr_req_gen #(
       .BeatBytes  (Lanes),
       .ReqBeats   (ReqBeats),
@@ -438,13 +564,13 @@ module mct_rate_recovery
   ) u_hout_req (
       .clk         (clk),
       .rst_n       (rst_n),
-      .start       (hout_start),
-      .first_addr  (job_q.harq_out_addr),
-      .first_beats (kw_beats),
-      .second_addr ('0),
-      .second_beats('0),
+      .start       (hout_stream_start),
+      .first_addr  (job_q.harq_out_addr + (stream_q ? AddrW'({k0_beat, LaneW'(0)}) : '0)),
+      .first_beats (hout_first_beats),
+      .second_addr (job_q.harq_out_addr),
+      .second_beats(hout_second_beats),
       .enable      (1'b1),
-      .stop        (error_q),
+      .stop        (hout_stop),
       .beat_done   (hout_send),
       .req_valid   (rr_dma_hout_req_valid),
       .req_ready   (dma_rr_hout_req_ready),
@@ -455,42 +581,79 @@ module mct_rate_recovery
       .outstanding (hout_outstanding)
   );
 
-  // Beats beyond the accepted requests are dropped once requests have stopped
+  // After an error the accepted requests are completed with empty strobes and the
+  // remaining beats are dropped. The switch waits for a beat on offer to be taken.
+  assign hout_req_fire = rr_dma_hout_req_valid && dma_rr_hout_req_ready;
   assign hout_unused = hout_requested - hout_sent_q;
-  assign rr_dma_hout_valid = hout_beat_valid && (hout_unused != '0);
-  assign rr_dma_hout_data = hout_beat_data;
-  assign rr_dma_hout_strb = '1;
-  assign rr_dma_hout_last = (hout_sent_q[ReqBeatsW-1:0] == ReqBeatsW'(ReqBeats - 1)) ||
-      ((hout_sent_q + 1'b1) == kw_beats);
+  assign hout_seg_beats = hout_seg_q ? hout_second_beats_q : hout_first_beats_q;
+  assign rr_dma_hout_valid = (hout_unused != '0) && (hout_beat_valid || hout_pad_q);
+  assign rr_dma_hout_data = hout_pad_q ? '0 : hout_beat_data;
+  assign rr_dma_hout_last = (hout_seg_sent_q[ReqBeatsW-1:0] == ReqBeatsW'(ReqBeats - 1)) ||
+      ((hout_seg_sent_q + 1'b1) == hout_seg_beats);
   assign hout_send = rr_dma_hout_valid && dma_rr_hout_ready;
-  assign hout_drop = hout_beat_valid && hout_error_q && !hout_issuing && !rr_dma_hout_req_valid &&
-                     (hout_unused == '0);
-  assign hout_beat_ready = hout_send || hout_drop;
+  assign hout_beat_ready = hout_pad_q ? hout_beat_valid : hout_send;
+
+  always_comb begin
+    rr_dma_hout_strb = '1;
+    if (hout_pad_q) begin
+      rr_dma_hout_strb = '0;
+    end else if (hout_split_q && !hout_seg_q && (hout_seg_sent_q == '0)) begin
+      rr_dma_hout_strb = hout_upper_q;
+    end else if (hout_split_q && hout_seg_q && ((hout_seg_sent_q + 1'b1) == hout_seg_beats)) begin
+      rr_dma_hout_strb = ~hout_upper_q;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hout_sent_q        <= '0;
-      hout_taken_q       <= '0;
+      hout_sent_q         <= '0;
+      hout_taken_q        <= '0;
+      hout_seg_q          <= 1'b0;
+      hout_seg_sent_q     <= '0;
+      hout_first_beats_q  <= '0;
+      hout_second_beats_q <= '0;
+      hout_split_q        <= 1'b0;
+      hout_upper_q        <= '0;
+      hout_pad_q          <= 1'b0;
+    end else if (hout_stream_start) begin
+      hout_sent_q         <= '0;
+      hout_taken_q        <= '0;
+      hout_seg_q          <= 1'b0;
+      hout_seg_sent_q     <= '0;
+      hout_first_beats_q  <= hout_first_beats;
+      hout_second_beats_q <= hout_second_beats;
+      hout_split_q        <= stream_q && k0_partial;
+      hout_upper_q        <= '1 << k0_q[LaneW-1:0];
+      hout_pad_q          <= 1'b0;
+    end else begin
+      if (hout_send) begin
+        hout_sent_q <= hout_sent_q + 1'b1;
+        if ((hout_seg_sent_q + 1'b1) == hout_seg_beats) begin
+          hout_seg_q      <= 1'b1;
+          hout_seg_sent_q <= '0;
+        end else begin
+          hout_seg_sent_q <= hout_seg_sent_q + 1'b1;
+        end
+      end
+      if (hout_beat_ready) begin
+        hout_taken_q <= hout_taken_q + 1'b1;
+      end
+      if (hout_stop && !(rr_dma_hout_valid && !dma_rr_hout_ready)) begin
+        hout_pad_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       hout_rsp_pending_q <= '0;
       hout_started_q     <= 1'b0;
     end else begin
-      if (hout_start) begin
-        hout_sent_q  <= '0;
-        hout_taken_q <= '0;
-      end else begin
-        if (hout_send) begin
-          hout_sent_q <= hout_sent_q + 1'b1;
-        end
-        if (hout_beat_ready) begin
-          hout_taken_q <= hout_taken_q + 1'b1;
-        end
-      end
-      hout_rsp_pending_q <= hout_rsp_pending_q
-          + BeatCountW'(rr_dma_hout_req_valid && dma_rr_hout_req_ready)
-          - BeatCountW'(dma_rr_hout_rsp_valid);
+      hout_rsp_pending_q <= hout_rsp_pending_q + BeatCountW'(hout_req_fire) -
+          BeatCountW'(dma_rr_hout_rsp_valid);
       if (job_accept) begin
         hout_started_q <= 1'b0;
-      end else if (rr_dma_hout_req_valid && dma_rr_hout_req_ready) begin
+      end else if (hout_req_fire && !hout_back_q) begin
         hout_started_q <= 1'b1;
       end
     end
@@ -516,18 +679,19 @@ module mct_rate_recovery
       .cfg_k0_col       (k0_col_q),
       .cfg_k0_col_start (k0_col_start_q),
       .cfg_k0_region    (k0_region_q),
+      .cfg_hout_stream  (stream_q),
       .flush            (job_accept),
       .walk_start       (walk_start),
       .hout_start       (hout_start),
       .kill             (walk_kill),
       .walk_done        (walk_done),
       .hout_done        (hout_done),
-      .llr_valid        (dma_rr_llr_valid && !read_error_q),
+      .llr_valid        (llr_prefetch_valid && !error_q),
       .llr_ready        (walk_llr_ready),
-      .llr_data         (dma_rr_llr_data),
-      .hin_valid        (dma_rr_hin_valid && !read_error_q),
+      .llr_data         (llr_prefetch_data),
+      .hin_valid        (hin_prefetch_valid && !error_q),
       .hin_ready        (walk_hin_ready),
-      .hin_data         (dma_rr_hin_data),
+      .hin_data         (hin_prefetch_data),
       .hout_valid       (hout_beat_valid),
       .hout_ready       (hout_beat_ready),
       .hout_data        (hout_beat_data),
@@ -539,6 +703,68 @@ module mct_rate_recovery
       .buf_wr_data      (buf_wr_data)
   );
 
+  // Hand-over to the back job. Its HARQ-out writes may still be open, and the
+  // tables are copied because the next job rebuilds them during the deinterleave.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      back_valid_q        <= 1'b0;
+      back_busy_q         <= 1'b0;
+      back_error_q        <= 1'b0;
+      back_reason_q       <= '0;
+      back_hout_started_q <= 1'b0;
+      hout_back_q         <= 1'b0;
+      deint_start_q       <= 1'b0;
+      buffer_busy_q       <= 1'b0;
+    end else begin
+      deint_start_q <= handoff && !error_q;
+      if (handoff) begin
+        back_valid_q        <= 1'b1;
+        back_busy_q         <= !error_q;
+        back_error_q        <= error_q;
+        back_reason_q       <= reason_q;
+        back_hout_started_q <= hout_started_q || (hout_req_fire && !hout_back_q);
+        hout_back_q         <= harq_out && !hout_quiet;
+      end else begin
+        if (report) begin
+          back_valid_q <= 1'b0;
+        end
+        if (deint_done) begin
+          back_busy_q <= 1'b0;
+        end
+        if (hout_back_q && hout_error && !back_error_q) begin
+          back_error_q  <= 1'b1;
+          back_reason_q <= hout_reason;
+        end
+        if (hout_back_q && hout_req_fire) begin
+          back_hout_started_q <= 1'b1;
+        end
+        if (hout_quiet) begin
+          hout_back_q <= 1'b0;
+        end
+      end
+      if (deint_start_q) begin
+        buffer_busy_q <= 1'b1;
+      end else if (!deint_reading) begin
+        buffer_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (handoff) begin
+      back_cfg_q.slot      <= job_q.slot;
+      back_cfg_q.rows      <= job_q.rows;
+      back_cfg_q.nd        <= nd_q;
+      back_cfg_q.k         <= job_q.k;
+      back_cfg_q.filler    <= job_q.filler;
+      back_cfg_q.p         <= job_q.p;
+      back_cfg_q.m         <= job_q.m;
+      back_cfg_q.cb_base   <= job_q.cb_base;
+      back_cfg_q.word_init <= word_init_q;
+      back_cfg_q.tau       <= tau_q;
+    end
+  end
+
   // Deinterleave pass
   mct_rr_deint #(
       .NumSiso (NumSiso),
@@ -546,17 +772,18 @@ module mct_rate_recovery
   ) u_deint (
       .clk               (clk),
       .rst_n             (rst_n),
-      .cfg_rows          (job_q.rows),
-      .cfg_nd            (nd_q),
-      .cfg_k             (job_q.k),
-      .cfg_filler        (job_q.filler),
-      .cfg_p             (job_q.p),
-      .cfg_m             (job_q.m),
-      .cfg_cb_base       (job_q.cb_base),
-      .cfg_slot          (job_q.slot),
-      .cfg_word_init     (word_init_q),
-      .cfg_tau           (tau_q),
-      .start             (deint_start),
+      .cfg_rows          (back_cfg_q.rows),
+      .cfg_nd            (back_cfg_q.nd),
+      .cfg_k             (back_cfg_q.k),
+      .cfg_filler        (back_cfg_q.filler),
+      .cfg_p             (back_cfg_q.p),
+      .cfg_m             (back_cfg_q.m),
+      .cfg_cb_base       (back_cfg_q.cb_base),
+      .cfg_slot          (back_cfg_q.slot),
+      .cfg_word_init     (back_cfg_q.word_init),
+      .cfg_tau           (back_cfg_q.tau),
+      .start             (deint_start_q),
+      .reading           (deint_reading),
       .done              (deint_done),
       .buf_rd_en         (deint_rd_en),
       .buf_rd_addr       (deint_rd_addr),
@@ -570,8 +797,8 @@ module mct_rate_recovery
   );
 
   // Rate-recovery buffer
-  assign buf_rd_en   = (state_q == ST_DEINT) ? deint_rd_en : walk_rd_en;
-  assign buf_rd_addr = (state_q == ST_DEINT) ? deint_rd_addr : walk_rd_addr;
+  assign buf_rd_en   = deint_reading ? deint_rd_en : walk_rd_en;
+  assign buf_rd_addr = deint_reading ? deint_rd_addr : walk_rd_addr;
 
   mct_rr_buffer #(
       .BufAddrW(BufAddrW)
@@ -586,18 +813,20 @@ module mct_rate_recovery
   );
 
   // Job report
+  assign report = back_valid_q && !back_busy_q && !deint_start_q && !hout_back_q &&
+                  !rr_ctx_done_valid;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rr_ctx_done_valid <= 1'b0;
       rr_ctx_done       <= '0;
     end else begin
-      rr_ctx_done_valid <= 1'b0;
-      if ((state_q == ST_FINISH) && streams_quiet) begin
-        rr_ctx_done_valid        <= 1'b1;
-        rr_ctx_done.slot         <= job_q.slot;
-        rr_ctx_done.dma_error    <= error_q;
-        rr_ctx_done.dma_reason   <= reason_q;
-        rr_ctx_done.harq_partial <= hout_started_q && error_q;
+      rr_ctx_done_valid <= report;
+      if (report) begin
+        rr_ctx_done.slot         <= back_cfg_q.slot;
+        rr_ctx_done.dma_error    <= back_error_q;
+        rr_ctx_done.dma_reason   <= back_reason_q;
+        rr_ctx_done.harq_partial <= back_hout_started_q && back_error_q;
       end
     end
   end

@@ -27,6 +27,7 @@ module mct_rr_deint
     input logic [SubblockCols-1:0][         4:0] cfg_tau,
 
     input  logic start,
+    output logic reading,
     output logic done,
 
     // Rate-recovery buffer reads
@@ -87,6 +88,7 @@ module mct_rr_deint
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign read_fire = reading_q && ((2'(row_count) + 2'(data_valid_q) - 2'(row_pop)) < 2'd2);
+  assign reading   = reading_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -257,6 +259,15 @@ module mct_rr_deint
   end
 
   // Chunk to banks; write ports are registered
+  logic [NumSiso-1:0][SisoW:0] bank_lane;
+
+  always_comb begin
+    for (int bank = 0; bank < NumSiso; bank++) begin
+      bank_lane[bank] = (SisoW + 1)'(bank) + ((SisoW + 1)'(bank) < (SisoW + 1)'(rotate) ?
+          (SisoW + 1)'(NumSiso) : '0) - (SisoW + 1)'(rotate);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rr_cb_wr_en <= '0;
@@ -264,10 +275,7 @@ module mct_rr_deint
       for (int stream = 0; stream < Streams; stream++) begin
         for (int half = 0; half < 2; half++) begin
           for (int bank = 0; bank < NumSiso; bank++) begin
-            logic [SisoW:0] lane;
-            lane = (SisoW + 1)'(bank) + ((SisoW + 1)'(bank) < (SisoW + 1)'(rotate) ?
-                (SisoW + 1)'(NumSiso) : '0) - (SisoW + 1)'(rotate);
-            rr_cb_wr_en[stream][half][bank] <= chunk_fire && (KW'(lane) < half_length);
+            rr_cb_wr_en[stream][half][bank] <= chunk_fire && (KW'(bank_lane[bank]) < half_length);
           end
         end
       end
@@ -281,8 +289,7 @@ module mct_rr_deint
           for (int bank = 0; bank < NumSiso; bank++) begin
             logic [  SisoW:0] lane;
             logic [PortW-1:0] word;
-            lane = (SisoW + 1)'(bank) + ((SisoW + 1)'(bank) < (SisoW + 1)'(rotate) ?
-                (SisoW + 1)'(NumSiso) : '0) - (SisoW + 1)'(rotate);
+            lane = bank_lane[bank];
             word = word_base_q;
             if (((SisoW + 1)'(row_low_q) + lane) >= (SisoW + 1)'(NumSiso)) begin
               word = word_base_q + PortW'(cfg_p);

@@ -4,8 +4,9 @@
 // beat or one interleaver column, so every group is a run of consecutive
 // addresses in each array and hits distinct banks. The first pass starts at k0
 // and writes every position once (HARQ-in or zero plus the next LLR), later
-// passes read, add and write back until E values are used, and the HARQ-out
-// pass reads every position in order and rebuilds the bus beats.
+// passes read, add and write back until E values are used. HARQ-out beats are
+// rebuilt either from the first pass itself, when it is the only one, or from a
+// separate pass that reads every position in order.
 module mct_rr_walk
   import mct_pkg::*;
 #(
@@ -29,6 +30,7 @@ module mct_rr_walk
     input logic [             4:0]            cfg_k0_col,
     input logic [        NcbW-1:0]            cfg_k0_col_start,
     input logic                               cfg_k0_region,
+    input logic                               cfg_hout_stream,
 
     // Pass control
     input  logic flush,
@@ -148,6 +150,7 @@ module mct_rr_walk
   logic exhausted;
   logic hout_end;
   logic hout_beat_pop;
+  logic hout_counted;
   group_t group;
 
   // Stage registers
@@ -180,6 +183,7 @@ module mct_rr_walk
   logic s6_valid_q;
   tag_t s6_tag_q;
   logic [Lanes-1:0] s6_group_q;
+  logic [Lanes-1:0][SoftW-1:0] s6_lane_q;
   logic [Arrays-1:0][Banks-1:0] s6_wr_q;
   logic [Arrays-1:0][Banks-1:0] s6_consume_q;
   logic [Arrays-1:0][Banks-1:0][BufAddrW-1:0] s6_addr_q;
@@ -253,8 +257,12 @@ module mct_rr_walk
     group.beat_last = (group_end == beat_end) || (group_end == seg_end_q);
   end
 
+  // The first pass feeds HARQ-out directly when no later pass changes the buffer
+  assign hout_counted = (gen_state_q == GEN_HOUT) ||
+      ((gen_state_q == GEN_FIRST) && cfg_hout_stream);
+
   assign gen_emit = gen_active && advance && !kill &&
-                    !((gen_state_q == GEN_HOUT) && (hout_credit_q == HoutCntW'(HoutDepth))) &&
+                    !(hout_counted && (hout_credit_q == HoutCntW'(HoutDepth))) &&
                     !((gen_state_q == GEN_MORE) && exhausted);
 
   // Generator state
@@ -363,7 +371,7 @@ module mct_rr_walk
       hout_credit_q <= '0;
     end else begin
       hout_credit_q <= hout_credit_q
-          + HoutCntW'(gen_emit && (gen_state_q == GEN_HOUT) && group.beat_last)
+          + HoutCntW'(gen_emit && hout_counted && group.beat_last)
           - HoutCntW'(hout_beat_pop);
     end
   end
@@ -676,6 +684,27 @@ module mct_rr_walk
   assign buf_rd_en   = s5_valid_q ? bank_rd : '0;
   assign buf_rd_addr = bank_addr;
 
+  // First-pass values in lane order, for HARQ-out
+  logic [Lanes-1:0][SoftW-1:0] lane_new;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      logic signed [SoftW-1:0] base;
+      logic signed [  SoftW:0] sum;
+      base = s5_init_q[lane];
+      sum  = (SoftW + 1)'(base) + (SoftW + 1)'($signed(s5_llr_q[lane]));
+      if (!s5_consume_q[lane]) begin
+        lane_new[lane] = base;
+      end else if (sum > SoftHigh) begin
+        lane_new[lane] = SoftW'(SoftHigh);
+      end else if (sum < SoftLow) begin
+        lane_new[lane] = SoftW'(SoftLow);
+      end else begin
+        lane_new[lane] = sum[SoftW-1:0];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s6_valid_q <= 1'b0;
@@ -688,6 +717,7 @@ module mct_rr_walk
     if (s5_valid_q) begin
       s6_tag_q <= s5_tag_q;
       s6_group_q <= s5_group_q;
+      s6_lane_q <= lane_new;
       s6_wr_q <= bank_wr;
       s6_consume_q <= bank_consume;
       s6_addr_q <= bank_addr;
@@ -742,6 +772,7 @@ module mct_rr_walk
 
   // HARQ-out: banks back to lanes, beats into the FIFO
   logic [4:0] s6_a_low;
+  logic hout_group;
 
   assign s6_a_low = s6_tag_q.a_base[4:0];
 
@@ -755,16 +786,21 @@ module mct_rr_walk
         bank = s6_a_low + 5'(lane);
         hout_merged[lane] = buf_rd_data[0][bank];
       end
+      if (s6_tag_q.mode == MODE_FIRST) begin
+        hout_merged[lane] = s6_lane_q[lane];
+      end
       if (!s6_group_q[lane]) begin
         hout_merged[lane] = hout_beat_q[lane];
       end
     end
   end
 
-  assign hout_push = s6_valid_q && !kill && (s6_tag_q.mode == MODE_HOUT) && s6_tag_q.beat_last;
+  assign hout_group = (s6_tag_q.mode == MODE_HOUT) ||
+      ((s6_tag_q.mode == MODE_FIRST) && cfg_hout_stream);
+  assign hout_push = s6_valid_q && !kill && hout_group && s6_tag_q.beat_last;
 
   always_ff @(posedge clk) begin
-    if (s6_valid_q && (s6_tag_q.mode == MODE_HOUT)) begin
+    if (s6_valid_q && hout_group) begin
       hout_beat_q <= hout_merged;
     end
   end
@@ -775,7 +811,7 @@ module mct_rr_walk
   ) u_hout_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (walk_start || hout_start || kill),
+      .flush    (walk_start || hout_start),
       .push     (hout_push),
       .push_data(hout_merged),
       .pop      (hout_beat_pop),

@@ -40,6 +40,11 @@ module mct_rate_recovery_checker
     input logic       [           2:0][SubblockCols-1:0][BufAddrW-1:0] buf_wr_addr,
     input logic       [           2:0][SubblockCols-1:0]               buf_rd_en,
     input logic       [           2:0][SubblockCols-1:0][BufAddrW-1:0] buf_rd_addr,
+    input logic       [           2:0][SubblockCols-1:0]               walk_rd_en,
+    input logic                                                        deint_reading,
+    input logic                                                        hin_start,
+    input logic                                                        hout_stream_start,
+    input logic                                                        hout_issuing,
     input logic                                                        walk_lanes_valid,
     input logic       [           1:0]                                 walk_mode,
     input logic       [AxiDataW/8-1:0]                                 walk_group,
@@ -52,43 +57,72 @@ module mct_rate_recovery_checker
   localparam int unsigned CountW = 16;
 
   logic checks_on_q;
-  logic job_open_q;
-  logic [JobSlotW-1:0] job_slot_q;
+  logic job_accept;
+  logic hout_req_fire;
+  logic [1:0] open_q;
+  logic [1:0][JobSlotW-1:0] open_slot_q;
   logic [1:0] tails_q;
   logic [CountW-1:0] hout_pending_q;
+  logic [CountW-1:0] hout_pending_next;
+  logic hout_older_q;
+  logic [CountW-1:0] older_owed_q;
 
+  assign job_accept = ctx_rr_job_valid && rr_ctx_job_ready;
+  assign hout_req_fire = rr_dma_hout_req_valid && dma_rr_hout_req_ready;
+  assign hout_pending_next = hout_pending_q + CountW'(hout_req_fire) -
+      CountW'(dma_rr_hout_rsp_valid);
+
+  // Open jobs, oldest in entry 0
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       checks_on_q <= 1'b0;
-      job_open_q <= 1'b0;
-      job_slot_q <= '0;
+      open_q <= '0;
+      open_slot_q <= '0;
       tails_q <= '0;
       hout_pending_q <= '0;
     end else begin
       checks_on_q <= 1'b1;
-      if (ctx_rr_job_valid && rr_ctx_job_ready) begin
-        job_open_q <= 1'b1;
-        job_slot_q <= ctx_rr_job.slot;
-        tails_q <= '0;
-      end else if (rr_ctx_done_valid) begin
-        job_open_q <= 1'b0;
+      open_q <= open_q + 2'(job_accept) - 2'(rr_ctx_done_valid);
+      if (rr_ctx_done_valid) begin
+        open_slot_q[0] <= open_slot_q[1];
       end
-      if (rr_cb_tail_wr_en) begin
+      if (job_accept) begin
+        open_slot_q[(open_q-2'(rr_ctx_done_valid)==2'd0)?0 : 1] <= ctx_rr_job.slot;
+      end
+      if (rr_ctx_done_valid) begin
+        tails_q <= 2'(rr_cb_tail_wr_en);
+      end else if (rr_cb_tail_wr_en) begin
         tails_q <= tails_q + 2'd1;
       end
-      hout_pending_q <= hout_pending_q + CountW'(rr_dma_hout_req_valid && dma_rr_hout_req_ready) -
-          CountW'(dma_rr_hout_rsp_valid);
+      hout_pending_q <= hout_pending_next;
+    end
+  end
+
+  // HARQ-out responses still owed to streams that began before the latest HARQ-in stream
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hout_older_q <= 1'b0;
+      older_owed_q <= '0;
+    end else if (hin_start) begin
+      hout_older_q <= 1'b1;
+      older_owed_q <= hout_pending_next;
+    end else begin
+      if (hout_stream_start) begin
+        hout_older_q <= 1'b0;
+      end
+      older_owed_q <= older_owed_q + CountW'(hout_req_fire && hout_older_q) -
+          CountW'(dma_rr_hout_rsp_valid && (older_owed_q != '0));
     end
   end
 
   // Jobs and reports
   a_done_for_open_job :
   assert property (@(posedge clk) disable iff (!checks_on_q)
-      rr_ctx_done_valid |-> job_open_q && (rr_ctx_done.slot == job_slot_q));
+      rr_ctx_done_valid |-> (open_q != '0) && (rr_ctx_done.slot == open_slot_q[0]));
 
-  a_one_job_at_a_time :
+  a_two_jobs_at_most :
   assert property (@(posedge clk) disable iff (!checks_on_q)
-      rr_ctx_job_ready |-> !job_open_q || rr_ctx_done_valid);
+      rr_ctx_job_ready |-> (open_q < 2'd2) || rr_ctx_done_valid);
 
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!checks_on_q)
@@ -100,12 +134,17 @@ module mct_rate_recovery_checker
 
   a_writes_in_job :
   assert property (@(posedge clk) disable iff (!checks_on_q)
-      ((rr_cb_wr_en != '0) || rr_cb_tail_wr_en || (buf_wr_en != '0)) |-> job_open_q);
+      ((rr_cb_wr_en != '0) || rr_cb_tail_wr_en || (buf_wr_en != '0)) |-> open_q != '0);
 
-  // HARQ-in never overtakes an earlier HARQ-out write
+  // HARQ-in never overtakes a HARQ-out write of an earlier job
   a_harq_order :
   assert property (@(posedge clk) disable iff (!checks_on_q)
-      rr_dma_hin_req_valid |-> hout_pending_q == '0);
+      rr_dma_hin_req_valid |-> (older_owed_q == '0) && !(hout_older_q && hout_issuing));
+
+  // The next combine pass stays off the buffer until the deinterleave has read it
+  a_buffer_handover :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+      deint_reading |-> (buf_wr_en == '0) && (walk_rd_en == '0));
 
   a_hout_response_expected :
   assert property (@(posedge clk) disable iff (!checks_on_q)

@@ -20,7 +20,6 @@ endif
 
 # Sizes the bench shares with the package
 CB_ADDR_W := $(shell sed -n 's/.*CbAddrW = \([0-9]*\);.*/\1/p' $(RTL)/mct_pkg.sv)
-CB_POOL_WORDS := $(shell sed -n 's/.*CbPoolWords = \([0-9]*\);.*/\1/p' $(RTL)/mct_pkg.sv)
 
 # Packages first, then modules found by name in rtl/
 PACKAGES := $(RTL)/mct_pkg.sv $(filter-out $(RTL)/mct_pkg.sv,$(wildcard $(RTL)/mct_*_pkg.sv))
@@ -33,7 +32,7 @@ MODEL_SOURCES := $(addprefix $(MODEL)/,mct_codec.cpp mct_decoder_model.cpp mct_l
 VERILATOR_FLAGS := --cc --exe --build -j 2 --threads 1 --assert -Wno-fatal \
 	-GNumSiso=$(NUM_SISO) -GAxiDataW=$(AXI_DATA_W) -y $(RTL) \
 	-CFLAGS "-O2 -std=c++17 -I$(MODEL) -DNUM_SISO=$(NUM_SISO) -DAXI_DATA_W=$(AXI_DATA_W) \
-	-DCB_ADDR_W=$(CB_ADDR_W) -DCB_POOL_WORDS=$(CB_POOL_WORDS)"
+	-DCB_ADDR_W=$(CB_ADDR_W)"
 
 .PHONY: all build run clean
 all: run

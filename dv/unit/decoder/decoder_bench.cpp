@@ -21,7 +21,7 @@
 #define AXI_DATA_W 256
 #endif
 #ifndef CB_ADDR_W
-#error "CB_ADDR_W and CB_POOL_WORDS come from mct_pkg through the Makefile"
+#error "CB_ADDR_W comes from mct_pkg through the Makefile"
 #endif
 
 using namespace mct;
@@ -32,7 +32,15 @@ constexpr unsigned kNumSiso = NUM_SISO;
 constexpr unsigned kBusBytes = AXI_DATA_W / 8;
 constexpr unsigned kJobSlots = 8;
 constexpr unsigned kCbAddrW = CB_ADDR_W;
-constexpr unsigned kCbPoolWords = CB_POOL_WORDS;
+
+// Code block pool of the build: two of the largest regions plus an eighth of one
+unsigned pool_words() {
+  unsigned most = 0;
+  for (unsigned k = 40; k <= 6144; k += 8) {
+    most = std::max(most, mct::region_words(mct::lane_geometry(k, kNumSiso), kNumSiso));
+  }
+  return 2 * most + most / 8;
+}
 constexpr uint64_t kCaseCycleLimit = 400000;
 constexpr unsigned kDmaChannelOutput = 4;
 
@@ -320,7 +328,7 @@ void Bench::run(const Case& c) {
     fail(c, "not run, an earlier case left a handshake pending");
     return;
   }
-  if (words > kCbPoolWords || words >= (1u << kCbAddrW)) {
+  if (words > pool_words() || words >= (1u << kCbAddrW)) {
     fail(c, "region of " + std::to_string(words) + " words does not fit the code block pool");
     return;
   }

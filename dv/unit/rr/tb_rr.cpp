@@ -1,4 +1,5 @@
 // Unit testbench of mct_rate_recovery
+#include <array>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -27,6 +28,10 @@ constexpr int kMemBytes = 1 << 24;
 constexpr int kRespSlvErr = 2;
 constexpr int kRespDecErr = 3;
 constexpr uint64_t kTimeout = 4000000;
+constexpr int kDmaShare = 96;
+constexpr int kDmaBurst = 16;
+constexpr int kDmaStall = 25;
+constexpr int kPageBytes = 4096;
 
 const std::array<int, 32> kLtePermutation = {0, 16, 8, 24, 4, 20, 12, 28, 2, 18, 10,
                                              26, 6, 22, 14, 30, 1, 17, 9, 25, 5, 21,
@@ -99,6 +104,15 @@ struct ReadBeat {
   std::vector<uint8_t> data;
   uint64_t ready_cycle;
   int resp;
+  uint64_t addr = 0;
+  bool last = false;
+};
+
+// Read side of the top-level DMA: requests wait here until a burst fits the client's buffer share
+struct DmaPort {
+  std::deque<ReadBeat> waiting;
+  std::deque<ReadBeat> flight;
+  int credit = kDmaShare;
 };
 
 struct WriteRequest {
@@ -106,6 +120,7 @@ struct WriteRequest {
   int beats;
   int received = 0;
   std::vector<uint8_t> data;
+  std::vector<uint8_t> strobe;
   uint64_t done_cycle = 0;
   int resp = 0;
   int job = 0;
@@ -118,12 +133,18 @@ struct Expect {
   std::array<int, 12> tail{};
   int p = 1;
   int m = 40;
+  std::vector<bool> hout_written;  // HARQ-out bytes sent with their strobe set
+  int hout_written_count = 0;
+  int hout_requests = 0;
 };
 
 class Bench {
  public:
-  Bench(uint64_t seed, bool stalls, int latency)
-      : random_(seed), stalls_(stalls), latency_(latency), memory_(kMemBytes, 0) {
+  // With dma set, the memory behaves like the top level behind mct_axi_dma: one read data bus for
+  // both clients, a buffer share per client, latency uniform from 0 to twice its mean and every channel
+  // stalling
+  Bench(uint64_t seed, bool stalls, int latency, bool dma = false)
+      : random_(seed), stalls_(stalls), latency_(latency), dma_(dma), memory_(kMemBytes, 0) {
     top_ = std::make_unique<Vmct_rate_recovery>(&context_);
     reset();
   }
@@ -162,6 +183,7 @@ class Bench {
   }
 
   std::vector<std::tuple<int, uint64_t, uint64_t, uint64_t>> timings;  // k, combine, deint, fill
+  std::vector<uint64_t> done_cycles;
 
  private:
   void fail(const std::string& message) {
@@ -209,6 +231,7 @@ class Bench {
     // sys1, par1, sys2, par2, three steps each
     expect.tail = {d(0, 0), d(2, 0), d(1, 1), d(1, 0), d(0, 1), d(2, 1),
                    d(0, 2), d(2, 2), d(1, 3), d(1, 2), d(0, 3), d(2, 3)};
+    expect.hout_written.assign(rr::kw_of(k), false);
     return expect;
   }
 
@@ -259,19 +282,24 @@ class Bench {
     set_bits(job, at, 13, p.k);
     at += 13;
     set_bits(job, at, 3, spec.slot);
-    top_->ctx_rr_job_valid = stalls_ ? random_.percent(70) : 1;
+    top_->ctx_rr_job_valid = (stalls_ && !dma_) ? random_.percent(70) : 1;
   }
 
   // Read client model: requests are served from memory as seen at acceptance
   template <typename Req, typename Data>
   void read_client_drive(std::deque<ReadBeat>& beats, Req& req_ready, uint8_t& valid, Data& data,
-                         uint8_t& last, uint8_t& resp, std::deque<int>& lasts) {
-    req_ready = stalls_ ? random_.percent(60) : 1;
+                         uint8_t& last, uint8_t& resp, const DmaPort& port) {
+    if (dma_) {
+      req_ready = port.waiting.empty();
+    } else {
+      req_ready = stalls_ ? random_.percent(60) : 1;
+    }
     valid = 0;
-    if (!beats.empty() && beats.front().ready_cycle <= cycle_ && (!stalls_ || random_.percent(80))) {
+    bool stall = stalls_ && !dma_ && !random_.percent(80);
+    if (!beats.empty() && beats.front().ready_cycle <= cycle_ && !stall) {
       valid = 1;
       for (int byte = 0; byte < kBeatBytes; byte++) set_bits(data, byte * 8, 8, beats.front().data[byte]);
-      last = lasts.front() == 1;
+      last = beats.front().last;
       resp = beats.front().resp;
     } else {
       last = 0;
@@ -279,8 +307,8 @@ class Bench {
     }
   }
 
-  void accept_read(std::deque<ReadBeat>& beats, std::deque<int>& lasts, uint64_t addr, int count,
-                   int& job_beat, int error_beat, int error_resp) {
+  void accept_read(std::deque<ReadBeat>& beats, DmaPort& port, uint64_t addr, int count, int& job_beat,
+                   int error_beat, int error_resp) {
     if (addr % kBeatBytes != 0) fail("unaligned read request");
     if (count < 1) fail("read request of zero beats");
     uint64_t ready = cycle_ + latency_ + (stalls_ ? random_.below(30) : 0);
@@ -290,10 +318,69 @@ class Bench {
                         memory_.begin() + addr + (beat + 1) * kBeatBytes);
       entry.ready_cycle = ready;
       entry.resp = (job_beat == error_beat) ? error_resp : 0;
+      entry.addr = addr + beat * kBeatBytes;
+      entry.last = beat == count - 1;
       job_beat++;
-      beats.push_back(entry);
-      lasts.push_back(beat == count - 1 ? 1 : 0);
+      (dma_ ? port.waiting : beats).push_back(entry);
     }
+  }
+
+  // One address and one read data transfer per cycle, each stalling a quarter of the time
+  void dma_cycle() {
+    std::array<DmaPort*, 2> ports = {&llr_port_, &hin_port_};
+    std::array<std::deque<ReadBeat>*, 2> buffers = {&llr_beats_, &hin_beats_};
+    if (random_.percent(100 - kDmaStall)) {
+      for (int i = 0; i < 2; i++) {
+        int client = (dma_turn_ + i) % 2;
+        DmaPort& port = *ports[client];
+        if (port.waiting.empty()) continue;
+        int length = 1;
+        while (length < kDmaBurst && length < static_cast<int>(port.waiting.size()) &&
+               !port.waiting[length - 1].last && port.waiting[length].addr % kPageBytes != 0) {
+          length++;
+        }
+        if (length > port.credit) continue;
+        uint64_t ready = cycle_ + random_.below(2 * latency_ + 1);
+        for (int beat = 0; beat < length; beat++) {
+          port.waiting.front().ready_cycle = ready;
+          port.flight.push_back(port.waiting.front());
+          port.waiting.pop_front();
+        }
+        port.credit -= length;
+        dma_turn_ = (client + 1) % 2;
+        break;
+      }
+    }
+    if (random_.percent(100 - kDmaStall)) {
+      int pick = -1;
+      for (int client = 0; client < 2; client++) {
+        const auto& flight = ports[client]->flight;
+        if (flight.empty() || flight.front().ready_cycle > cycle_) continue;
+        if (pick < 0 || flight.front().ready_cycle < ports[pick]->flight.front().ready_cycle) pick = client;
+      }
+      if (pick >= 0) {
+        ReadBeat entry = ports[pick]->flight.front();
+        ports[pick]->flight.pop_front();
+        entry.ready_cycle = cycle_ + 1;
+        buffers[pick]->push_back(entry);
+      }
+    }
+  }
+
+  // HARQ-out requests belong to the oldest open job whose buffer they fall in and whose bytes
+  // have not all been written yet
+  Expect* hout_owner(uint64_t addr, int& index) {
+    for (size_t i = 0; i < expected_.size(); i++) {
+      Expect& expect = expected_[i];
+      if (expect.spec.params.harq == rr::kHarqNone) continue;
+      uint64_t base = expect.spec.hout_addr;
+      int kw = rr::kw_of(expect.spec.params.k);
+      if (addr < base || addr >= base + kw) continue;
+      if (expect.hout_written_count == kw) continue;
+      index = jobs_done_ + static_cast<int>(i);
+      return &expect;
+    }
+    return nullptr;
   }
 
   int step() {
@@ -301,17 +388,23 @@ class Bench {
     Expect* current = expected_.empty() ? nullptr : &expected_.front();
 
     // Drive inputs
+    if (dma_) dma_cycle();
     drive_job();
     read_client_drive(llr_beats_, top_->dma_rr_llr_req_ready, top_->dma_rr_llr_valid,
-                      top_->dma_rr_llr_data, top_->dma_rr_llr_last, top_->dma_rr_llr_resp, llr_lasts_);
+                      top_->dma_rr_llr_data, top_->dma_rr_llr_last, top_->dma_rr_llr_resp, llr_port_);
     read_client_drive(hin_beats_, top_->dma_rr_hin_req_ready, top_->dma_rr_hin_valid,
-                      top_->dma_rr_hin_data, top_->dma_rr_hin_last, top_->dma_rr_hin_resp, hin_lasts_);
-    top_->dma_rr_hout_req_ready = stalls_ ? random_.percent(60) : 1;
-    top_->dma_rr_hout_ready = stalls_ ? random_.percent(70) : 1;
+                      top_->dma_rr_hin_data, top_->dma_rr_hin_last, top_->dma_rr_hin_resp, hin_port_);
+    if (dma_) {
+      top_->dma_rr_hout_req_ready = random_.percent(100 - kDmaStall);
+      top_->dma_rr_hout_ready = random_.percent(100 - kDmaStall);
+    } else {
+      top_->dma_rr_hout_req_ready = stalls_ ? random_.percent(60) : 1;
+      top_->dma_rr_hout_ready = stalls_ ? random_.percent(70) : 1;
+    }
     top_->dma_rr_hout_rsp_valid = 0;
     top_->dma_rr_hout_rsp_resp = 0;
     bool respond = !writes_.empty() && writes_.front().received == writes_.front().beats &&
-                   writes_.front().done_cycle <= cycle_;
+                   writes_.front().done_cycle <= cycle_ && (!dma_ || random_.percent(100 - kDmaStall));
     if (respond) {
       top_->dma_rr_hout_rsp_valid = 1;
       top_->dma_rr_hout_rsp_resp = writes_.front().resp;
@@ -372,13 +465,12 @@ class Bench {
       pending_.pop_front();
       llr_job_beat_ = 0;
       hin_job_beat_ = 0;
-      hout_job_request_ = 0;
       first_write_.push_back(0);
       current = &expected_.front();
     }
     Expect* newest = expected_.empty() ? nullptr : &expected_.back();
     if (llr_req && newest) {
-      accept_read(llr_beats_, llr_lasts_, llr_addr, llr_count, llr_job_beat_, newest->spec.errors.llr_beat,
+      accept_read(llr_beats_, llr_port_, llr_addr, llr_count, llr_job_beat_, newest->spec.errors.llr_beat,
                   newest->spec.errors.resp);
     }
     if (hin_req && newest) {
@@ -388,26 +480,35 @@ class Bench {
           break;
         }
       }
-      accept_read(hin_beats_, hin_lasts_, hin_addr, hin_count, hin_job_beat_, newest->spec.errors.hin_beat,
+      accept_read(hin_beats_, hin_port_, hin_addr, hin_count, hin_job_beat_, newest->spec.errors.hin_beat,
                   newest->spec.errors.resp);
     }
     if (llr_beat) {
       llr_beats_.pop_front();
-      llr_lasts_.pop_front();
+      llr_port_.credit++;
     }
     if (hin_beat) {
       hin_beats_.pop_front();
-      hin_lasts_.pop_front();
+      hin_port_.credit++;
     }
-    if (hout_req && newest) {
-      WriteRequest request;
-      request.addr = hout_addr;
-      request.beats = hout_count;
-      request.job = jobs_done_ + static_cast<int>(expected_.size()) - 1;
-      request.resp = (hout_job_request_ == newest->spec.errors.hout_request) ? newest->spec.errors.resp : 0;
-      hout_job_request_++;
-      if (hout_addr % kBeatBytes != 0) fail("unaligned HARQ-out request");
-      writes_.push_back(request);
+    if (hout_req) {
+      int index = 0;
+      Expect* owner = hout_owner(hout_addr, index);
+      if (!owner) {
+        fail("HARQ-out request at " + std::to_string(hout_addr) + " outside every open job");
+      } else {
+        WriteRequest request;
+        request.addr = hout_addr;
+        request.beats = hout_count;
+        request.job = index;
+        request.resp = (owner->hout_requests == owner->spec.errors.hout_request) ? owner->spec.errors.resp : 0;
+        owner->hout_requests++;
+        if (hout_addr + hout_count * kBeatBytes > owner->spec.hout_addr + owner->hout_written.size()) {
+          fail("HARQ-out request beyond Kw");
+        }
+        if (hout_addr % kBeatBytes != 0) fail("unaligned HARQ-out request");
+        writes_.push_back(request);
+      }
     }
     if (hout_beat) {
       WriteRequest* target = nullptr;
@@ -421,18 +522,37 @@ class Bench {
         fail("HARQ-out data beat without a request, job " + std::to_string(jobs_done_) + " cycle " +
              std::to_string(cycle_));
       } else {
+        int index = target->job - jobs_done_;
+        Expect* owner = (index >= 0 && index < static_cast<int>(expected_.size())) ? &expected_[index] : nullptr;
+        uint64_t at = target->addr + target->received * kBeatBytes;
         for (int byte = 0; byte < kBeatBytes; byte++) {
-          target->data.push_back(((strobes >> byte) & 1) ? hout_data[byte] : 0);
+          target->data.push_back(hout_data[byte]);
+          target->strobe.push_back((strobes >> byte) & 1);
+          if (owner && ((strobes >> byte) & 1)) {
+            uint64_t offset = at + byte - owner->spec.hout_addr;
+            if (offset < owner->hout_written.size() && !owner->hout_written[offset]) {
+              owner->hout_written[offset] = true;
+              owner->hout_written_count++;
+            }
+          }
         }
         target->received++;
         if (hout_last != (target->received == target->beats)) fail("HARQ-out last flag misplaced");
-        if (target->received == target->beats) target->done_cycle = cycle_ + 10 + (stalls_ ? random_.below(40) : 0);
+        if (target->received == target->beats) {
+          if (dma_) {
+            target->done_cycle = cycle_ + random_.below(2 * latency_ + 1);
+          } else {
+            target->done_cycle = cycle_ + 10 + (stalls_ ? random_.below(40) : 0);
+          }
+        }
       }
     }
     if (respond) {
       WriteRequest& write = writes_.front();
       if (write.resp == 0) {
-        for (size_t byte = 0; byte < write.data.size(); byte++) memory_[write.addr + byte] = write.data[byte];
+        for (size_t byte = 0; byte < write.data.size(); byte++) {
+          if (write.strobe[byte]) memory_[write.addr + byte] = write.data[byte];
+        }
       }
       writes_.pop_front();
     }
@@ -479,6 +599,7 @@ class Bench {
         fail("done with no job open");
       } else {
         finish(*current, done_word);
+        done_cycles.push_back(cycle_);
         expected_.pop_front();
         accept_cycle_.pop_front();
         first_write_.pop_front();
@@ -506,6 +627,9 @@ class Bench {
       if (!tail_seen_) fail("no tail write");
       if (spec.params.harq != rr::kHarqNone) {
         int kw = rr::kw_of(spec.params.k);
+        if (expect.hout_written_count != kw) {
+          fail(std::to_string(kw - expect.hout_written_count) + " HARQ-out bytes never written");
+        }
         int wrong = 0;
         for (int n = 0; n < kw; n++) {
           int8_t got = static_cast<int8_t>(memory_[spec.hout_addr + n]);
@@ -526,7 +650,9 @@ class Bench {
       int want = channel + (spec.errors.resp == kRespDecErr ? 128 : 0);
       if (!error) fail("DMA error not reported");
       if (reason != want) fail("DMA reason " + std::to_string(reason) + ", expected " + std::to_string(want));
-      if (partial != (channel == 3 ? 1 : 0)) fail("harq_partial " + std::to_string(partial));
+      // HARQ-out may already have begun when a read fails, because it streams from the combine pass
+      bool began = expect.hout_requests > 0;
+      if (partial != ((channel == 3 || began) ? 1 : 0)) fail("harq_partial " + std::to_string(partial));
     }
     tail_seen_ = false;
   }
@@ -534,6 +660,7 @@ class Bench {
   Random random_;
   bool stalls_;
   int latency_;
+  bool dma_;
   std::vector<uint8_t> memory_;
   VerilatedContext context_;
   std::unique_ptr<Vmct_rate_recovery> top_;
@@ -546,12 +673,12 @@ class Bench {
   std::deque<uint64_t> first_write_;
   std::deque<ReadBeat> llr_beats_;
   std::deque<ReadBeat> hin_beats_;
-  std::deque<int> llr_lasts_;
-  std::deque<int> hin_lasts_;
+  DmaPort llr_port_;
+  DmaPort hin_port_;
+  int dma_turn_ = 0;
   std::deque<WriteRequest> writes_;
   int llr_job_beat_ = 0;
   int hin_job_beat_ = 0;
-  int hout_job_request_ = 0;
   int jobs_done_ = 0;
   uint64_t tail_cycle_ = 0;
   bool tail_seen_ = false;
@@ -788,6 +915,22 @@ int main(int argc, char** argv) {
       failures++;
     }
     report("timing", failures);
+  }
+
+  // Back-to-back K=6144 combine jobs behind the top-level memory, a measurement that never fails
+  if (only.empty() || only == "throughput") {
+    Bench loaded(13, true, 100, true);
+    Cases timed(loaded, random);
+    std::vector<JobSpec> jobs;
+    for (int i = 0; i < 10; i++) jobs.push_back(timed.make(6144, 18444, i % 4, rr::kHarqCombine));
+    int failures = loaded.run(jobs, "throughput");
+    const auto& done = loaded.done_cycles;
+    if (done.size() == jobs.size()) {
+      double interval = static_cast<double>(done.back() - done.front()) / (done.size() - 1);
+      std::printf("  K=6144 harq=combine back to back, 100-cycle memory with 25%% stalls: %.0f cycles per job\n",
+                  interval);
+    }
+    report("throughput", failures);
   }
 
   std::printf("%d passed, %d failed\n", passed, failed);
