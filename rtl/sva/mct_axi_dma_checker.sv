@@ -169,13 +169,11 @@ module mct_axi_dma_checker
   a_rready_high :
   assert property (@(posedge clk) disable iff (!checks_on_q) m_axi_rready && m_axi_bready);
 
-  // Outputs quiet in reset, checked on the reset branch so rst_n stays asynchronous
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      a_reset_quiet :
-      assert (!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready);
-    end
-  end
+  // Outputs quiet in reset; sampled on the clock, because an immediate check on the
+  // reset edge races the asynchronous reset of the flops it looks at
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |->
+      !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready);
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Kept in the port list so the bind can connect by name

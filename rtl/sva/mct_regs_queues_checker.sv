@@ -131,12 +131,10 @@ module mct_regs_queues_checker
       regs_dma_cpl_strb
   ));
 
-  // Quiet in reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      a_reset_quiet : assert (!pready && !irq && !regs_ctx_accept_valid);
-    end
-  end
+  // Quiet in reset; sampled on the clock, because an immediate check on the
+  // reset edge races the asynchronous reset of the flops it looks at
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !pready && !irq && !regs_ctx_accept_valid);
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Queue numbers need fewer bits in small builds

@@ -1,0 +1,58 @@
+# Top-level Verilator testbench for mct_top
+#   make -C dv/tb run BUILD=small TESTS="registers decode_k40"
+#   make -C dv/tb ci BUILD=large
+ROOT := $(abspath ../..)
+BUILD ?= large
+BUILD_DIR ?= $(ROOT)/build/toptb/$(BUILD)
+CASES := $(ROOT)/dv/tests/cases
+MODEL := $(ROOT)/dv/model
+
+ifeq ($(BUILD),large)
+  BUILD_DEFINES := -DNUM_SISO=16 -DNUM_QUEUES=8 -DAXI_DATA_W=256
+else ifeq ($(BUILD),small)
+  BUILD_DEFINES := -DNUM_SISO=4 -DNUM_QUEUES=4 -DAXI_DATA_W=128
+else
+  $(error BUILD must be large or small)
+endif
+
+TB_SOURCES := tb_main.cpp tb_env.cpp tb_commands.cpp axi_memory.cpp
+MODEL_SOURCES := $(shell sed -n "s/^LIB_SOURCES := //p" $(MODEL)/Makefile)
+SVA_LIST := $(if $(wildcard $(ROOT)/rtl/mct_sva.f),-f rtl/mct_sva.f)
+
+VERILATOR_FLAGS := --cc --exe --build -j 2 --top-module mct_top --threads 1 -y rtl \
+  --assert --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
+  -CFLAGS "-O2 -std=c++17 -I$(CURDIR) -I$(MODEL) $(BUILD_DEFINES) -DBUILD_NAME='\"$(BUILD)\"'"
+RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
+
+# CI list, about a minute of simulation per build; the long list runs outside CI
+CI_TESTS := registers reg_tables reg_doorbell reg_ring_move reg_fence \
+  decode_k40 decode_sizes decode_rv decode_filler decode_algo decode_stop decode_harq \
+  validation validation_qpp queues flush flush_paused dma_errors fetch_error cpl_write_error \
+  reset_traffic fence_decode axi_interleave irq throughput reconfig encode
+LONG_TESTS := decode_sizes_long validation_qpp_long queues_long throughput_long reconfig_long
+TESTS ?= $(CI_TESTS)
+
+SIM := $(BUILD_DIR)/Vmct_top
+
+.PHONY: build run ci long clean
+
+build: $(SIM)
+
+$(SIM): $(TB_SOURCES) $(wildcard *.h) $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/sva/*.sv $(ROOT)/rtl/*.f) \
+    $(wildcard $(MODEL)/*.cpp) $(MODEL)/mct_model.h
+	@mkdir -p $(BUILD_DIR)
+	cd $(ROOT) && verilator $(VERILATOR_FLAGS) --Mdir $(BUILD_DIR) -o Vmct_top \
+	  -f rtl/mct_$(BUILD).f $(SVA_LIST) \
+	  $(addprefix $(CURDIR)/,$(TB_SOURCES)) $(addprefix $(MODEL)/,$(MODEL_SOURCES))
+
+run: $(SIM)
+	cd $(ROOT) && $(SIM) $(RUN_FLAGS) --cases $(CASES) $(TESTS)
+
+ci: TESTS = $(CI_TESTS)
+ci: run
+
+long: TESTS = $(LONG_TESTS)
+long: run
+
+clean:
+	rm -rf $(BUILD_DIR)

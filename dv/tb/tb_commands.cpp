@@ -1,0 +1,705 @@
+// Text command front end of the top-level testbench
+#include "tb_commands.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <fstream>
+#include <numeric>
+#include <sstream>
+
+namespace tb {
+
+namespace {
+
+constexpr double kDefaultEbN0 = 1.5;
+
+struct NamedRegister {
+  const char* name;
+  uint32_t offset;
+  bool per_queue;
+};
+
+const NamedRegister kRegisters[] = {
+    {"ID", reg::kId, false},
+    {"VERSION", reg::kVersion, false},
+    {"BUILD", reg::kBuild, false},
+    {"STATUS", reg::kStatus, false},
+    {"ERROR", reg::kError, false},
+    {"IRQ_STATUS", reg::kIrqStatus, false},
+    {"IRQ_ENABLE", reg::kIrqEnable, false},
+    {"CRC_POLY1", reg::kCrcPoly1, false},
+    {"CRC_POLY2", reg::kCrcPoly2, false},
+    {"APPLY", reg::kApply, false},
+    {"LIVE_CRC_POLY1", reg::kLiveCrcPoly1, false},
+    {"LIVE_CRC_POLY2", reg::kLiveCrcPoly2, false},
+    {"FENCE_SET", reg::kFenceSet, false},
+    {"FENCE_CLEAR", reg::kFenceClear, false},
+    {"FENCE_MASK", reg::kFenceMask, false},
+    {"FENCE_ACK", reg::kFenceAck, false},
+    {"PERF_CTRL", reg::kPerfCtrl, false},
+    {"PERF_CYCLES", reg::kPerfCycles, false},
+    {"PERF_BUSY", reg::kPerfBusy, false},
+    {"PERF_BLOCKS", reg::kPerfBlocks, false},
+    {"PERF_IDLE_READY", reg::kPerfIdleReady, false},
+    {"PERF_IDLE_NOT_READY", reg::kPerfIdleNotReady, false},
+    {"Q_CTRL", reg::kQCtrl, true},
+    {"Q_CMD", reg::kQCmd, true},
+    {"Q_STATUS", reg::kQStatus, true},
+    {"SQ_BASE_LO", reg::kSqBaseLo, true},
+    {"SQ_BASE_HI", reg::kSqBaseHi, true},
+    {"SQ_SIZE", reg::kSqSize, true},
+    {"SQ_TAIL", reg::kSqTail, true},
+    {"SQ_HEAD", reg::kSqHead, true},
+    {"CQ_BASE_LO", reg::kCqBaseLo, true},
+    {"CQ_BASE_HI", reg::kCqBaseHi, true},
+    {"CQ_SIZE", reg::kCqSize, true},
+    {"CQ_TAIL", reg::kCqTail, true},
+    {"CQ_HEAD", reg::kCqHead, true},
+    {"IRQ_COALESCE", reg::kIrqCoalesce, true},
+    {"STAT_DONE", reg::kStatDone, true},
+    {"STAT_ERROR", reg::kStatError, true},
+};
+
+uint64_t number(const std::string& text) {
+  if (text.empty()) throw TestAbort("empty number");
+  char* end = nullptr;
+  uint64_t value = std::strtoull(text.c_str(), &end, 0);
+  if (*end != 0) throw TestAbort("bad number '" + text + "'");
+  return value;
+}
+
+bool has(const std::map<std::string, std::string>& args, const char* key) { return args.count(key) != 0; }
+
+uint64_t get(const std::map<std::string, std::string>& args, const char* key, uint64_t fallback) {
+  auto found = args.find(key);
+  return found == args.end() ? fallback : number(found->second);
+}
+
+unsigned pick(const std::map<std::string, std::string>& args, const char* key, unsigned fallback,
+              std::initializer_list<const char*> names) {
+  auto found = args.find(key);
+  if (found == args.end()) return fallback;
+  unsigned index = 0;
+  for (const char* name : names) {
+    if (found->second == name) return index;
+    index++;
+  }
+  return static_cast<unsigned>(number(found->second));
+}
+
+unsigned gcd(unsigned a, unsigned b) { return b == 0 ? a : gcd(b, a % b); }
+
+unsigned radical(unsigned value) {
+  unsigned result = 1;
+  for (unsigned prime = 2; prime <= value; prime++) {
+    if (value % prime) continue;
+    result *= prime;
+    while (value % prime == 0) value /= prime;
+  }
+  return result;
+}
+
+unsigned kw_of(unsigned k) { return 96 * ((k + 4 + 31) / 32); }
+
+// "2.2" or "large:2.2,small:0.6"
+double per_build(const std::string& text, const std::string& build) {
+  if (text.find(':') == std::string::npos) return std::stod(text);
+  std::stringstream list(text);
+  std::string item;
+  while (std::getline(list, item, ',')) {
+    size_t colon = item.find(':');
+    if (item.substr(0, colon) == build) return std::stod(item.substr(colon + 1));
+  }
+  throw TestAbort("no value for build " + build + " in " + text);
+}
+
+}  // namespace
+
+uint32_t CommandRunner::register_address(const std::string& text) {
+  std::string name = text;
+  unsigned q = 0;
+  size_t open = text.find('(');
+  if (open != std::string::npos) {
+    name = text.substr(0, open);
+    std::string index = text.substr(open + 1, text.size() - open - 2);
+    q = index == "end" ? env_.build.num_queues : static_cast<unsigned>(number(index));
+  }
+  if (name.rfind("COLPERM", 0) == 0) return reg::kColPerm + 4 * static_cast<uint32_t>(number(name.substr(7)));
+  if (name.rfind("LIVE_COLPERM", 0) == 0) {
+    return reg::kLiveColPerm + 4 * static_cast<uint32_t>(number(name.substr(12)));
+  }
+  for (const auto& entry : kRegisters) {
+    if (name == entry.name) return entry.per_queue ? reg::queue(q, entry.offset) : entry.offset;
+  }
+  return static_cast<uint32_t>(number(text));
+}
+
+// Files and lines
+
+void CommandRunner::run_file(const std::string& path, TestOutcome& outcome) {
+  std::ifstream file(path);
+  if (!file) throw TestAbort("cannot open " + path);
+  std::string line;
+  unsigned line_number = 0;
+  while (std::getline(file, line)) {
+    line_number++;
+    try {
+      run_line(line, outcome);
+    } catch (const TestAbort& abort) {
+      throw TestAbort(std::string(abort.what()) + " (line " + std::to_string(line_number) + ")");
+    }
+  }
+}
+
+void CommandRunner::run_line(const std::string& raw, TestOutcome& outcome) {
+  std::string line = raw.substr(0, raw.find('#'));
+  std::istringstream stream(line);
+  std::vector<std::string> words;
+  Args args;
+  std::string token;
+  while (stream >> token) {
+    size_t equals = token.find('=');
+    if (equals != std::string::npos && token.find("==") == std::string::npos) {
+      args[token.substr(0, equals)] = token.substr(equals + 1);
+    } else {
+      words.push_back(token);
+    }
+  }
+  if (words.empty()) return;
+  if (words[0] == "each_queue") {
+    std::string rest = line.substr(line.find("each_queue") + 10);
+    for (unsigned q = 0; q < env_.build.num_queues; q++) {
+      std::string expanded = rest;
+      for (size_t at = expanded.find('@'); at != std::string::npos; at = expanded.find('@')) {
+        expanded.replace(at, 1, std::to_string(q));
+      }
+      run_line(expanded, outcome);
+    }
+    return;
+  }
+  const std::string& command = words[0];
+  bool expect_error = std::find(words.begin(), words.end(), "err") != words.end();
+
+  if (command == "submit") {
+    submit(words, args);
+  } else if (command == "queue") {
+    queue_command(words, args);
+  } else if (command == "fence" || command == "unfence") {
+    fence(command == "fence", args, expect_error);
+  } else if (command == "read" || command == "write") {
+    register_access(words, args);
+  } else if (command == "poll") {
+    poll(words, args);
+  } else if (command == "wait") {
+    if (words.size() > 1 && words[1] == "idle") {
+      env_.wait_idle(get(args, "limit", 20000000));
+    } else if (has(args, "completions")) {
+      uint64_t target = get(args, "completions", 0);
+      uint64_t last_change = cycle_count;
+      unsigned seen = env_.completions_total();
+      while (env_.completions_total() < target) {
+        env_.wait_cycles(16);
+        if (env_.completions_total() != seen) {
+          seen = env_.completions_total();
+          last_change = cycle_count;
+        }
+        if (cycle_count - last_change > env_.watchdog_limit) throw TestAbort("hang waiting for completions");
+      }
+    } else {
+      env_.wait_cycles(words.size() > 1 ? number(words[1]) : 1);
+    }
+  } else if (command == "reset") {
+    reset(args);
+  } else if (command == "memory") {
+    memory_config(args);
+  } else if (command == "inject") {
+    inject(words, args);
+  } else if (command == "perf") {
+    perf(words, args, outcome);
+  } else if (command == "random_qpp") {
+    random_qpp(args);
+  } else if (command == "share") {
+    check_share(args);
+  } else if (command == "irq") {
+    bool level = env_.irq();
+    if (words.size() > 1 && level != (number(words[1]) != 0)) {
+      checks.fail("irq is " + std::to_string(level) + ", expected " + words[1]);
+    }
+  } else if (command == "known_issue") {
+    outcome.known_issue = true;
+    outcome.known_reason = line.substr(line.find("known_issue") + 12);
+  } else if (command == "watchdog") {
+    env_.watchdog_limit = number(words.at(1));
+  } else if (command == "print") {
+    std::printf("  %s\n", line.substr(line.find("print") + 6).c_str());
+  } else {
+    throw TestAbort("unknown command '" + command + "'");
+  }
+}
+
+// One descriptor per submit line, or count= of them with consecutive seeds
+
+void CommandRunner::submit(const std::vector<std::string>& words, const Args& args) {
+  (void)words;
+  unsigned count = static_cast<unsigned>(get(args, "count", 1));
+  for (unsigned repeat = 0; repeat < count; repeat++) {
+    submit_count_++;
+    mct::Job job;
+    unsigned q = static_cast<unsigned>(get(args, "q", 0));
+    if (q >= env_.build.num_queues) throw TestAbort("queue " + std::to_string(q) + " is not in this build");
+    uint64_t seed = get(args, "seed", 1000 + submit_count_) + repeat;
+
+    // Descriptor fields, zero when omitted except scale, it_max and algo
+    job.op = pick(args, "op", mct::kOpDecode, {"dec", "enc"});
+    job.algo = pick(args, "algo", mct::kAlgoLogMap, {"maxlog", "logmap"});
+    job.crc = pick(args, "crc", mct::kCrcNone, {"none", "poly1", "poly2"});
+    job.stop = pick(args, "stop", mct::kStopNone, {"none", "crc", "stability", "either"});
+    job.harq = pick(args, "harq", mct::kHarqNone, {"none", "store", "combine"});
+    job.rv = static_cast<unsigned>(get(args, "rv", 0));
+    job.tag = static_cast<unsigned>(get(args, "tag", submit_count_ & 0xFFFF));
+    job.k = static_cast<unsigned>(get(args, "k", 0));
+    job.filler = static_cast<unsigned>(get(args, "filler", 0));
+    if (args.count("f1") && args.at("f1") == "auto") {
+      mct::pick_qpp(job.k, seed, job.f1, job.f2);
+    } else {
+      job.f1 = static_cast<unsigned>(get(args, "f1", 0));
+      job.f2 = static_cast<unsigned>(get(args, "f2", 0));
+    }
+    job.e = static_cast<unsigned>(get(args, "e", 0));
+    job.ncb = static_cast<unsigned>(get(args, "ncb", 0));
+    if (has(args, "scale")) {
+      const std::string& text = args.at("scale");
+      double value = std::stod(text);
+      bool fraction = text.find('.') != std::string::npos || value <= 1.0;
+      job.scale = static_cast<unsigned>(fraction ? std::lround(value * 16) : std::lround(value));
+    }
+    job.it_min = static_cast<unsigned>(get(args, "it_min", 0));
+    job.it_max = static_cast<unsigned>(get(args, "it_max", 8));
+
+    // Buffers, placed by the testbench when omitted
+    bool decode = job.op != mct::kOpEncode;
+    unsigned kw = kw_of(job.k);
+    uint64_t in_bytes = decode ? std::max(job.e, 1u) : std::max(job.k / 8, 1u);
+    uint64_t out_bytes = decode ? std::max(job.k / 8, 1u) : std::max((job.e + 7) / 8, 1u);
+    const char* in_key = has(args, "llr") ? "llr" : "in";
+    job.in_addr = has(args, in_key) ? number(args.at(in_key)) : env_.allocate(in_bytes);
+    if (has(args, "harq_in")) {
+      job.harq_in_addr = args.at("harq_in") == "last" ? last_harq_out_ : number(args.at("harq_in"));
+    } else if (job.harq == mct::kHarqCombine) {
+      job.harq_in_addr = env_.allocate(kw);
+    }
+    if (has(args, "harq_out")) {
+      job.harq_out_addr = args.at("harq_out") == "same" ? job.harq_in_addr : number(args.at("harq_out"));
+    } else if (job.harq == mct::kHarqStore || job.harq == mct::kHarqCombine) {
+      job.harq_out_addr = env_.allocate(kw);
+    }
+    job.out_addr = has(args, "out") ? number(args.at("out")) : env_.allocate(out_bytes);
+
+    // Raw overrides for the reserved-bit and field-range cases
+    mct::DescriptorWords descriptor = mct::pack_descriptor(job);
+    if (has(args, "rsvd")) {
+      const std::string& spec = args.at("rsvd");
+      size_t colon = spec.find(':');
+      unsigned word = static_cast<unsigned>(number(spec.substr(0, colon)));
+      unsigned bit = static_cast<unsigned>(number(spec.substr(colon + 1)));
+      descriptor.at(word) |= 1u << bit;
+    }
+    if (has(args, "raw")) {
+      const std::string& spec = args.at("raw");
+      size_t colon = spec.find(':');
+      descriptor.at(number(spec.substr(0, colon))) = static_cast<uint32_t>(number(spec.substr(colon + 1)));
+    }
+
+    PendingJob pending;
+    pending.queue = q;
+    pending.job = job;
+    pending.words = descriptor;
+    pending.reason = mct::validate_descriptor(descriptor);
+
+    // Expected kind
+    std::string expect = has(args, "expect") ? args.at("expect") : "model";
+    if (expect.rfind("dma_error:", 0) == 0) {
+      pending.kind = Expect::kDmaError;
+      pending.expect_reason = static_cast<unsigned>(number(expect.substr(10)));
+    } else if (expect == "flushed") {
+      pending.kind = Expect::kFlushed;
+    } else if (expect == "fetch_error") {
+      pending.kind = Expect::kFetchError;
+    } else if (expect == "any") {
+      pending.kind = Expect::kAny;
+    } else if (expect == "lost") {
+      pending.kind = Expect::kLost;
+    } else if (expect.rfind("invalid:", 0) == 0) {
+      unsigned wanted = static_cast<unsigned>(number(expect.substr(8)));
+      if (pending.reason != wanted) {
+        checks.fail("harness: model gives reason " + std::to_string(pending.reason) + " for a case written for " +
+                    std::to_string(wanted));
+      }
+    } else if (expect != "model") {
+      throw TestAbort("unknown expect=" + expect);
+    }
+
+    // Images and expected results from the model
+    mct::JobImages images;
+    bool chained = false;
+    if (pending.reason == 0) {
+      mct::ImageOptions options;
+      options.seed = seed;
+      options.crc_attach = pick(args, "crc_attach", job.crc, {"none", "poly1", "poly2"});
+      options.noiseless = get(args, "noiseless", 0) != 0;
+      options.ebn0_db = has(args, "snr") ? std::stod(args.at("snr")) : kDefaultEbN0;
+      options.random_harq_in = !(has(args, "harq_src") && args.at("harq_src") == "tx");
+      images = mct::make_job_images(job, env_.live_tables, options);
+      if (decode && job.harq == mct::kHarqCombine) {
+        auto found = env_.harq_images.find(job.harq_in_addr);
+        if (found != env_.harq_images.end()) {
+          images.harq_in = found->second;
+          chained = true;
+        }
+      }
+    }
+    pending.expected = mct::expect_job(descriptor, images.in, images.harq_in, env_.live_tables,
+                                       env_.build.num_siso);
+    if (pending.reason == 0 && pending.kind == Expect::kModel && pending.expected.writes_harq_out) {
+      env_.harq_images[job.harq_out_addr] = pending.expected.harq_out;
+    }
+    if (job.harq_out_addr) last_harq_out_ = job.harq_out_addr;
+
+    // Error injection aimed at this job
+    if (!env_.queues[q].configured) env_.setup_queue(q, 5, 5, true);
+    for (auto& injection : injections_) {
+      ErrorRule rule = injection.rule;
+      const QueueState& state = env_.queues[q];
+      uint64_t low = 0;
+      uint64_t size = 0;
+      if (injection.buffer == "llr" || injection.buffer == "in") {
+        low = job.in_addr;
+        size = in_bytes;
+      } else if (injection.buffer == "harq_in") {
+        low = job.harq_in_addr;
+        size = kw;
+      } else if (injection.buffer == "harq_out") {
+        low = job.harq_out_addr;
+        size = kw;
+      } else if (injection.buffer == "out") {
+        low = job.out_addr;
+        size = out_bytes;
+      } else if (injection.buffer == "desc") {
+        low = state.sq_base + 64ull * (state.sq_tail % state.sq_entries());
+        size = 64;
+      } else if (injection.buffer == "cpl") {
+        unsigned slot = (state.cq_written + static_cast<unsigned>(state.pending.size())) % state.cq_entries();
+        low = state.cq_base + 16ull * slot;
+        size = 16;
+      } else {
+        throw TestAbort("unknown inject buffer " + injection.buffer);
+      }
+      rule.low = low;
+      rule.high = low + size;
+      env_.memory.add_error(rule);
+    }
+    injections_.clear();
+
+    queue_jobs_[q]++;
+    env_.submit(pending, images, chained);
+  }
+}
+
+// queue N pause | resume | flush | abort | enable | disable | weight=W | setup | coalesce
+
+void CommandRunner::queue_command(const std::vector<std::string>& words, const Args& args) {
+  if (words.size() < 2) throw TestAbort("queue needs an index");
+  unsigned q = static_cast<unsigned>(number(words[1]));
+  if (q >= env_.build.num_queues) throw TestAbort("queue " + words[1] + " is not in this build");
+  bool expect_error = std::find(words.begin(), words.end(), "err") != words.end();
+  uint32_t control_address = reg::queue(q, reg::kQCtrl);
+  auto modify = [&](uint32_t clear, uint32_t set) {
+    uint32_t control = env_.read_ok(control_address);
+    ApbResult result = env_.apb_write(control_address, (control & ~clear) | set);
+    if (result.error != expect_error) checks.fail("Q_CTRL write to queue " + words[1] + " PSLVERR " + std::to_string(result.error));
+  };
+  std::string action = words.size() > 2 ? words[2] : "";
+  if (has(args, "weight")) {
+    modify(0xF00, static_cast<uint32_t>(get(args, "weight", 1) & 0xF) << 8);
+  } else if (action == "pause") {
+    modify(0, 2);
+  } else if (action == "resume") {
+    modify(2, 0);
+  } else if (action == "enable") {
+    modify(0, 1);
+  } else if (action == "disable") {
+    modify(1, 0);
+  } else if (action == "flush" || action == "abort") {
+    if (action == "flush") {
+      env_.mark_flush(q);
+    } else {
+      env_.mark_abort(q);
+    }
+    ApbResult result = env_.apb_write(reg::queue(q, reg::kQCmd), action == "flush" ? 1 : 2);
+    if (result.error != expect_error) checks.fail("Q_CMD " + action + " PSLVERR " + std::to_string(result.error));
+  } else if (action == "setup") {
+    env_.setup_queue(q, static_cast<unsigned>(get(args, "sq", 5)), static_cast<unsigned>(get(args, "cq", 5)),
+                     get(args, "enable", 1) != 0);
+  } else if (action == "coalesce") {
+    uint32_t value = static_cast<uint32_t>(get(args, "count", 1) & 0xFF) |
+                     static_cast<uint32_t>(get(args, "timer", 0) & 0xFFFF) << 16;
+    env_.write_ok(reg::queue(q, reg::kIrqCoalesce), value);
+  } else {
+    throw TestAbort("unknown queue action '" + action + "'");
+  }
+}
+
+// Fence or unfence a set of engines, optionally waiting for the acknowledge
+
+void CommandRunner::fence(bool set, const Args& args, bool expect_error) {
+  std::string range = has(args, "siso") ? args.at("siso") : "";
+  unsigned engines = env_.build.num_siso;
+  uint32_t mask = 0;
+  if (range == "all") {
+    mask = engines >= 32 ? 0xFFFFFFFF : (1u << engines) - 1;
+  } else if (range.rfind("from:", 0) == 0) {
+    for (unsigned e = static_cast<unsigned>(number(range.substr(5))); e < engines; e++) mask |= 1u << e;
+  } else if (range.rfind("top:", 0) == 0) {
+    unsigned count = static_cast<unsigned>(number(range.substr(4)));
+    for (unsigned e = engines - count; e < engines; e++) mask |= 1u << e;
+  } else {
+    size_t dash = range.find('-');
+    unsigned first = static_cast<unsigned>(number(range.substr(0, dash)));
+    unsigned last = dash == std::string::npos ? first : static_cast<unsigned>(number(range.substr(dash + 1)));
+    for (unsigned e = first; e <= last; e++) mask |= 1u << e;
+  }
+  ApbResult result = env_.apb_write(set ? reg::kFenceSet : reg::kFenceClear, mask);
+  if (result.error != expect_error) {
+    checks.fail(std::string(set ? "FENCE_SET " : "FENCE_CLEAR ") + hex(mask) + " PSLVERR " + std::to_string(result.error));
+  }
+  if (set && !expect_error && get(args, "wait_ack", 0)) {
+    uint64_t start = cycle_count;
+    while ((env_.read_ok(reg::kFenceAck) & mask) != mask) {
+      env_.wait_cycles(16);
+      if (cycle_count - start > env_.watchdog_limit) throw TestAbort("FENCE_ACK never rose for " + hex(mask));
+    }
+  }
+}
+
+// read NAME [value=V] [mask=M] [err] / write NAME VALUE [strb=S] [err]
+
+void CommandRunner::register_access(const std::vector<std::string>& words, const Args& args) {
+  if (words.size() < 2) throw TestAbort(words[0] + " needs a register");
+  uint32_t address = register_address(words[1]);
+  bool expect_error = std::find(words.begin(), words.end(), "err") != words.end();
+  if (words[0] == "write") {
+    if (words.size() < 3) throw TestAbort("write needs a value");
+    uint32_t data = static_cast<uint32_t>(number(words[2]));
+    ApbResult result = env_.apb_write(address, data, static_cast<unsigned>(get(args, "strb", 0xF)));
+    if (result.error != expect_error) {
+      checks.fail("write " + hex(data) + " to " + words[1] + ": PSLVERR " + std::to_string(result.error) +
+                  ", expected " + std::to_string(expect_error));
+    }
+    return;
+  }
+  ApbResult result = env_.apb_read(address);
+  if (result.error != expect_error) {
+    checks.fail("read " + words[1] + ": PSLVERR " + std::to_string(result.error) + ", expected " +
+                std::to_string(expect_error));
+  }
+  if (!has(args, "value") && !expect_error) std::printf("  %s = %s\n", words[1].c_str(), hex(result.data).c_str());
+  if (has(args, "value")) {
+    uint32_t expected = 0;
+    if (args.at("value") == "build") {
+      expected = env_.build.num_siso | env_.build.num_queues << 8 | env_.build.axi_bits << 16;
+    } else {
+      expected = static_cast<uint32_t>(number(args.at("value")));
+    }
+    uint32_t mask = static_cast<uint32_t>(get(args, "mask", 0xFFFFFFFF));
+    if ((result.data & mask) != (expected & mask)) {
+      checks.fail("read " + words[1] + " gave " + hex(result.data) + ", expected " + hex(expected) +
+                  " under mask " + hex(mask));
+    }
+  }
+}
+
+void CommandRunner::poll(const std::vector<std::string>& words, const Args& args) {
+  uint32_t address = register_address(words.at(1));
+  uint32_t mask = static_cast<uint32_t>(get(args, "mask", 0xFFFFFFFF));
+  uint32_t value = static_cast<uint32_t>(get(args, "value", 0));
+  uint64_t timeout = get(args, "timeout", env_.watchdog_limit);
+  uint64_t start = cycle_count;
+  auto done = [&](uint32_t seen) {
+    return has(args, "above") ? seen > get(args, "above", 0) : (seen & mask) == value;
+  };
+  while (!done(env_.read_ok(address))) {
+    env_.wait_cycles(8);
+    if (cycle_count - start > timeout) {
+      throw TestAbort("poll " + words[1] + " for " + hex(value) + " timed out");
+    }
+  }
+}
+
+void CommandRunner::memory_config(const Args& args) {
+  env_.memory.latency_mean = static_cast<int>(get(args, "latency", env_.memory.latency_mean));
+  env_.memory.stall_percent = static_cast<int>(get(args, "stall", env_.memory.stall_percent));
+  env_.memory.interleave_reads = get(args, "interleave", env_.memory.interleave_reads) != 0;
+  if (has(args, "seed")) env_.memory.seed(get(args, "seed", 1));
+}
+
+// inject BUFFER resp=slverr|decerr [beat=N] [count=N], aimed at the next submitted job
+void CommandRunner::inject(const std::vector<std::string>& words, const Args& args) {
+  if (words.size() < 2) throw TestAbort("inject needs a buffer");
+  if (words[1] == "clear") {
+    env_.memory.clear_errors();
+    injections_.clear();
+    return;
+  }
+  if (words[1] == "range") {
+    ErrorRule rule;
+    rule.write = get(args, "write", 0) != 0;
+    rule.low = get(args, "lo", 0);
+    rule.high = get(args, "hi", 0);
+    rule.resp = has(args, "resp") && args.at("resp") == "decerr" ? kDecErr : kSlvErr;
+    rule.beat = static_cast<int>(get(args, "beat", static_cast<uint64_t>(-1)));
+    rule.remaining = static_cast<int>(get(args, "count", static_cast<uint64_t>(-1)));
+    env_.memory.add_error(rule);
+    return;
+  }
+  Injection injection;
+  injection.buffer = words[1];
+  injection.rule.write = words[1] == "harq_out" || words[1] == "out" || words[1] == "cpl";
+  std::string resp = has(args, "resp") ? args.at("resp") : "slverr";
+  injection.rule.resp = resp == "decerr" ? kDecErr : kSlvErr;
+  injection.rule.beat = static_cast<int>(get(args, "beat", static_cast<uint64_t>(-1)));
+  injection.rule.remaining = static_cast<int>(get(args, "count", static_cast<uint64_t>(-1)));
+  injections_.push_back(injection);
+}
+
+// perf clear / perf report name=N k=K [target=T] [idle_target=I]
+
+void CommandRunner::perf(const std::vector<std::string>& words, const Args& args, TestOutcome& outcome) {
+  if (words.size() > 1 && words[1] == "clear") {
+    env_.write_ok(reg::kPerfCtrl, 1);
+    return;
+  }
+  uint32_t cycles = env_.read_ok(reg::kPerfCycles);
+  uint32_t busy = env_.read_ok(reg::kPerfBusy);
+  uint32_t blocks = env_.read_ok(reg::kPerfBlocks);
+  uint32_t idle_ready = env_.read_ok(reg::kPerfIdleReady);
+  uint32_t idle_not_ready = env_.read_ok(reg::kPerfIdleNotReady);
+  std::string name = has(args, "name") ? args.at("name") : "perf";
+  double k = static_cast<double>(get(args, "k", 0));
+  char text[400];
+  std::snprintf(text, sizeof text,
+                "%s %s: cycles %u busy %u blocks %u idle_ready %u idle_not_ready %u", name.c_str(),
+                env_.build.name, cycles, busy, blocks, idle_ready, idle_not_ready);
+  std::string note = text;
+  if (blocks == 0 || cycles == 0) checks.fail(name + ": PERF counters show no decoded block");
+  if (has(args, "target") && cycles) {
+    double bits_per_clock = k * blocks / cycles;
+    double target = per_build(args.at("target"), env_.build.name);
+    std::snprintf(text, sizeof text, ", %.3f bits/clock (target %.2f, %s)", bits_per_clock, target,
+                  bits_per_clock >= target ? "met" : "MISSED");
+    note += text;
+  }
+  if (has(args, "idle_target") && blocks > 1) {
+    double per_boundary = static_cast<double>(idle_ready) / (blocks - 1);
+    double target = per_build(args.at("idle_target"), env_.build.name);
+    double not_ready = static_cast<double>(idle_not_ready) / (blocks - 1);
+    std::snprintf(text, sizeof text,
+                  ", %.1f idle-ready cycles per block boundary (target %.0f, %s), %.1f idle-not-ready",
+                  per_boundary, target, per_boundary <= target ? "met" : "MISSED", not_ready);
+    note += text;
+  }
+  if (busy > cycles) checks.fail(name + ": PERF_BUSY above PERF_CYCLES");
+  std::printf("  TARGET %s\n", note.c_str());
+  outcome.notes.push_back(note);
+}
+
+// Random (f1, f2) pairs, valid ones to decode and invalid ones to fail rule 6
+void CommandRunner::random_qpp(const Args& args) {
+  Random random(get(args, "seed", 1));
+  unsigned count = static_cast<unsigned>(get(args, "count", 8));
+  bool invalid = get(args, "invalid", 0) != 0;
+  unsigned k_max = static_cast<unsigned>(get(args, "k_max", 6144));
+  for (unsigned i = 0; i < count; i++) {
+    unsigned k = 0;
+    unsigned f1 = 0;
+    unsigned f2 = 0;
+    while (true) {
+      k = 40 + 8 * static_cast<unsigned>(random.below((k_max - 40) / 8 + 1));
+      unsigned step = radical(k);
+      if (invalid && step == 2) continue;
+      do {
+        f1 = 1 + 2 * static_cast<unsigned>(random.below(k / 2));
+      } while (gcd(f1, k) != 1);
+      if (!invalid) {
+        f2 = step * static_cast<unsigned>(random.below((k - 1) / step + 1));
+        break;
+      }
+      f2 = 2 * static_cast<unsigned>(random.below(k / 2));
+      if (f2 % step != 0) break;
+    }
+    if (mct::qpp_is_permutation(k, f1, f2) == invalid) {
+      checks.fail("harness: model and testbench disagree on QPP K " + std::to_string(k) + " f1 " +
+                  std::to_string(f1) + " f2 " + std::to_string(f2));
+    }
+    std::string line = "submit q=" + std::to_string(get(args, "q", 0)) + " k=" + std::to_string(k) +
+                       " f1=" + std::to_string(f1) + " f2=" + std::to_string(f2) + " e=" +
+                       std::to_string(3 * k + 12) + " it_max=" + std::to_string(get(args, "it_max", 1)) +
+                       " seed=" + std::to_string(get(args, "seed", 1) * 100 + i);
+    if (invalid) line += " expect=invalid:6";
+    TestOutcome unused;
+    run_line(line, unused);
+  }
+}
+
+// Completion shares while every listed queue still has work
+void CommandRunner::check_share(const Args& args) {
+  std::vector<unsigned> list;
+  std::vector<double> weights;
+  std::stringstream queues(args.at("queues"));
+  std::stringstream weight_text(args.at("weights"));
+  std::string item;
+  while (std::getline(queues, item, ',')) list.push_back(static_cast<unsigned>(number(item)));
+  while (std::getline(weight_text, item, ',')) weights.push_back(std::stod(item));
+  double tolerance = has(args, "tol") ? std::stod(args.at("tol")) : 0.15;
+  std::map<unsigned, unsigned> seen;
+  unsigned total = 0;
+  for (unsigned q : env_.completion_order) {
+    if (std::find(list.begin(), list.end(), q) == list.end()) continue;
+    seen[q]++;
+    total++;
+    if (seen[q] == queue_jobs_[q]) break;
+  }
+  double weight_sum = std::accumulate(weights.begin(), weights.end(), 0.0);
+  std::string summary;
+  for (size_t i = 0; i < list.size(); i++) {
+    double share = total ? static_cast<double>(seen[list[i]]) / total : 0.0;
+    double expected = weights[i] / weight_sum;
+    char text[120];
+    std::snprintf(text, sizeof text, " q%u %.2f (weight share %.2f)", list[i], share, expected);
+    summary += text;
+    if (std::fabs(share - expected) > tolerance) checks.fail("queue shares off:" + summary);
+  }
+  std::printf("  share over %u completions:%s\n", total, summary.c_str());
+}
+
+// reset [cycles=N] [first_read=REG value=V]
+void CommandRunner::reset(const Args& args) {
+  env_.assert_reset();
+  injections_.clear();
+  env_.memory.clear_errors();
+  queue_jobs_.clear();
+  env_.ticks(get(args, "cycles", 5));
+  env_.release_reset();
+  env_.ticks(2);
+  if (has(args, "first_read")) {
+    uint32_t address = register_address(args.at("first_read"));
+    ApbResult result = env_.apb_read(address);
+    uint32_t expected = static_cast<uint32_t>(get(args, "value", 0));
+    if (result.error || result.data != expected) {
+      checks.fail("APB read of " + args.at("first_read") + " in the first cycle after reset gave " +
+                  hex(result.data) + (result.error ? " with PSLVERR" : "") + ", expected " + hex(expected));
+    }
+  }
+}
+
+}  // namespace tb

@@ -1,0 +1,194 @@
+// Clock, reset, APB master, rings and scoreboard of the top-level testbench
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <memory>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "axi_memory.h"
+#include "mct_model.h"
+#include "tb_util.h"
+
+class Vmct_top;
+class VerilatedContext;
+
+namespace tb {
+
+// Register offsets
+namespace reg {
+constexpr uint32_t kId = 0x000;
+constexpr uint32_t kVersion = 0x004;
+constexpr uint32_t kBuild = 0x008;
+constexpr uint32_t kStatus = 0x00C;
+constexpr uint32_t kError = 0x010;
+constexpr uint32_t kIrqStatus = 0x014;
+constexpr uint32_t kIrqEnable = 0x018;
+constexpr uint32_t kCrcPoly1 = 0x020;
+constexpr uint32_t kCrcPoly2 = 0x024;
+constexpr uint32_t kApply = 0x028;
+constexpr uint32_t kColPerm = 0x040;
+constexpr uint32_t kLiveCrcPoly1 = 0x060;
+constexpr uint32_t kLiveCrcPoly2 = 0x064;
+constexpr uint32_t kLiveColPerm = 0x080;
+constexpr uint32_t kFenceSet = 0x0A0;
+constexpr uint32_t kFenceClear = 0x0A4;
+constexpr uint32_t kFenceMask = 0x0A8;
+constexpr uint32_t kFenceAck = 0x0AC;
+constexpr uint32_t kPerfCtrl = 0x0C0;
+constexpr uint32_t kPerfCycles = 0x0C4;
+constexpr uint32_t kPerfBusy = 0x0C8;
+constexpr uint32_t kPerfBlocks = 0x0CC;
+constexpr uint32_t kPerfIdleReady = 0x0D0;
+constexpr uint32_t kPerfIdleNotReady = 0x0D4;
+constexpr uint32_t kQueueBase = 0x100;
+constexpr uint32_t kQueueStride = 0x40;
+constexpr uint32_t kQCtrl = 0x00;
+constexpr uint32_t kQCmd = 0x04;
+constexpr uint32_t kQStatus = 0x08;
+constexpr uint32_t kSqBaseLo = 0x0C;
+constexpr uint32_t kSqBaseHi = 0x10;
+constexpr uint32_t kSqSize = 0x14;
+constexpr uint32_t kSqTail = 0x18;
+constexpr uint32_t kSqHead = 0x1C;
+constexpr uint32_t kCqBaseLo = 0x20;
+constexpr uint32_t kCqBaseHi = 0x24;
+constexpr uint32_t kCqSize = 0x28;
+constexpr uint32_t kCqTail = 0x2C;
+constexpr uint32_t kCqHead = 0x30;
+constexpr uint32_t kIrqCoalesce = 0x34;
+constexpr uint32_t kStatDone = 0x38;
+constexpr uint32_t kStatError = 0x3C;
+inline uint32_t queue(unsigned q, uint32_t offset) { return kQueueBase + kQueueStride * q + offset; }
+}  // namespace reg
+
+struct BuildConfig {
+  unsigned num_siso = NUM_SISO;
+  unsigned num_queues = NUM_QUEUES;
+  unsigned axi_bits = AXI_DATA_W;
+  const char* name = BUILD_NAME;
+};
+
+// Raised to end the running test early, for a hang or a broken command
+struct TestAbort : std::runtime_error {
+  using std::runtime_error::runtime_error;
+};
+
+// What a completion may look like
+enum class Expect { kModel, kDmaError, kFetchError, kFlushed, kAny, kLost };
+
+struct PendingJob {
+  uint64_t serial = 0;
+  unsigned queue = 0;
+  unsigned slot = 0;
+  mct::Job job;
+  mct::DescriptorWords words{};
+  unsigned reason = 0;
+  mct::Expected expected;
+  Expect kind = Expect::kModel;
+  unsigned expect_reason = 0;
+  bool may_abort = false;
+  bool may_flush = false;
+  uint64_t submit_cycle = 0;
+};
+
+struct QueueState {
+  bool configured = false;
+  uint64_t sq_base = 0;
+  unsigned sq_log2 = 0;
+  uint64_t cq_base = 0;
+  unsigned cq_log2 = 0;
+  unsigned sq_tail = 0;
+  unsigned cq_written = 0;   // completion index the block wrote last, with wrap
+  unsigned cq_released = 0;  // CQ_HEAD as written by us
+  unsigned sq_tail_base = 0;
+  unsigned completed = 0;
+  unsigned submitted = 0;
+  unsigned lost_completions = 0;
+  bool flushed_seen = false;
+  std::deque<PendingJob> pending;
+  unsigned sq_entries() const { return 1u << sq_log2; }
+  unsigned cq_entries() const { return 1u << cq_log2; }
+};
+
+struct ApbResult {
+  uint32_t data = 0;
+  bool error = false;
+};
+
+class Env {
+ public:
+  Env(VerilatedContext* context, Vmct_top* top);
+
+  BuildConfig build;
+  AxiMemory memory;
+
+  // Clock and reset
+  void tick();
+  void ticks(uint64_t count);
+  void assert_reset();
+  void release_reset();
+  void reset(unsigned cycles);
+  bool block_in_reset() const { return reset_edges_left_ > 0; }
+  bool irq() const;
+
+  // APB master
+  ApbResult apb_read(uint32_t address);
+  ApbResult apb_write(uint32_t address, uint32_t data, unsigned strobe = 0xF);
+  uint32_t read_ok(uint32_t address);
+  void write_ok(uint32_t address, uint32_t data);
+
+  // Rings and jobs
+  void setup_queue(unsigned q, unsigned sq_log2, unsigned cq_log2, bool enable);
+  uint64_t allocate(uint64_t bytes, uint64_t align = 64);
+  void submit(PendingJob job, const mct::JobImages& images, bool chained_harq);
+  void wait_idle(uint64_t limit);
+  void wait_cycles(uint64_t count);
+  void service();
+  void mark_flush(unsigned q);
+  void mark_abort(unsigned q);
+  void finish_checks();
+  bool all_idle() const;
+  unsigned completions_total() const { return completions_total_; }
+  std::vector<unsigned> completion_order;
+
+  // Tables as the block should hold them
+  mct::Tables live_tables;
+  mct::Tables staged_tables;
+  std::map<uint64_t, std::vector<uint8_t>> harq_images;
+
+  QueueState queues[8];
+  unsigned stat_done[8] = {};
+  unsigned stat_error[8] = {};
+  uint64_t watchdog_limit = 2000000;
+  uint64_t next_serial = 1;
+
+ private:
+  void on_write_commit(uint64_t address, const std::vector<uint64_t>& strobes, int resp);
+  void check_completion(unsigned q, const uint32_t record[4]);
+  ApbResult apb_access(uint32_t address, bool write, uint32_t data, unsigned strobe);
+  void track_table_write(uint32_t address, uint32_t data, unsigned strobe);
+  void check_reset_outputs();
+
+  VerilatedContext* context_;
+  Vmct_top* top_;
+  unsigned reset_edges_left_ = 0;
+  bool rst_low_ = false;
+  bool power_on_ = true;
+  uint64_t next_free_ = 0x0010'0000;
+  unsigned completions_total_ = 0;
+  uint64_t last_progress_ = 0;
+  bool in_service_ = false;
+  bool apb_ready_ = false;
+  uint32_t apb_rdata_ = 0;
+  bool apb_error_ = false;
+  uint64_t assertion_errors_ = 0;
+  uint64_t assertion_failures_ = 0;
+};
+
+std::string status_name(unsigned status);
+
+}  // namespace tb

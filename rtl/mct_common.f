@@ -1,0 +1,50 @@
+rtl/mct_pkg.sv
+rtl/mct_desc_ctx_pkg.sv
+rtl/mct_iter_pkg.sv
+rtl/mct_axi_dma.sv
+rtl/mct_bmu.sv
+rtl/mct_bnd_store.sv
+rtl/mct_cb_buffer.sv
+rtl/mct_decoder.sv
+rtl/mct_desc_ctx.sv
+rtl/mct_desc_ctx_check.sv
+rtl/mct_desc_ctx_fetch.sv
+rtl/mct_desc_ctx_jobs.sv
+rtl/mct_desc_ctx_setup.sv
+rtl/mct_dma_fifo.sv
+rtl/mct_dma_rd_buffer.sv
+rtl/mct_dma_read.sv
+rtl/mct_dma_rr_arb.sv
+rtl/mct_dma_slice.sv
+rtl/mct_dma_splitter.sv
+rtl/mct_dma_write.sv
+rtl/mct_ext_mem.sv
+rtl/mct_iter_crc.sv
+rtl/mct_iter_ctrl.sv
+rtl/mct_iter_fifo.sv
+rtl/mct_iter_hd_store.sv
+rtl/mct_iter_post.sv
+rtl/mct_iter_reader.sv
+rtl/mct_iter_seq.sv
+rtl/mct_llr_ext.sv
+rtl/mct_perm_net.sv
+rtl/mct_qpp_agu.sv
+rtl/mct_ram_1p.sv
+rtl/mct_ram_1r1w.sv
+rtl/mct_rate_recovery.sv
+rtl/mct_regs_cpl.sv
+rtl/mct_regs_irq.sv
+rtl/mct_regs_queues.sv
+rtl/mct_regs_wrr.sv
+rtl/mct_reset_sync.sv
+rtl/mct_rr_buffer.sv
+rtl/mct_rr_deint.sv
+rtl/mct_rr_fifo.sv
+rtl/mct_rr_llr_align.sv
+rtl/mct_rr_req_gen.sv
+rtl/mct_rr_walk.sv
+rtl/mct_siso.sv
+rtl/mct_siso_array.sv
+rtl/mct_smu.sv
+rtl/mct_tail_beta.sv
+rtl/mct_top.sv
