@@ -275,8 +275,23 @@ and the stop rule holds: stop=crc needs a passing CRC, stop=stability needs
 stable decisions, stop=either needs one of the two, and stop=none never stops
 early. The verdict on h(i) is ready only during the next constituent-1
 half-iteration, which the array starts speculatively. A stop discards that
-half-iteration. Its extrinsic writes may have reached the memory, which is
-harmless because the next block's first half-iteration reads no extrinsic. The completion reports i, whether a CRC was selected, whether it
+half-iteration at its next window end. Its extrinsic writes may have reached
+the memory, which is harmless because they are never read: the next block's
+first half-iteration reads no extrinsic. Constituent 2 waits for the verdict.
+
+**Sequencing.** An issued step reaches the engines four cycles later. The
+first step of a half-iteration is issued at least 4 + SisoOutLat + n - 1
+cycles after the last step of the one before (n is the length of its last
+window), so its first read follows the last write. Window-0 betas and lane-end
+alphas wait in pending registers until the last window of the half-iteration
+has produced its beta, which has the same effect as latching every boundary
+value at the half-iteration start. Where the stop rule must read the
+decisions, or a fence change is waiting, the array drains first. A new fence
+mask applies only with the array drained, or at once when it is idle. A
+constituent-2 half-iteration writes the hard-decision buffer that the previous
+one did not, and waits while a CRC or output job still reads it. The code
+block region is released when the block retires, or at commit for a skipped
+block, whose result still follows the results of earlier blocks. The completion reports i, whether a CRC was selected, whether it
 passed for h(i), and the output is h(i).
 
 **CRC.** A polynomial register holds the 24 coefficients below x^24, bit 23

@@ -1,0 +1,297 @@
+// CRC checks, output writes and block results, in the order they were posted
+//
+// Each job carries the context of its block, so a retiring block can finish
+// its CRC and output while the next block decodes. A CRC job answers the stop
+// rule of the active block, and a final job runs the CRC if it is still owed,
+// writes the K decisions and reports the block after the write response. A
+// hard-decision buffer stays held until every job that reads it is done.
+module mct_iter_post
+  import mct_pkg::*;
+  import mct_iter_pkg::*;
+#(
+    parameter  int unsigned NumSiso  = SisoMax,
+    parameter  int unsigned AxiDataW = 256,
+    localparam int unsigned Groups   = ChunkRows / NumSiso,
+    localparam int unsigned WordW    = $clog2(hd_words(NumSiso))
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic push,
+    input post_job_t push_job,
+    output logic push_ready,
+    output logic [1:0] hold,
+
+    output logic verdict_valid,
+    output logic verdict_pass,
+
+    output logic rd_en,
+    output logic rd_buffer,
+    output logic [WordW-1:0] rd_word,
+    input logic [1:0][NumSiso-1:0][Groups-1:0] rd_data,
+
+    output logic dec_dma_out_req_valid,
+    input logic dma_dec_out_req_ready,
+    output logic [AddrW-1:0] dec_dma_out_req_addr,
+    output logic [DmaBeatsW-1:0] dec_dma_out_req_beats,
+    output logic dec_dma_out_valid,
+    input logic dma_dec_out_ready,
+    output logic [AxiDataW-1:0] dec_dma_out_data,
+    output logic [AxiDataW/8-1:0] dec_dma_out_strb,
+    output logic dec_dma_out_last,
+    input logic dma_dec_out_rsp_valid,
+    input logic [1:0] dma_dec_out_rsp_resp,
+
+    output logic result_valid,
+    output dec_result_t result,
+    output logic idle
+);
+
+  localparam int unsigned BeatBytes = AxiDataW / 8;
+  localparam int unsigned BeatShift = $clog2(AxiDataW);
+  localparam int unsigned ByteShift = $clog2(BeatBytes);
+  localparam int unsigned WordsPerBeat = AxiDataW / ChunkBits;
+  localparam int unsigned WordIdxW = (WordsPerBeat > 1) ? $clog2(WordsPerBeat) : 1;
+  localparam int unsigned HoldW = $clog2(PostDepth + 2);
+  localparam logic [7:0] OutputReason = 8'(DMA_CH_OUTPUT);
+  localparam logic [7:0] DecerrFlag = 8'h80;
+
+  typedef enum logic [3:0] {
+    PU_IDLE,
+    PU_START,
+    PU_PREPARE,
+    PU_CRC,
+    PU_VERDICT,
+    PU_REQUEST,
+    PU_OUTPUT,
+    PU_RESPONSE,
+    PU_REPORT
+  } post_state_e;
+
+  post_state_e state_q;
+  post_job_t job_q;
+  post_job_t fifo_head;
+  logic fifo_empty;
+  logic fifo_full;
+  logic [$clog2(PostDepth+1)-1:0] fifo_count;
+  logic pop;
+
+  mct_iter_fifo #(
+      .Width($bits(post_job_t)),
+      .Depth(PostDepth)
+  ) u_job_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push),
+      .push_data(push_job),
+      .pop      (pop),
+      .head     (fifo_head),
+      .empty    (fifo_empty),
+      .full     (fifo_full),
+      .count    (fifo_count)
+  );
+
+  assign push_ready = !fifo_full;
+  assign pop = (state_q == PU_IDLE) && !fifo_empty;
+
+  // Reader and CRC
+  logic reader_start;
+  logic [4:0] reader_pad;
+  logic reader_valid;
+  logic reader_ready;
+  logic [ChunkBits-1:0] reader_data;
+  logic reader_last;
+  logic reader_busy;
+  logic crc_prepare;
+  logic crc_ready;
+  logic crc_zero;
+
+  mct_iter_reader #(
+      .NumSiso(NumSiso)
+  ) u_reader (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (reader_start),
+      .cfg_p    (job_q.p),
+      .cfg_m    (job_q.m),
+      .pad      (reader_pad),
+      .rd_en    (rd_en),
+      .rd_word  (rd_word),
+      .rd_data  (rd_data),
+      .out_valid(reader_valid),
+      .out_ready(reader_ready),
+      .out_data (reader_data),
+      .out_last (reader_last),
+      .busy     (reader_busy)
+  );
+
+  assign rd_buffer = job_q.buffer;
+
+  mct_iter_crc u_crc (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .prepare (crc_prepare),
+      .poly    (job_q.poly),
+      .ready   (crc_ready),
+      .clear   (crc_prepare),
+      .in_valid(reader_valid && (state_q == PU_CRC)),
+      .in_data (reader_data),
+      .zero    (crc_zero)
+  );
+
+  // Output beats
+  logic [AxiDataW-1:0] beat_q;
+  logic [WordIdxW-1:0] word_idx_q;
+  logic beat_full_q;
+  logic [DmaBeatsW-1:0] beats_left_q;
+  logic [BeatBytes-1:0] last_strb_q;
+  logic [ByteShift-1:0] tail_bytes;
+  logic beat_fire;
+  logic word_fire;
+
+  assign tail_bytes = job_q.k[ByteShift+2:3];
+  assign word_fire = reader_valid && reader_ready && (state_q == PU_OUTPUT);
+  assign beat_fire = dec_dma_out_valid && dma_dec_out_ready;
+
+  assign dec_dma_out_req_valid = (state_q == PU_REQUEST);
+  assign dec_dma_out_req_addr = job_q.out_addr;
+  assign dec_dma_out_req_beats = (DmaBeatsW'(job_q.k) + DmaBeatsW'(AxiDataW - 1)) >> BeatShift;
+  assign dec_dma_out_valid = beat_full_q;
+  assign dec_dma_out_data = beat_q;
+  assign dec_dma_out_last = (beats_left_q == DmaBeatsW'(1));
+  assign dec_dma_out_strb = dec_dma_out_last ? last_strb_q : '1;
+
+  assign reader_ready = (state_q == PU_CRC) || ((state_q == PU_OUTPUT) && !beat_full_q);
+  assign reader_pad = (state_q == PU_REQUEST) ? 5'd0 : 5'(-job_q.k);
+  assign reader_start = ((state_q == PU_PREPARE) && crc_ready) ||
+      ((state_q == PU_REQUEST) && dma_dec_out_req_ready);
+  assign crc_prepare = (state_q == PU_START) && (job_q.kind != POST_REPORT) && job_q.need_crc;
+
+  always_ff @(posedge clk) begin
+    if (state_q == PU_REQUEST) begin
+      beat_q <= '0;
+      word_idx_q <= '0;
+      beats_left_q <= dec_dma_out_req_beats;
+      for (int byte_index = 0; byte_index < BeatBytes; byte_index++) begin
+        last_strb_q[byte_index] <= (tail_bytes == '0) || (byte_index < int'(tail_bytes));
+      end
+    end else begin
+      if (beat_fire) begin
+        beat_q <= '0;
+        beats_left_q <= beats_left_q - 1'b1;
+      end
+      if (word_fire) begin
+        beat_q[word_idx_q*ChunkBits+:ChunkBits] <= reader_data;
+        word_idx_q <= (word_idx_q == WordIdxW'(WordsPerBeat - 1)) ? '0 : word_idx_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_full_q <= 1'b0;
+    end else if (word_fire && (reader_last || word_idx_q == WordIdxW'(WordsPerBeat - 1))) begin
+      beat_full_q <= 1'b1;
+    end else if (beat_fire) begin
+      beat_full_q <= 1'b0;
+    end
+  end
+
+  // Job sequence
+  logic crc_done;
+  logic reading_done;
+
+  assign crc_done = (state_q == PU_CRC) && reader_valid && reader_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= PU_IDLE;
+    end else begin
+      case (state_q)
+        PU_IDLE: if (pop) state_q <= PU_START;
+        PU_START: begin
+          if (job_q.kind == POST_REPORT) state_q <= PU_IDLE;
+          else if (job_q.need_crc) state_q <= PU_PREPARE;
+          else state_q <= PU_REQUEST;
+        end
+        PU_PREPARE: if (crc_ready) state_q <= PU_CRC;
+        PU_CRC: if (crc_done) state_q <= PU_VERDICT;
+        PU_VERDICT: state_q <= (job_q.kind == POST_CRC) ? PU_IDLE : PU_REQUEST;
+        PU_REQUEST: if (dma_dec_out_req_ready) state_q <= PU_OUTPUT;
+        PU_OUTPUT: if (beat_fire && dec_dma_out_last) state_q <= PU_RESPONSE;
+        PU_RESPONSE: if (dma_dec_out_rsp_valid) state_q <= PU_REPORT;
+        PU_REPORT: state_q <= PU_IDLE;
+        default: state_q <= PU_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      job_q <= fifo_head;
+    end else if (state_q == PU_VERDICT) begin
+      job_q.crc_pass <= crc_zero;
+      job_q.need_crc <= 1'b0;
+    end
+  end
+
+  assign verdict_valid = (state_q == PU_VERDICT) && (job_q.kind == POST_CRC);
+  assign verdict_pass  = crc_zero;
+
+  // Buffer holds, counted from the post until the job has read its buffer
+  logic [1:0][HoldW-1:0] hold_q;
+
+  assign reading_done = ((state_q == PU_VERDICT) && (job_q.kind == POST_CRC)) ||
+      ((state_q == PU_OUTPUT) && beat_fire && dec_dma_out_last);
+
+  logic [1:0] hold_add;
+  logic [1:0] hold_remove;
+
+  for (genvar buffer = 0; buffer < 2; buffer++) begin : g_hold
+    assign hold_add[buffer] = push && (push_job.kind != POST_REPORT) &&
+        (push_job.buffer == 1'(buffer));
+    assign hold_remove[buffer] = reading_done && (job_q.buffer == 1'(buffer));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hold_q[buffer] <= '0;
+      end else if (hold_add[buffer] && !hold_remove[buffer]) begin
+        hold_q[buffer] <= hold_q[buffer] + 1'b1;
+      end else if (hold_remove[buffer] && !hold_add[buffer]) begin
+        hold_q[buffer] <= hold_q[buffer] - 1'b1;
+      end
+    end
+  end
+
+  assign hold[0] = (hold_q[0] != '0);
+  assign hold[1] = (hold_q[1] != '0);
+
+  // Result in the cycle after the write response, or at once for a skipped block
+  logic [1:0] resp_q;
+
+  always_ff @(posedge clk) begin
+    if (pop) resp_q <= '0;
+    else if ((state_q == PU_RESPONSE) && dma_dec_out_rsp_valid) resp_q <= dma_dec_out_rsp_resp;
+  end
+
+  assign result = '{
+          slot: job_q.slot,
+          iterations: job_q.iterations,
+          crc_checked: job_q.crc_checked,
+          crc_pass: job_q.crc_checked && job_q.crc_pass,
+          dma_error: resp_q[1],
+          dma_reason: resp_q[1] ? (OutputReason | (resp_q[0] ? DecerrFlag : '0)) : '0
+      };
+
+  assign result_valid = ((state_q == PU_START) && (job_q.kind == POST_REPORT)) ||
+      (state_q == PU_REPORT);
+
+  assign idle = (state_q == PU_IDLE) && fifo_empty && !reader_busy;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The level is only watched by the checker
+  logic unused_count;
+  assign unused_count = ^fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

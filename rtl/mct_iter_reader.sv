@@ -1,0 +1,191 @@
+// Hard-decision reader, 32 consecutive decisions per word in bit order
+//
+// We walk the chunks of each sub-block in order and funnel them into a 64-bit
+// accumulator, so a word may span the end of one sub-block and the start of
+// the next. The accumulator starts with pad zero bits, which is how the CRC
+// pass aligns the end of the block to a word. The last word may be partial.
+module mct_iter_reader
+  import mct_pkg::*;
+  import mct_iter_pkg::*;
+#(
+    parameter  int unsigned NumSiso = SisoMax,
+    localparam int unsigned Groups  = ChunkRows / NumSiso,
+    localparam int unsigned WordW   = $clog2(hd_words(NumSiso))
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic start,
+    input logic [LaneCountW-1:0] cfg_p,
+    input logic [KW-1:0] cfg_m,
+    input logic [4:0] pad,
+
+    output logic rd_en,
+    output logic [WordW-1:0] rd_word,
+    input logic [1:0][NumSiso-1:0][Groups-1:0] rd_data,
+
+    output logic out_valid,
+    input logic out_ready,
+    output logic [ChunkBits-1:0] out_data,
+    output logic out_last,
+    output logic busy
+);
+
+  localparam int unsigned BankBits = (NumSiso > 1) ? $clog2(NumSiso) : 1;
+  localparam int unsigned Depth = 4;
+  localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam int unsigned AccW = 2 * ChunkBits;
+  localparam int unsigned BitsW = $clog2(ChunkBits + 1);
+  localparam int unsigned AccCountW = $clog2(AccW);
+
+  // Chunk walk
+  logic issuing_q;
+  logic [LaneCountW-1:0] sub_q;
+  logic [WordW-1:0] word_q;
+  logic [KW-1:0] remain_q;
+  logic [BitsW-1:0] chunk_bits;
+  logic sub_end;
+  logic block_end;
+  logic [CountW-1:0] fifo_count;
+
+  logic valid_s1;
+  logic [BankBits-1:0] sub_s1;
+  logic [BitsW-1:0] bits_s1;
+  logic end_s1;
+
+  assign sub_end = (remain_q <= KW'(ChunkBits));
+  assign block_end = sub_end && (sub_q == cfg_p - 1'b1);
+  assign chunk_bits = sub_end ? BitsW'(remain_q) : BitsW'(ChunkBits);
+  assign rd_en = issuing_q && ((CountW + 1)'(fifo_count) + (CountW + 1)'(valid_s1) <=
+                               (CountW + 1)'(Depth - 2));
+  assign rd_word = word_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issuing_q <= 1'b0;
+      valid_s1  <= 1'b0;
+    end else begin
+      valid_s1 <= rd_en;
+      if (start) begin
+        issuing_q <= 1'b1;
+      end else if (rd_en && block_end) begin
+        issuing_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      sub_q <= '0;
+      word_q <= '0;
+      remain_q <= cfg_m;
+    end else if (rd_en) begin
+      if (sub_end) begin
+        sub_q <= sub_q + 1'b1;
+        word_q <= WordW'(sub_q + 1'b1);
+        remain_q <= cfg_m;
+      end else begin
+        word_q   <= word_q + WordW'(cfg_p);
+        remain_q <= remain_q - KW'(ChunkBits);
+      end
+    end
+    if (rd_en) begin
+      sub_s1  <= BankBits'(sub_q);
+      bits_s1 <= chunk_bits;
+      end_s1  <= block_end;
+    end
+  end
+
+  // Columns back into bit order
+  logic [ChunkBits-1:0] chunk;
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < ChunkBits; bit_index++) begin
+      int unsigned row;
+      logic [BankBits-1:0] bank;
+      row = bit_index / 2;
+      bank = BankBits'(row % NumSiso) + sub_s1;
+      chunk[bit_index] = (bit_index < int'(bits_s1)) && rd_data[bit_index%2][bank][row/NumSiso];
+    end
+  end
+
+  // Funnel
+  logic [AccW-1:0] acc_q;
+  logic [AccCountW-1:0] acc_count_q;
+  logic flush_q;
+  logic [AccW-1:0] acc_sum;
+  logic [AccCountW:0] count_sum;
+  logic push;
+  logic push_last;
+  logic [ChunkBits-1:0] push_data;
+  logic fifo_empty;
+  logic fifo_full;
+  logic [ChunkBits:0] fifo_head;
+
+  assign acc_sum   = acc_q | (AccW'(chunk) << acc_count_q);
+  assign count_sum = (AccCountW + 1)'(acc_count_q) + (AccCountW + 1)'(bits_s1);
+
+  always_comb begin
+    push = 1'b0;
+    push_last = 1'b0;
+    push_data = acc_q[ChunkBits-1:0];
+    if (flush_q) begin
+      push = 1'b1;
+      push_last = 1'b1;
+    end else if (valid_s1 && count_sum >= (AccCountW + 1)'(ChunkBits)) begin
+      push = 1'b1;
+      push_last = end_s1 && (count_sum == (AccCountW + 1)'(ChunkBits));
+      push_data = acc_sum[ChunkBits-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= valid_s1 && end_s1 && (count_sum != (AccCountW + 1)'(ChunkBits));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      acc_q <= '0;
+      acc_count_q <= AccCountW'(pad);
+    end else if (valid_s1) begin
+      if (count_sum >= (AccCountW + 1)'(ChunkBits)) begin
+        acc_q <= acc_sum >> ChunkBits;
+        acc_count_q <= AccCountW'(count_sum - (AccCountW + 1)'(ChunkBits));
+      end else begin
+        acc_q <= acc_sum;
+        acc_count_q <= AccCountW'(count_sum);
+      end
+    end
+  end
+
+  mct_iter_fifo #(
+      .Width(ChunkBits + 1),
+      .Depth(Depth)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push),
+      .push_data({push_last, push_data}),
+      .pop      (out_valid && out_ready),
+      .head     (fifo_head),
+      .empty    (fifo_empty),
+      .full     (fifo_full),
+      .count    (fifo_count)
+  );
+
+  assign out_valid = !fifo_empty;
+  assign out_last  = fifo_head[ChunkBits];
+  assign out_data  = fifo_head[ChunkBits-1:0];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The read gate keeps the FIFO from filling, which the checker confirms
+  logic unused_full;
+  assign unused_full = fifo_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign busy = issuing_q || valid_s1 || flush_q || !fifo_empty;
+
+endmodule

@@ -1,0 +1,102 @@
+// Result order and store interlocks of the iteration control
+module mct_iter_ctrl_checker
+  import mct_pkg::*;
+#(
+    parameter int unsigned NumSiso = SisoMax
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // The checker reads a few fields of the shared structs
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic dec_ctx_commit,
+    input dec_cfg_t ctx_dec_cfg,
+    input logic dec_ctx_result_valid,
+    input dec_result_t dec_ctx_result,
+    input logic dec_cb_release_valid,
+
+    input logic [1:0][NumSiso-1:0] hd_wr_en,
+    input logic hd_buffer_q,
+    input logic [1:0] post_hold,
+    input logic post_push,
+    input logic post_ready,
+    input logic verdict_valid,
+    input logic verdict_pending_q,
+    input logic [IterW-1:0] iter_q,
+    input dec_cfg_t cfg_q,
+    input logic issue_valid,
+    input logic half_q,
+    input logic seq_busy
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned Depth = 16;
+  localparam int unsigned PtrW = $clog2(Depth);
+
+  logic checks_on;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checks_on <= 1'b0;
+    else checks_on <= 1'b1;
+  end
+
+  // Slots of committed blocks, in commit order
+  logic [JobSlotW-1:0] slot_q[Depth];
+  logic [PtrW:0] commits_q;
+  logic [PtrW:0] results_q;
+  logic [PtrW:0] releases_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commits_q  <= '0;
+      results_q  <= '0;
+      releases_q <= '0;
+    end else begin
+      if (dec_ctx_commit) commits_q <= commits_q + 1'b1;
+      if (dec_ctx_result_valid) results_q <= results_q + 1'b1;
+      if (dec_cb_release_valid) releases_q <= releases_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dec_ctx_commit) slot_q[commits_q[PtrW-1:0]] <= ctx_dec_cfg.slot;
+  end
+
+  assert property (@(posedge clk) disable iff (!checks_on)
+      dec_ctx_result_valid |-> (results_q != commits_q))
+  else $error("result without a committed block");
+
+  assert property (@(posedge clk) disable iff (!checks_on)
+      dec_ctx_result_valid |-> (dec_ctx_result.slot == slot_q[results_q[PtrW-1:0]]))
+  else $error("result out of commit order");
+
+  assert property (@(posedge clk) disable iff (!checks_on)
+      dec_cb_release_valid |-> (releases_q != commits_q))
+  else $error("region released twice");
+
+  assert property (@(posedge clk) disable iff (!checks_on)
+      (commits_q - results_q) <= (PtrW + 1)'(Depth - 1))
+  else $error("too many blocks between commit and result");
+
+  // A held store buffer is never written
+  assert property (@(posedge clk) disable iff (!checks_on) (|hd_wr_en) |-> !post_hold[hd_buffer_q])
+  else $error("hard-decision buffer written while the post unit reads it");
+
+  assert property (@(posedge clk) disable iff (!checks_on) post_push |-> post_ready)
+  else $error("post unit overrun");
+
+  // Verdicts answer posted checks, and no constituent-2 half runs while one is owed
+  assert property (@(posedge clk) disable iff (!checks_on) verdict_valid |-> verdict_pending_q)
+  else $error("CRC verdict nobody waits for");
+
+  assert property (@(posedge clk) disable iff (!checks_on)
+      (issue_valid && half_q) |-> !verdict_pending_q)
+  else $error("constituent-2 half-iteration started before the CRC verdict");
+
+  assert property (@(posedge clk) disable iff (!checks_on)
+      seq_busy |-> (iter_q >= IterW'(1)) && (iter_q <= cfg_q.it_max))
+  else $error("iteration count out of range");
+
+endmodule
+
+bind mct_iter_ctrl mct_iter_ctrl_checker #(.NumSiso(NumSiso)) u_iter_ctrl_checker (.*);
