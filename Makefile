@@ -1,0 +1,64 @@
+# Microcline-TDEC build, lint and test entry points
+
+BUILD ?= large
+BUILDS := large small
+OUT := build
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+JOBS ?= 2
+
+RTL_SV := $(shell sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' rtl/mct_common.f)
+SVA_SV := $(wildcard rtl/sva/*.sv)
+
+.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top elab mutants synth-smu accuracy clean
+
+all: lint test elab
+
+lint: lint-format lint-verilator lint-slang
+
+lint-format:
+	@for f in $(RTL_SV) $(SVA_SV); do \
+	  verible-verilog-format --verify $$f >/dev/null 2>&1 || { echo "not Verible-formatted: $$f"; exit 1; }; \
+	done
+
+lint-verilator:
+	@for b in $(BUILDS); do \
+	  echo "verilator lint, $$b build"; \
+	  $(VERILATOR) --lint-only -Wall --top-module mct_top -f rtl/mct_$$b.f rtl/mct_sva.f || exit 1; \
+	done
+
+lint-slang:
+	@for b in $(BUILDS); do \
+	  echo "slang, $$b build"; \
+	  $(SLANG) --top mct_top -f rtl/mct_$$b.f -f rtl/mct_sva.f -q || exit 1; \
+	done
+
+elab:
+	@mkdir -p $(OUT)/elab
+	@for b in $(BUILDS); do \
+	  scripts/elab_check.sh $$b $(OUT)/elab || exit 1; \
+	done
+
+test: test-unit test-top
+	@scripts/summary.sh $(OUT)/logs
+
+test-unit:
+	@mkdir -p $(OUT)/logs
+	scripts/run_suite.sh unit $(OUT)/logs
+
+test-top:
+	@mkdir -p $(OUT)/logs
+	scripts/run_suite.sh top $(OUT)/logs
+
+mutants:
+	scripts/run_mutants.sh dv/mutants/mutants.tsv $(OUT)/mutants
+
+synth-smu:
+	syn/mct_smu/run.sh $(OUT)/synth_smu
+
+accuracy:
+	$(MAKE) -C dv/model accuracy
+
+clean:
+	rm -rf $(OUT)

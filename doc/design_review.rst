@@ -1,0 +1,188 @@
+Design review record
+====================
+
+The plan was reviewed before design work by reviewers who had no part in it
+and read only the requirements and the plan. A second reading of the plan
+against the requirements found four more cases (S1 to S4). Each row gives the
+failing case, its severity, the fix now in the design, and the test or run
+that covers it. The status column says whether that test exists and passes
+in the current tree; "open" means it does not yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 27 20 10
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+     - status
+   * - R1
+     - Block n (K=6,144, poly1) runs to it_max while block n+1 (K=6,136,
+       P=13, poly2) commits. The final CRC of block n either used block n+1's
+       K and polynomial or held the commit back past the 64-cycle budget.
+     - serious
+     - Iteration control keeps a retiring context (K, P, polynomial, store
+       buffer, iteration count) for the final CRC, verdict and output. The CRC
+       unit and the two store buffers change hands by interlock.
+     - top ``decode_retire_overlap``
+     - open
+   * - R2
+     - With P=16 lane b+1 overwrote the boundary beta at (b+1)·384 in window
+       slot 1 while lane b read it in slot 12, so results depended on the
+       window count.
+     - serious
+     - Lane-boundary alphas and betas are latched at every half-iteration
+       start. Every boundary value comes from the previous iteration, and is
+       zero in the first.
+     - unit ``decoder`` cases K=64 to 120 and K=6,144
+     - open
+   * - R3
+     - K=6,120 gives P=15. With bank (f + floor(f/S)) mod S consecutive rows
+       of a sub-block shared a bank, so the fill took about 2,655 cycles and
+       the array idled.
+     - serious
+     - Layout bank (r + b) mod S, word floor(r/S)·P + b. Every row of all
+       lanes and any S consecutive rows of one sub-block are conflict-free.
+     - unit ``qpp`` layout check for every P; rate recovery fill counts
+     - open
+   * - R4
+     - An encode head fetched while the encoder was busy blocked the next
+       decode fetch.
+     - serious
+     - Every queue's head is prefetched and validated, and a queue is
+       eligible only when the pipeline its head needs has room.
+     - top ``mixed_queues``
+     - open
+   * - R5
+     - K=6,136, f1=1, f2=2 passed the parity checks but π reached only 1,680
+       positions.
+     - serious
+     - Validation requires gcd(f1, K) = 1 and every prime factor of K to
+       divide f2.
+     - top ``validation``
+     - open
+   * - R6
+     - A reset in mid-burst with an unreset memory side would let stale beats
+       complete old bursts.
+     - serious
+     - ``rst_n`` is the AXI ARESETn and the memory side resets with it. A
+       quiescent status bit lets software drain first.
+     - top ``reset_traffic``
+     - open
+   * - R7
+     - The same job before and after a fence ran with P=16 and P=12 and gave
+       different results.
+     - serious
+     - P depends on K and the build only. Lanes run in passes over the
+       unfenced engines. A fence applies at a half-iteration boundary and is
+       acknowledged when the engines are idle. Fencing every engine is
+       refused.
+     - unit ``decoder`` fence cases; top ``fence``
+     - open
+   * - R8
+     - Software moved a disabled queue's completion ring while jobs were in
+       flight, and their completions landed outside the new ring.
+     - serious
+     - Ring base and size writes are accepted only while the queue is
+       drained.
+     - top ``regs_ring_move``
+     - open
+   * - R9
+     - A flush with one free completion slot and nine visible descriptors had
+       nowhere to write its completions and blocked every queue.
+     - serious
+     - FLUSHED completions take slots one at a time. Flush busy is visible
+       and resume waits for it.
+     - top ``flush`` (flush is not built yet)
+     - open
+   * - R10
+     - The sequence 6,144, 40, 40, 6,144 idled the array about 800 cycles
+       because the second long block could not load early.
+     - serious
+     - Job table of 8 decode jobs, two shadow slots, and a code block pool
+       allocated by block size. Idle cycles are counted with the next block
+       ready and not ready.
+     - top ``reconfig``
+     - open
+   * - R11
+     - A literal two-level Log-MAP tree in the one-cycle ACS loop put about
+       five carry chains in series, 3.9 to 4.9 ns against 3,125 ps.
+     - serious
+     - The same tree is computed from the six pairwise differences in
+       parallel, with gamma differences from the branch metric unit.
+     - ``make synth-smu``
+     - open
+   * - R12
+     - With Ls+La up to 160 and Lp up to 32, the radix-4 candidate spread
+       reached 576 and the modulo compare could pick the wrong winner.
+     - minor
+     - The a-priori sum is clamped to ±63 and the tail LLRs to ±15, which
+       keeps every compare below 512 (bound in the architecture document).
+     - unit ``siso`` saturated cases; unit ``decoder`` saturated case
+     - open
+   * - R13
+     - A job with Ncb = 12,000 after one with Ncb = Kw kept the first job's
+       values beyond Ncb.
+     - minor
+     - Positions at or beyond Ncb hold zero.
+     - unit ``rr`` short Ncb after full Ncb
+     - open
+   * - R14
+     - A job accepted between two column permutation writes captured a table
+       that was no permutation.
+     - minor
+     - Staging registers and one APPLY write, which checks the permutation.
+     - top ``regs_tables``
+     - open
+   * - R15
+     - An abort after 300 of 579 HARQ-out beats, with harq_in equal to
+       harq_out, left a half-combined buffer that software could not detect.
+     - minor
+     - The completion flags a partly written HARQ buffer.
+     - top ``abort_harq`` (abort is not built yet)
+     - open
+   * - R16
+     - A completely full ring read as empty, and a doorbell past the consumer
+       index went unnoticed.
+     - minor
+     - Indices carry a wrap bit. A doorbell beyond the ring or past the
+       consumer is refused with PSLVERR.
+     - top ``regs_doorbell``
+     - open
+   * - S1
+     - The plan used one row-column interleaver for all three streams, but
+       LTE shifts the parity-2 stream by one position. Every parity-2 LLR
+       would land one step off, and the model would agree with the design.
+     - serious
+     - The v2 offset is specified for the encoder, the null map, the
+       deinterleaver and the model. The deinterleave pass keeps column 31 of
+       the previous row. The model is checked against hand-derived LTE
+       positions.
+     - model self-check ``lte_v2_offset``; unit ``rr``
+     - open
+   * - S2
+     - Job B combined with harq_in equal to job A's harq_out could read the
+       old buffer, because A's writes had no response yet.
+     - serious
+     - HARQ-in reads wait for the write responses of every earlier HARQ-out.
+       The interface specification states the order.
+     - unit ``rr`` chained HARQ case; top ``harq_chain``
+     - open
+   * - S3
+     - A head prefetched before a ring move survived it and ran from the old
+       ring.
+     - serious
+     - Drained also requires SQ_HEAD = SQ_TAIL, no held head and no
+       descriptor read outstanding.
+     - top ``regs_ring_move``
+     - open
+   * - S4
+     - K=6,104 (P=14) needs word 195 of an extrinsic bank of 192 words, 6,272
+       hard-decision bits, and K=6,040 needs 20 boundary words a bank.
+     - serious
+     - Extrinsic banks and code block regions of 196 words, a hard-decision
+       store of 196 chunks, boundary banks of 20 words.
+     - unit ``decoder`` K=6,104 and K=6,040
+     - open
