@@ -169,8 +169,9 @@ module mct_desc_ctx_checker
 
   setup_region_fits_pool :
   assert property (@(posedge clk) disable iff (!checks_on)
-      setup_done_valid |-> int'(setup_region_words) <= ext_bank_words(NumSiso) &&
-      setup_region_words == (CbAddrW + 2)'(setup_cb_words));
+      setup_done_valid |-> int'(setup_region_words) <= ext_bank_words(
+      NumSiso
+  ) && setup_region_words == (CbAddrW + 2)'(setup_cb_words));
 
   // Decode jobs keep their slot order on every interface
   logic [JobSlotW-1:0] rr_job_slot_q;
