@@ -25,7 +25,7 @@ lint-format:
 lint-verilator:
 	@for b in $(BUILDS); do \
 	  echo "verilator lint, $$b build"; \
-	  $(VERILATOR) --lint-only -Wall --top-module mct_top -f rtl/mct_$$b.f rtl/mct_sva.f || exit 1; \
+	  $(VERILATOR) --lint-only -Wall --top-module mct_top -f rtl/mct_$$b.f -f rtl/mct_sva.f || exit 1; \
 	done
 
 lint-slang:

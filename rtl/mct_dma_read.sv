@@ -88,7 +88,10 @@ module mct_dma_read
     logic [             CreditW-1:0] credit_q;
     logic [             CreditW-1:0] credit_next;
     logic [                     3:0] beat_q;
+    // At most MaxReadBursts bursts are outstanding, so the level's top bit stays clear
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [$clog2(share(c) + 1)-1:0] info_level;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     mct_dma_splitter #(
         .ByteShift(ByteShift)

@@ -461,10 +461,11 @@ module mct_regs_queues
           read_data = stat_done_q[queue_sel];
           error = pwrite;
         end
-        default: begin
+        OffStatError: begin
           read_data = stat_error_q[queue_sel];
           error = pwrite;
         end
+        default: error = 1'b1;
       endcase
     end else begin
       error = 1'b1;
