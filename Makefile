@@ -52,7 +52,7 @@ test-top:
 	scripts/run_suite.sh top $(OUT)/logs
 
 mutants:
-	scripts/run_mutants.sh dv/mutants/mutants.tsv $(OUT)/mutants
+	scripts/run_mutants.py dv/mutants/mutants.tsv $(OUT)/mutants $(MUTANT_UNITS)
 
 synth-smu:
 	syn/mct_smu/run.sh $(OUT)/synth_smu

@@ -1,0 +1,83 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run its test.
+
+Usage: run_mutants.py TABLE OUTDIR [UNIT ...]
+A surviving mutant fails the run. A build error or a wall-clock time-out is no kill.
+"""
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+TIME_LIMIT = 1800
+SUITES = [Path("dv/suites/unit.txt"), Path("dv/suites/top.txt")]
+
+
+def suite_command(test):
+    for suite in SUITES:
+        for line in suite.read_text().splitlines():
+            if "|" in line and line.split("|", 1)[0].strip() == test:
+                return line.split("|", 1)[1].strip()
+    return None
+
+
+def run_one(row, out):
+    ident, unit, kind, path, line, test, old, new = row
+    copy = out / ident
+    shutil.rmtree(copy, ignore_errors=True)
+    copy.mkdir(parents=True)
+    files = subprocess.run(["git", "ls-files", "-z"], capture_output=True, check=True).stdout
+    for name in files.decode().split("\0"):
+        if name:
+            target = copy / name
+            target.parent.mkdir(parents=True, exist_ok=True)
+            shutil.copy2(name, target)
+    lines = (copy / path).read_text().split("\n")
+    index = int(line) - 1
+    if index >= len(lines) or lines[index].strip() != old:
+        return ident, "gone", f"line gone ({path}:{line})"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + new
+    (copy / path).write_text("\n".join(lines))
+
+    command = suite_command(test)
+    if command is None:
+        return ident, "survived", f"no test named {test}"
+    log = copy / "test.log"
+    try:
+        with log.open("w") as handle:
+            status = subprocess.run(["bash", "-c", command], cwd=copy, stdout=handle,
+                                    stderr=subprocess.STDOUT, timeout=TIME_LIMIT).returncode
+    except subprocess.TimeoutExpired:
+        return ident, "survived", f"wall-clock time-out in {test}, which is no kill"
+    text = log.read_text(errors="replace")
+    results = re.search(r"^(PASS|FAIL) ", text, re.M)
+    if status != 0 and not results:
+        return ident, "broken", "does not build (or the test did not start)"
+    if re.search(r"^FAIL ", text, re.M) or status != 0:
+        return ident, "killed", f"killed by {test}"
+    return ident, "survived", f"SURVIVED {test}"
+
+
+def main():
+    table, out = Path(sys.argv[1]), Path(sys.argv[2])
+    units = set(sys.argv[3:])
+    rows = [r.split("\t") for r in table.read_text().splitlines() if r and not r.startswith("#")]
+    rows = [r for r in rows if not units or r[1] in units]
+    out.mkdir(parents=True, exist_ok=True)
+    jobs = int(os.environ.get("MUTANT_JOBS", "2"))
+    counts = {"killed": 0, "survived": 0, "broken": 0, "gone": 0}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for ident, verdict, text in pool.map(lambda r: run_one(r, out), rows):
+            counts[verdict] += 1
+            print(f"{ident}: {text}", flush=True)
+    print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
+          f"{counts['broken']} not built, {counts['gone']} with their line gone")
+    return 0 if counts["survived"] == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
