@@ -31,6 +31,11 @@ rtl/mct_perm_net.sv
 rtl/mct_qpp_agu.sv
 rtl/mct_ram_1p.sv
 rtl/mct_ram_1r1w.sv
+rtl/mct_rr_pkg.sv
+rtl/mct_rr_fetch.sv
+rtl/mct_rr_hout_write.sv
+rtl/mct_rr_job_seq.sv
+rtl/mct_rr_walk_banks.sv
 rtl/mct_rate_recovery.sv
 rtl/mct_regs_cpl.sv
 rtl/mct_regs_irq.sv

@@ -9,6 +9,7 @@
 // separate pass that reads every position in order.
 module mct_rr_walk
   import mct_pkg::*;
+  import mct_rr_pkg::*;
 #(
     parameter int unsigned AxiDataW = 256,
     parameter int unsigned BufAddrW = 8
@@ -65,22 +66,12 @@ module mct_rr_walk
   localparam int unsigned Lanes = AxiDataW / 8;
   localparam int unsigned LaneW = $clog2(Lanes);
   localparam int unsigned LaneCntW = LaneW + 1;
-  localparam int unsigned Banks = SubblockCols;
-  localparam int unsigned Arrays = 3;
   localparam int unsigned BlockLanes = 8;
   localparam int unsigned Blocks = Lanes / BlockLanes;
   localparam int unsigned SignedW = NcbW + 2;
   localparam int unsigned ABaseW = KW;
   localparam int unsigned HoutDepth = 8;
   localparam int unsigned HoutCntW = $clog2(HoutDepth + 1);
-  localparam logic signed [SoftW:0] SoftHigh = (SoftW + 1)'(SoftMax);
-  localparam logic signed [SoftW:0] SoftLow = -(SoftW + 1)'(SoftMax);
-
-  typedef enum logic [1:0] {
-    MODE_FIRST = 2'd0,
-    MODE_MORE  = 2'd1,
-    MODE_HOUT  = 2'd2
-  } mode_e;
 
   typedef enum logic [2:0] {
     GEN_IDLE,
@@ -92,7 +83,7 @@ module mct_rr_walk
 
   // Group as generated
   typedef struct packed {
-    mode_e mode;
+    walk_mode_e mode;
     logic [NcbW-1:0] beat_base;
     logic [LaneCntW-1:0] lane_lo;
     logic [LaneCntW-1:0] lane_hi;
@@ -104,7 +95,7 @@ module mct_rr_walk
 
   // Group with its lane limits as scalars
   typedef struct packed {
-    mode_e mode;
+    walk_mode_e mode;
     logic [LaneCntW-1:0] lane_lo;
     logic [LaneCntW-1:0] lane_hi;
     logic region;
@@ -117,14 +108,6 @@ module mct_rr_walk
     logic signed [SignedW-1:0] ncb_limit;
     logic [ABaseW-1:0] a_base;
   } scalars_t;
-
-  // Fields that ride along the lane stages
-  typedef struct packed {
-    mode_e mode;
-    logic region;
-    logic beat_last;
-    logic [ABaseW-1:0] a_base;
-  } tag_t;
 
   // Generator
   gen_state_e gen_state_q;
@@ -159,40 +142,21 @@ module mct_rr_walk
   logic s1_valid_q;
   scalars_t s1_q;
   logic s2_valid_q;
-  tag_t s2_tag_q;
+  walk_tag_t s2_tag_q;
   logic [Lanes-1:0] s2_group_q;
   logic [Lanes-1:0] s2_live_q;
   logic s3_valid_q;
-  tag_t s3_tag_q;
+  walk_tag_t s3_tag_q;
   logic [Lanes-1:0] s3_group_q;
   logic [Lanes-1:0] s3_live_q;
   logic [Lanes-1:0][3:0] s3_local_q;
   logic [Blocks-1:0][3:0] s3_block_q;
   logic s4_valid_q;
-  tag_t s4_tag_q;
+  walk_tag_t s4_tag_q;
   logic [Lanes-1:0] s4_group_q;
   logic [Lanes-1:0] s4_live_q;
   logic [Lanes-1:0][LaneCntW-1:0] s4_prefix_q;
   logic [LaneCntW-1:0] s4_total_q;
-  logic s5_valid_q;
-  tag_t s5_tag_q;
-  logic [Lanes-1:0] s5_group_q;
-  logic [Lanes-1:0] s5_consume_q;
-  logic [Lanes-1:0][SoftW-1:0] s5_llr_q;
-  logic [Lanes-1:0][SoftW-1:0] s5_init_q;
-  logic s6_valid_q;
-  tag_t s6_tag_q;
-  logic [Lanes-1:0] s6_group_q;
-  logic [Lanes-1:0][SoftW-1:0] s6_lane_q;
-  logic [Arrays-1:0][Banks-1:0] s6_wr_q;
-  logic [Arrays-1:0][Banks-1:0] s6_consume_q;
-  logic [Arrays-1:0][Banks-1:0][BufAddrW-1:0] s6_addr_q;
-  logic [Arrays-1:0][Banks-1:0][SoftW-1:0] s6_llr_q;
-  logic [Arrays-1:0][Banks-1:0][SoftW-1:0] s6_init_q;
-  logic s7_valid_q;
-  logic [Arrays-1:0][Banks-1:0] s7_wr_q;
-  logic [Arrays-1:0][Banks-1:0][BufAddrW-1:0] s7_addr_q;
-  logic [Arrays-1:0][Banks-1:0][SoftW-1:0] s7_data_q;
 
   // Issue
   logic [EW-1:0] remaining_q;
@@ -207,16 +171,11 @@ module mct_rr_walk
   logic [AxiDataW-1:0] hin_head;
   logic hin_empty;
   logic hin_full;
-
-  // HARQ-out assembly
-  logic [Lanes-1:0][SoftW-1:0] hout_beat_q;
-  logic [Lanes-1:0][SoftW-1:0] hout_merged;
-  logic hout_push;
-  logic hout_empty;
+  logic [Lanes-1:0][SoftW-1:0] issue_llr;
+  logic [Lanes-1:0][SoftW-1:0] issue_init;
+  logic banks_busy;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Credits keep the HARQ-out FIFO from filling, and HARQ-in uses its full flag only
-  logic hout_full;
-  logic [$clog2(HoutDepth+1)-1:0] hout_count;
+  // HARQ-in uses the full flag of its FIFO only
   logic [1:0] hin_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -224,7 +183,8 @@ module mct_rr_walk
   assign gen_active = (gen_state_q == GEN_FIRST) || (gen_state_q == GEN_MORE) ||
                       (gen_state_q == GEN_HOUT);
   assign pipe_empty = !(s0_valid_q || s1_valid_q || s2_valid_q || s3_valid_q || s4_valid_q ||
-                        s5_valid_q || s6_valid_q || s7_valid_q);
+                        banks_busy);
+  assign hout_beat_pop = hout_valid && hout_ready;
   assign exhausted = (remaining_q == '0);
   assign hout_end = gen_hout_q && (gen_state_q == GEN_IDLE) && pipe_empty;
   assign s4_ready = !s4_valid_q || s4_fire;
@@ -611,217 +571,40 @@ module mct_rr_walk
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s5_valid_q <= 1'b0;
-    end else begin
-      s5_valid_q <= s4_fire;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s4_fire) begin
-      s5_tag_q <= s4_tag_q;
-      s5_group_q <= s4_group_q;
-      s5_consume_q <= consume;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        s5_llr_q[lane]  <= llr_window[s4_prefix_q[lane][LaneW-1:0]];
-        s5_init_q[lane] <= (hin_needed && s4_live_q[lane]) ? hin_head[lane*8+:8] : '0;
-      end
-    end
-  end
-
-  // Stage 5, lanes to banks, buffer read
-  logic [Arrays-1:0][Banks-1:0] bank_wr;
-  logic [Arrays-1:0][Banks-1:0] bank_rd;
-  logic [Arrays-1:0][Banks-1:0] bank_consume;
-  logic [Arrays-1:0][Banks-1:0][BufAddrW-1:0] bank_addr;
-  logic [Arrays-1:0][Banks-1:0][SoftW-1:0] bank_llr;
-  logic [Arrays-1:0][Banks-1:0][SoftW-1:0] bank_init;
-  logic [4:0] s5_a_low;
-  logic [BufAddrW-1:0] s5_a_high;
-
-  assign s5_a_low  = s5_tag_q.a_base[4:0];
-  assign s5_a_high = BufAddrW'(s5_tag_q.a_base >> 5);
-
-  always_comb begin
-    for (int array = 0; array < Arrays; array++) begin
-      for (int bank = 0; bank < Banks; bank++) begin
-        logic [4:0] entry;
-        logic [LaneW-1:0] lane;
-        logic hit;
-        entry = 5'(bank) - s5_a_low;
-        if (array == 0) begin
-          hit  = !s5_tag_q.region && (32'(entry) < Lanes);
-          lane = LaneW'(entry);
-        end else begin
-          hit  = s5_tag_q.region && (32'(entry) < Lanes / 2);
-          lane = LaneW'({entry, 1'b0} + 6'(array - 1));
-        end
-        hit = hit && s5_group_q[lane];
-        bank_addr[array][bank] = s5_a_high + BufAddrW'(5'(bank) < s5_a_low);
-        bank_llr[array][bank] = s5_llr_q[lane];
-        bank_init[array][bank] = s5_init_q[lane];
-        bank_consume[array][bank] = hit && s5_consume_q[lane];
-        case (s5_tag_q.mode)
-          MODE_FIRST: begin
-            bank_wr[array][bank] = hit;
-            bank_rd[array][bank] = 1'b0;
-          end
-          MODE_MORE: begin
-            bank_wr[array][bank] = hit && s5_consume_q[lane];
-            bank_rd[array][bank] = hit && s5_consume_q[lane];
-          end
-          default: begin
-            bank_wr[array][bank] = 1'b0;
-            bank_rd[array][bank] = hit;
-          end
-        endcase
-      end
-    end
-  end
-
-  assign buf_rd_en   = s5_valid_q ? bank_rd : '0;
-  assign buf_rd_addr = bank_addr;
-
-  // First-pass values in lane order, for HARQ-out
-  logic [Lanes-1:0][SoftW-1:0] lane_new;
-
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      logic signed [SoftW-1:0] base;
-      logic signed [  SoftW:0] sum;
-      base = s5_init_q[lane];
-      sum  = (SoftW + 1)'(base) + (SoftW + 1)'($signed(s5_llr_q[lane]));
-      if (!s5_consume_q[lane]) begin
-        lane_new[lane] = base;
-      end else if (sum > SoftHigh) begin
-        lane_new[lane] = SoftW'(SoftHigh);
-      end else if (sum < SoftLow) begin
-        lane_new[lane] = SoftW'(SoftLow);
-      end else begin
-        lane_new[lane] = sum[SoftW-1:0];
-      end
+      issue_llr[lane]  = llr_window[s4_prefix_q[lane][LaneW-1:0]];
+      issue_init[lane] = (hin_needed && s4_live_q[lane]) ? hin_head[lane*8+:8] : '0;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s6_valid_q <= 1'b0;
-    end else begin
-      s6_valid_q <= s5_valid_q && !kill;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s5_valid_q) begin
-      s6_tag_q <= s5_tag_q;
-      s6_group_q <= s5_group_q;
-      s6_lane_q <= lane_new;
-      s6_wr_q <= bank_wr;
-      s6_consume_q <= bank_consume;
-      s6_addr_q <= bank_addr;
-      s6_llr_q <= bank_llr;
-      s6_init_q <= bank_init;
-    end
-  end
-
-  // Stage 6, saturating add on the read data
-  logic [Arrays-1:0][Banks-1:0][SoftW-1:0] bank_new;
-
-  always_comb begin
-    for (int array = 0; array < Arrays; array++) begin
-      for (int bank = 0; bank < Banks; bank++) begin
-        logic signed [SoftW-1:0] base;
-        logic signed [  SoftW:0] sum;
-        base = (s6_tag_q.mode == MODE_FIRST) ? s6_init_q[array][bank] : buf_rd_data[array][bank];
-        sum  = (SoftW + 1)'(base) + (SoftW + 1)'($signed(s6_llr_q[array][bank]));
-        if (!s6_consume_q[array][bank]) begin
-          bank_new[array][bank] = base;
-        end else if (sum > SoftHigh) begin
-          bank_new[array][bank] = SoftW'(SoftHigh);
-        end else if (sum < SoftLow) begin
-          bank_new[array][bank] = SoftW'(SoftLow);
-        end else begin
-          bank_new[array][bank] = sum[SoftW-1:0];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s7_valid_q <= 1'b0;
-      s7_wr_q    <= '0;
-    end else begin
-      s7_valid_q <= s6_valid_q && !kill;
-      s7_wr_q    <= (s6_valid_q && !kill) ? s6_wr_q : '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s6_valid_q) begin
-      s7_addr_q <= s6_addr_q;
-      s7_data_q <= bank_new;
-    end
-  end
-
-  assign buf_wr_en   = s7_wr_q;
-  assign buf_wr_addr = s7_addr_q;
-  assign buf_wr_data = s7_data_q;
-
-  // HARQ-out: banks back to lanes, beats into the FIFO
-  logic [4:0] s6_a_low;
-  logic hout_group;
-
-  assign s6_a_low = s6_tag_q.a_base[4:0];
-
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      logic [4:0] bank;
-      if (s6_tag_q.region) begin
-        bank = s6_a_low + 5'(lane >> 1);
-        hout_merged[lane] = buf_rd_data[1+(lane%2)][bank];
-      end else begin
-        bank = s6_a_low + 5'(lane);
-        hout_merged[lane] = buf_rd_data[0][bank];
-      end
-      if (s6_tag_q.mode == MODE_FIRST) begin
-        hout_merged[lane] = s6_lane_q[lane];
-      end
-      if (!s6_group_q[lane]) begin
-        hout_merged[lane] = hout_beat_q[lane];
-      end
-    end
-  end
-
-  assign hout_group = (s6_tag_q.mode == MODE_HOUT) ||
-      ((s6_tag_q.mode == MODE_FIRST) && cfg_hout_stream);
-  assign hout_push = s6_valid_q && !kill && hout_group && s6_tag_q.beat_last;
-
-  always_ff @(posedge clk) begin
-    if (s6_valid_q && hout_group) begin
-      hout_beat_q <= hout_merged;
-    end
-  end
-
-  mct_rr_fifo #(
-      .Depth(HoutDepth),
-      .Width(AxiDataW)
-  ) u_hout_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (walk_start || hout_start),
-      .push     (hout_push),
-      .push_data(hout_merged),
-      .pop      (hout_beat_pop),
-      .head_data(hout_data),
-      .empty    (hout_empty),
-      .full     (hout_full),
-      .count    (hout_count)
+  // Buffer read-modify-write and HARQ-out beats
+  mct_rr_walk_banks #(
+      .AxiDataW (AxiDataW),
+      .BufAddrW (BufAddrW),
+      .HoutDepth(HoutDepth)
+  ) u_banks (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_hout_stream(cfg_hout_stream),
+      .flush          (walk_start || hout_start),
+      .kill           (kill),
+      .busy           (banks_busy),
+      .issue_valid    (s4_fire),
+      .issue_tag      (s4_tag_q),
+      .issue_group    (s4_group_q),
+      .issue_consume  (consume),
+      .issue_llr      (issue_llr),
+      .issue_init     (issue_init),
+      .hout_valid     (hout_valid),
+      .hout_ready     (hout_ready),
+      .hout_data      (hout_data),
+      .buf_rd_en      (buf_rd_en),
+      .buf_rd_addr    (buf_rd_addr),
+      .buf_rd_data    (buf_rd_data),
+      .buf_wr_en      (buf_wr_en),
+      .buf_wr_addr    (buf_wr_addr),
+      .buf_wr_data    (buf_wr_data)
   );
-
-  assign hout_valid = !hout_empty;
-  assign hout_beat_pop = hout_valid && hout_ready;
 
 endmodule

@@ -240,10 +240,10 @@ bind mct_rate_recovery mct_rate_recovery_checker #(
     .BufAddrW(BufAddrW)
 ) u_rate_recovery_checker (
     .*,
-    .walk_lanes_valid(u_walk.s5_valid_q),
-    .walk_mode       (u_walk.s5_tag_q.mode),
-    .walk_group      (u_walk.s5_group_q),
-    .walk_consume    (u_walk.s5_consume_q),
-    .walk_bank_wr    (u_walk.bank_wr),
-    .walk_bank_rd    (u_walk.bank_rd)
+    .walk_lanes_valid(u_walk.u_banks.s5_valid_q),
+    .walk_mode       (u_walk.u_banks.s5_tag_q.mode),
+    .walk_group      (u_walk.u_banks.s5_group_q),
+    .walk_consume    (u_walk.u_banks.s5_consume_q),
+    .walk_bank_wr    (u_walk.u_banks.bank_wr),
+    .walk_bank_rd    (u_walk.u_banks.bank_rd)
 );

@@ -1,0 +1,197 @@
+// LLR and HARQ-in reads of rate recovery.
+//
+// Each stream has its own request generator and a prefetch FIFO in front of
+// the walk. HARQ-in is read from the beat of k0 to the end and then from 0, in
+// the order the first pass visits the circular buffer. After a read error every
+// requested beat is still taken from the DMA and dropped.
+module mct_rr_fetch
+  import mct_pkg::*;
+#(
+    parameter int unsigned AxiDataW   = 256,
+    parameter int unsigned BeatCountW = EW - 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Job values
+    input logic                  flush,
+    input logic                  stop,
+    input logic [     AddrW-1:0] llr_addr,
+    input logic [        EW-1:0] e,
+    input logic [     AddrW-1:0] hin_addr,
+    input logic [BeatCountW-1:0] kw_beats,
+    input logic [BeatCountW-1:0] k0_beat,
+    input logic                  k0_partial,
+    input logic                  hout_back,
+    input logic                  llr_start,
+    input logic                  hin_start,
+
+    // LLR read client
+    output logic                 rr_dma_llr_req_valid,
+    input  logic                 dma_rr_llr_req_ready,
+    output logic [    AddrW-1:0] rr_dma_llr_req_addr,
+    output logic [DmaBeatsW-1:0] rr_dma_llr_req_beats,
+    input  logic                 dma_rr_llr_valid,
+    output logic                 rr_dma_llr_ready,
+    input  logic [ AxiDataW-1:0] dma_rr_llr_data,
+    input  logic [          1:0] dma_rr_llr_resp,
+
+    // HARQ-in read client
+    output logic                 rr_dma_hin_req_valid,
+    input  logic                 dma_rr_hin_req_ready,
+    output logic [    AddrW-1:0] rr_dma_hin_req_addr,
+    output logic [DmaBeatsW-1:0] rr_dma_hin_req_beats,
+    input  logic                 dma_rr_hin_valid,
+    output logic                 rr_dma_hin_ready,
+    input  logic [ AxiDataW-1:0] dma_rr_hin_data,
+    input  logic [          1:0] dma_rr_hin_resp,
+
+    // Beats to the walk
+    output logic                llr_valid,
+    input  logic                llr_ready,
+    output logic [AxiDataW-1:0] llr_data,
+    output logic                hin_valid,
+    input  logic                hin_ready,
+    output logic [AxiDataW-1:0] hin_data,
+
+    // Status
+    output logic       reads_quiet,
+    output logic       llr_error,
+    output logic [7:0] llr_reason,
+    output logic       hin_error,
+    output logic [7:0] hin_reason
+);
+
+  localparam int unsigned Lanes = AxiDataW / 8;
+  localparam int unsigned LaneW = $clog2(Lanes);
+  localparam int unsigned ReqBeats = 16;
+  localparam int unsigned ReadCredit = 128;
+  localparam int unsigned PrefetchBeats = 16;
+  localparam logic [1:0] RespDecErr = 2'b11;
+  localparam logic [7:0] DecErrFlag = 8'h80;
+
+  logic llr_beat;
+  logic hin_beat;
+  logic llr_issuing;
+  logic hin_issuing;
+  logic [BeatCountW-1:0] llr_outstanding;
+  logic [BeatCountW-1:0] hin_outstanding;
+  logic llr_prefetch_valid;
+  logic llr_prefetch_empty;
+  logic llr_prefetch_full;
+  logic hin_prefetch_valid;
+  logic hin_prefetch_empty;
+  logic hin_prefetch_full;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Beat counts come from the request side, so the totals and FIFO levels go unused
+  logic [BeatCountW-1:0] llr_requested;
+  logic [BeatCountW-1:0] hin_requested;
+  logic [$clog2(PrefetchBeats+1)-1:0] llr_prefetch_count;
+  logic [$clog2(PrefetchBeats+1)-1:0] hin_prefetch_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Read errors
+  assign llr_beat = dma_rr_llr_valid && rr_dma_llr_ready;
+  assign hin_beat = dma_rr_hin_valid && rr_dma_hin_ready;
+  assign llr_error = llr_beat && (dma_rr_llr_resp != 2'b00);
+  assign hin_error = hin_beat && (dma_rr_hin_resp != 2'b00);
+  assign llr_reason = 8'(DMA_CH_LLR) | ((dma_rr_llr_resp == RespDecErr) ? DecErrFlag : '0);
+  assign hin_reason = 8'(DMA_CH_HARQ_IN) | ((dma_rr_hin_resp == RespDecErr) ? DecErrFlag : '0);
+
+  assign reads_quiet = (llr_outstanding == '0) && (hin_outstanding == '0) && !llr_issuing &&
+                       !hin_issuing;
+
+  // LLR requests
+  mct_rr_req_gen #(
+      .BeatBytes  (Lanes),
+      .ReqBeats   (ReqBeats),
+      .CreditBeats(ReadCredit),
+      .CountW     (BeatCountW)
+  ) u_llr_req (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (llr_start),
+      .first_addr  (llr_addr),
+      .first_beats (BeatCountW'((e + EW'(Lanes - 1)) >> LaneW)),
+      .second_addr ('0),
+      .second_beats('0),
+      .enable      (1'b1),
+      .stop        (stop),
+      .beat_done   (llr_beat),
+      .req_valid   (rr_dma_llr_req_valid),
+      .req_ready   (dma_rr_llr_req_ready),
+      .req_addr    (rr_dma_llr_req_addr),
+      .req_beats   (rr_dma_llr_req_beats),
+      .issuing     (llr_issuing),
+      .requested   (llr_requested),
+      .outstanding (llr_outstanding)
+  );
+
+  // HARQ-in reads wait for every HARQ-out write response of the back job
+  mct_rr_req_gen #(
+      .BeatBytes  (Lanes),
+      .ReqBeats   (ReqBeats),
+      .CreditBeats(ReadCredit),
+      .CountW     (BeatCountW)
+  ) u_hin_req (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (hin_start),
+      .first_addr  (hin_addr + AddrW'({k0_beat, LaneW'(0)})),
+      .first_beats (kw_beats - k0_beat),
+      .second_addr (hin_addr),
+      .second_beats(k0_beat + BeatCountW'(k0_partial)),
+      .enable      (!hout_back),
+      .stop        (stop),
+      .beat_done   (hin_beat),
+      .req_valid   (rr_dma_hin_req_valid),
+      .req_ready   (dma_rr_hin_req_ready),
+      .req_addr    (rr_dma_hin_req_addr),
+      .req_beats   (rr_dma_hin_req_beats),
+      .issuing     (hin_issuing),
+      .requested   (hin_requested),
+      .outstanding (hin_outstanding)
+  );
+
+  // Prefetch FIFOs free the DMA buffer share early, so the walk does not hold back
+  // the other stream while it waits for one
+  assign rr_dma_llr_ready   = stop || !llr_prefetch_full;
+  assign rr_dma_hin_ready   = stop || !hin_prefetch_full;
+  assign llr_prefetch_valid = !llr_prefetch_empty;
+  assign hin_prefetch_valid = !hin_prefetch_empty;
+  assign llr_valid          = llr_prefetch_valid && !stop;
+  assign hin_valid          = hin_prefetch_valid && !stop;
+
+  mct_rr_fifo #(
+      .Depth(PrefetchBeats),
+      .Width(AxiDataW)
+  ) u_llr_prefetch (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .push     (dma_rr_llr_valid && !stop && !llr_prefetch_full),
+      .push_data(dma_rr_llr_data),
+      .pop      (llr_prefetch_valid && llr_ready),
+      .head_data(llr_data),
+      .empty    (llr_prefetch_empty),
+      .full     (llr_prefetch_full),
+      .count    (llr_prefetch_count)
+  );
+
+  mct_rr_fifo #(
+      .Depth(PrefetchBeats),
+      .Width(AxiDataW)
+  ) u_hin_prefetch (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .push     (dma_rr_hin_valid && !stop && !hin_prefetch_full),
+      .push_data(dma_rr_hin_data),
+      .pop      (hin_prefetch_valid && hin_ready),
+      .head_data(hin_data),
+      .empty    (hin_prefetch_empty),
+      .full     (hin_prefetch_full),
+      .count    (hin_prefetch_count)
+  );
+
+endmodule
