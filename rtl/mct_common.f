@@ -1,6 +1,7 @@
 rtl/mct_pkg.sv
 rtl/mct_desc_ctx_pkg.sv
 rtl/mct_iter_pkg.sv
+rtl/mct_rr_pkg.sv
 rtl/mct_axi_dma.sv
 rtl/mct_bmu.sv
 rtl/mct_bnd_store.sv
@@ -31,11 +32,6 @@ rtl/mct_perm_net.sv
 rtl/mct_qpp_agu.sv
 rtl/mct_ram_1p.sv
 rtl/mct_ram_1r1w.sv
-rtl/mct_rr_pkg.sv
-rtl/mct_rr_fetch.sv
-rtl/mct_rr_hout_write.sv
-rtl/mct_rr_job_seq.sv
-rtl/mct_rr_walk_banks.sv
 rtl/mct_rate_recovery.sv
 rtl/mct_regs_cpl.sv
 rtl/mct_regs_irq.sv
@@ -44,10 +40,14 @@ rtl/mct_regs_wrr.sv
 rtl/mct_reset_sync.sv
 rtl/mct_rr_buffer.sv
 rtl/mct_rr_deint.sv
+rtl/mct_rr_fetch.sv
 rtl/mct_rr_fifo.sv
+rtl/mct_rr_hout_write.sv
+rtl/mct_rr_job_seq.sv
 rtl/mct_rr_llr_align.sv
 rtl/mct_rr_req_gen.sv
 rtl/mct_rr_walk.sv
+rtl/mct_rr_walk_banks.sv
 rtl/mct_siso.sv
 rtl/mct_siso_array.sv
 rtl/mct_smu.sv

@@ -84,7 +84,7 @@ module mct_regs_cpl
 
   // Ring slot address and its 16-byte lane on the bus
   assign record_addr = cq_base[queue_q] + AddrW'({slot_q, 4'b0000});
-  assign record_lane = record_addr[ByteShift-1:0] >> 4;
+  assign record_lane = ByteShift'({4'b0, record_addr[ByteShift-1:0]} >> 4);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
