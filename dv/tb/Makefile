@@ -3,7 +3,7 @@
 #   make -C dv/tb ci BUILD=large
 ROOT := $(abspath ../..)
 BUILD ?= large
-BUILD_DIR ?= $(ROOT)/build/toptb/$(BUILD)
+BUILD_DIR ?= $(ROOT)/build/tb/$(BUILD)
 CASES := $(ROOT)/dv/tests/cases
 MODEL := $(ROOT)/dv/model
 

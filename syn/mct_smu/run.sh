@@ -2,7 +2,7 @@
 # Synthesize mct_smu with the ORFS flow and time it at the ASAP7 slow corner
 set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
-out=$(mkdir -p "${1:-$root/build/eng/syn}" && cd "${1:-$root/build/eng/syn}" && pwd)
+out=$(mkdir -p "${1:-$root/build/synth_smu}" && cd "${1:-$root/build/synth_smu}" && pwd)
 flow=${FLOW_HOME:?set FLOW_HOME to the flow directory of OpenROAD-flow-scripts}
 export TMPDIR=/tmp
 

@@ -5,7 +5,7 @@ SHELL := /bin/bash
 REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 RTL := $(REPO)/rtl
 BENCH := $(REPO)/dv/unit/ctx
-BUILD := $(REPO)/build/ctx/unit
+BUILD := $(REPO)/build/ctx
 
 CTX_RTL := $(addprefix $(RTL)/,mct_pkg.sv mct_desc_ctx_pkg.sv mct_desc_ctx_fetch.sv \
 	mct_desc_ctx_check.sv mct_desc_ctx_setup.sv mct_desc_ctx_jobs.sv mct_desc_ctx.sv \

@@ -154,6 +154,7 @@ class Bench {
       set_bits(dut_->regs_ctx_sq_tail, 13 * q, 13, 0);
     }
     dut_->regs_ctx_enable = (1u << kQueues) - 1;
+    dut_->regs_ctx_sq_clear = 0;
     drive_tables();
   }
 

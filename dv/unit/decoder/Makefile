@@ -8,7 +8,7 @@ BENCH := $(REPO)/dv/unit/decoder
 MODEL := $(REPO)/dv/model
 BUILD ?= large
 CASES ?= all
-OUT := $(REPO)/build/model/decoder_$(BUILD)
+OUT := $(REPO)/build/decoder/$(BUILD)
 
 ifeq ($(BUILD),small)
   NUM_SISO := 4

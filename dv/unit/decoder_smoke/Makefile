@@ -8,7 +8,7 @@ BENCH := $(REPO)/dv/unit/decoder_smoke
 MODEL := $(REPO)/dv/model
 BUILD ?= large
 SEQ ?= all
-OUT := $(REPO)/build/ctl/smoke_$(BUILD)
+OUT := $(REPO)/build/decoder_smoke/$(BUILD)
 
 ifeq ($(BUILD),small)
   NUM_SISO := 4
@@ -36,6 +36,7 @@ build: $(OUT)/Vmct_decoder_smoke_top
 
 $(OUT)/Vmct_decoder_smoke_top: $(SOURCES) $(wildcard $(RTL)/*.sv) $(BENCH)/smoke_bench.cpp \
 		$(MODEL_SOURCES) $(MODEL)/mct_model.h
+	mkdir -p $(OUT)
 	verilator $(VERILATOR_FLAGS) --Mdir $(OUT) --top-module mct_decoder_smoke_top \
 		$(SOURCES) $(BENCH)/smoke_bench.cpp $(MODEL_SOURCES)
 

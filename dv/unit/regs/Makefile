@@ -5,7 +5,7 @@ SHELL := /bin/bash
 REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 RTL := $(REPO)/rtl
 BENCH := $(REPO)/dv/unit/regs
-BUILD := $(REPO)/build/regs/regs
+BUILD := $(REPO)/build/regs
 
 REGS_RTL := $(addprefix $(RTL)/,mct_pkg.sv mct_dma_fifo.sv mct_regs_wrr.sv mct_regs_cpl.sv \
 	mct_regs_irq.sv mct_regs_queues.sv sva/mct_regs_queues_checker.sv)

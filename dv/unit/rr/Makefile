@@ -5,7 +5,7 @@ SHELL := /bin/bash
 REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 RTL := $(REPO)/rtl
 BENCH := $(REPO)/dv/unit/rr
-BUILD := $(REPO)/build/rr/unit
+BUILD := $(REPO)/build/rr
 
 RR_RTL := $(addprefix $(RTL)/,mct_pkg.sv mct_rr_pkg.sv mct_ram_1r1w.sv mct_rr_fifo.sv \
 	mct_rr_req_gen.sv mct_rr_fetch.sv mct_rr_hout_write.sv mct_rr_job_seq.sv mct_rr_llr_align.sv \

@@ -5,7 +5,7 @@ SHELL := /bin/bash
 REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 RTL := $(REPO)/rtl
 BENCH := $(REPO)/dv/unit/siso
-BUILD := $(REPO)/build/eng/siso
+BUILD := $(REPO)/build/siso
 
 SISO_OUT_LAT := $(shell sed -n 's/.*SisoOutLat = \([0-9]*\);.*/\1/p' $(RTL)/mct_pkg.sv)
 
