@@ -403,6 +403,7 @@ regs_ctx_enable[q]              to ctx     queue enabled
 regs_ctx_sq_base[q]             to ctx     descriptor ring base (AddrW bits, 64-byte aligned)
 regs_ctx_sq_size_log2[q]        to ctx     log2 of the ring size in entries (0 to 12)
 regs_ctx_sq_tail[q]             to ctx     producer index with wrap bit (13 bits)
+regs_ctx_sq_clear[q]            to ctx     pulse: the ring was moved or resized, restart SQ_HEAD at 0
 ctx_regs_sq_head[q]             to regs    consumer index with wrap bit, advanced at acceptance
 ctx_regs_head_valid[q]          to regs    a validated head descriptor is held
 ctx_regs_head_class[q]          to regs    ``head_class_e`` of the held head

@@ -20,6 +20,7 @@ module mct_desc_ctx
     input  logic        [   NumQueues-1:0][   AddrW-1:0] regs_ctx_sq_base,
     input  logic        [   NumQueues-1:0][         3:0] regs_ctx_sq_size_log2,
     input  logic        [   NumQueues-1:0][RingIdxW-1:0] regs_ctx_sq_tail,
+    input  logic        [   NumQueues-1:0]               regs_ctx_sq_clear,
     output logic        [   NumQueues-1:0][RingIdxW-1:0] ctx_regs_sq_head,
     output logic        [   NumQueues-1:0]               ctx_regs_head_valid,
     output head_class_e [   NumQueues-1:0]               ctx_regs_head_class,
@@ -267,6 +268,10 @@ module mct_desc_ctx
             end
           end
         endcase
+        // Ring moves are accepted only while drained, so no head is held or in flight here
+        if (regs_ctx_sq_clear[queue_index]) begin
+          ctx_regs_sq_head[queue_index] <= '0;
+        end
       end
     end
   end

@@ -30,6 +30,7 @@ module mct_regs_queues
     output logic        [   NumQueues-1:0][   AddrW-1:0] regs_ctx_sq_base,
     output logic        [   NumQueues-1:0][         3:0] regs_ctx_sq_size_log2,
     output logic        [   NumQueues-1:0][RingIdxW-1:0] regs_ctx_sq_tail,
+    output logic        [   NumQueues-1:0]               regs_ctx_sq_clear,
     input  logic        [   NumQueues-1:0][RingIdxW-1:0] ctx_regs_sq_head,
     input  logic        [   NumQueues-1:0]               ctx_regs_head_valid,
     input  head_class_e [   NumQueues-1:0]               ctx_regs_head_class,
@@ -616,6 +617,10 @@ module mct_regs_queues
 
     assign queue_write = write && queue_onehot[q];
 
+    // A ring move or resize restarts the submission indices in the context unit too
+    assign regs_ctx_sq_clear[q] = queue_write && ((queue_offset == OffSqBaseLo) ||
+        (queue_offset == OffSqBaseHi) || (queue_offset == OffSqSize));
+
     always_comb begin
       merged = '0;
       case (queue_offset)
@@ -656,9 +661,18 @@ module mct_regs_queues
               pause_q[q]  <= merged[1];
               weight_q[q] <= (merged[11:8] == '0) ? 4'd1 : merged[11:8];
             end
-            OffSqBaseLo: sq_base_q[q][31:6] <= merged[31:6];
-            OffSqBaseHi: sq_base_q[q][AddrW-1:32] <= merged[AddrW-33:0];
-            OffSqSize: sq_size_q[q] <= merged[3:0];
+            OffSqBaseLo: begin
+              sq_base_q[q][31:6] <= merged[31:6];
+              sq_tail_q[q]       <= '0;
+            end
+            OffSqBaseHi: begin
+              sq_base_q[q][AddrW-1:32] <= merged[AddrW-33:0];
+              sq_tail_q[q]             <= '0;
+            end
+            OffSqSize: begin
+              sq_size_q[q] <= merged[3:0];
+              sq_tail_q[q] <= '0;
+            end
             OffSqTail: sq_tail_q[q] <= merged[RingIdxW-1:0];
             OffCqBaseLo: cq_base_q[q][31:4] <= merged[31:4];
             OffCqBaseHi: cq_base_q[q][AddrW-1:32] <= merged[AddrW-33:0];
@@ -677,7 +691,7 @@ module mct_regs_queues
       end
     end
 
-    // Completion ring indices, cleared when the ring is resized
+    // Completion ring indices, cleared when the ring is moved or resized
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         cq_tail_q[q]    <= '0;
@@ -686,7 +700,8 @@ module mct_regs_queues
         cq_write_q[q]   <= '0;
         stat_done_q[q]  <= '0;
         stat_error_q[q] <= '0;
-      end else if (queue_write && (queue_offset == OffCqSize)) begin
+      end else if (queue_write && ((queue_offset == OffCqSize) ||
+                                   (queue_offset == OffCqBaseLo) || (queue_offset == OffCqBaseHi))) begin
         cq_tail_q[q]    <= '0;
         cq_head_q[q]    <= '0;
         cq_reserve_q[q] <= '0;

@@ -82,6 +82,7 @@ module mct_top
   logic [NumQueues-1:0][AddrW-1:0] regs_ctx_sq_base;
   logic [NumQueues-1:0][3:0] regs_ctx_sq_size_log2;
   logic [NumQueues-1:0][RingIdxW-1:0] regs_ctx_sq_tail;
+  logic [NumQueues-1:0] regs_ctx_sq_clear;
   logic [NumQueues-1:0][RingIdxW-1:0] ctx_regs_sq_head;
   logic [NumQueues-1:0] ctx_regs_head_valid;
   head_class_e [NumQueues-1:0] ctx_regs_head_class;
@@ -193,6 +194,7 @@ module mct_top
       .regs_ctx_sq_base            (regs_ctx_sq_base),
       .regs_ctx_sq_size_log2       (regs_ctx_sq_size_log2),
       .regs_ctx_sq_tail            (regs_ctx_sq_tail),
+      .regs_ctx_sq_clear           (regs_ctx_sq_clear),
       .ctx_regs_sq_head            (ctx_regs_sq_head),
       .ctx_regs_head_valid         (ctx_regs_head_valid),
       .ctx_regs_head_class         (ctx_regs_head_class),
@@ -242,6 +244,7 @@ module mct_top
       .regs_ctx_sq_base      (regs_ctx_sq_base),
       .regs_ctx_sq_size_log2 (regs_ctx_sq_size_log2),
       .regs_ctx_sq_tail      (regs_ctx_sq_tail),
+      .regs_ctx_sq_clear     (regs_ctx_sq_clear),
       .ctx_regs_sq_head      (ctx_regs_sq_head),
       .ctx_regs_head_valid   (ctx_regs_head_valid),
       .ctx_regs_head_class   (ctx_regs_head_class),

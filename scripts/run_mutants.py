@@ -36,9 +36,12 @@ def run_one(row, out):
             target.parent.mkdir(parents=True, exist_ok=True)
             shutil.copy2(name, target)
     lines = (copy / path).read_text().split("\n")
-    index = int(line) - 1
-    if index >= len(lines) or lines[index].strip() != old:
+    # The drawn line is found by its text, nearest to where it was drawn, because
+    # later edits above it shift its number
+    matches = [i for i, text in enumerate(lines) if text.strip() == old]
+    if not matches:
         return ident, "gone", f"line gone ({path}:{line})"
+    index = min(matches, key=lambda i: abs(i - (int(line) - 1)))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new
     (copy / path).write_text("\n".join(lines))

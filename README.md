@@ -58,12 +58,49 @@ The build is selected by the file list (`rtl/mct_large.f` or
 The test command is:
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 `make lint` runs Verible's format check, Verilator `-Wall` and slang on both
-builds. `make test` runs the unit and top-level suites listed in
-`dv/suites/`. `make elab` elaborates both builds with Yosys and fails on a
-latch, a combinational loop, an undriven or a multiply driven net.
+builds with the checkers bound. `make test` runs the unit and top-level
+suites listed in `dv/suites/` and ends with one `N passed, N failed` line.
+`make elab` elaborates both builds with Yosys and fails on a latch, a
+combinational loop, an undriven or a multiply driven net. `make mutants`
+applies the deliberate test bugs of `dv/mutants/mutants.tsv` to copies of the
+tree and fails if one survives. `make accuracy` (about 23 minutes) and
+`make synth-smu` run outside CI. Verilator 5.052, slang, Yosys with
+`read_slang`, Verible and g++ are needed; `.ci/run` installs what Debian
+provides.
 
-## Status
+## Features in this release
+
+- APB4 register file with the full register map of the interface
+  specification, 8 (4) descriptor and completion rings with wrap-bit indices
+  and doorbell checks, weighted round-robin, pause and resume, interrupt
+  coalescing, completion counters and performance counters.
+- Head prefetch and validation for every queue, with every rule of the error
+  table including the QPP permutation check, context capture of the live
+  tables, an 8-entry job table and two shadow slots.
+- AXI4 DMA master with one read ID per client, 32 outstanding read bursts,
+  buffer space reserved before issue, and response errors mapped to job errors.
+- Rate recovery from any redundancy version with repetition, filler and
+  null handling, the LTE parity-2 offset, HARQ store and combine with
+  saturation, HARQ write-back, and HARQ ordering across jobs.
+- Decoder core with up to 16 radix-4 SISO engines, Log-MAP or Max-Log-MAP per
+  job, P from 1 to S, QPP address units, banked extrinsic memory and
+  permutation networks, sliding windows, CRC and stability stops, iteration
+  counts, and lanes run in passes over the unfenced engines.
+
+## Measured results
+
+| figure | large | small | target | measured by |
+|---|---|---|---|---|
+| throughput, back-to-back K=6,144, HARQ combine, 6 iterations, 100-cycle memory with 25 % stalls | 2.325 bits/clock | 0.647 bits/clock | 2.2 / 0.6 | `make test` (top `throughput`) |
+| array idle per block boundary with the next block ready, mixed sequence | 1.1 cycles (mean) | 1.1 cycles (mean) | at most 64 | `make test` (top `reconfig`) |
+| half-iteration, K=6,144 | 221 cycles (P=16) | 797 cycles (P=4) | 222 / 798 | `make test` (`decoder_large`, `decoder_smoke_small`) |
+| fixed-point Log-MAP gap to double-precision Log-MAP at FER 1e-2 | 0.152 dB | same model | 0.25 dB | `make accuracy` |
+| Max-Log-MAP, scale 0.75, gap at FER 1e-2 | 0.232 dB | same model | 0.4 dB | `make accuracy` |
+| state metric loop slack, ASAP7 slow corner, 3,125 ps, after synthesis | +441 ps | same unit | 0 | `make synth-smu` |
+
+## Known issues
+
