@@ -57,11 +57,13 @@ def run_one(row, out):
     except subprocess.TimeoutExpired:
         return ident, "survived", f"wall-clock time-out in {test}, which is no kill"
     text = log.read_text(errors="replace")
-    results = re.search(r"^(PASS|FAIL) ", text, re.M)
-    if status != 0 and not results:
-        return ident, "broken", "does not build (or the test did not start)"
-    if re.search(r"^FAIL ", text, re.M) or status != 0:
+    if re.search(r"^FAIL |Assertion failed", text, re.M):
         return ident, "killed", f"killed by {test}"
+    if status != 0 and not re.search(r"^PASS ", text, re.M) and re.search(
+            r"%Error(-[A-Z]+)?: \S+\.sv:\d+:\d+:|error: ", text):
+        return ident, "broken", "does not build"
+    if status != 0:
+        return ident, "killed", f"killed by {test} (simulation stopped)"
     return ident, "survived", f"SURVIVED {test}"
 
 
@@ -72,13 +74,27 @@ def main():
     rows = [r for r in rows if not units or r[1] in units]
     out.mkdir(parents=True, exist_ok=True)
     jobs = int(os.environ.get("MUTANT_JOBS", "2"))
-    counts = {"killed": 0, "survived": 0, "broken": 0, "gone": 0}
+    waiver_file = table.parent / "waivers.tsv"
+    waivers = {}
+    if waiver_file.exists():
+        for entry in waiver_file.read_text().splitlines():
+            if entry and not entry.startswith("#"):
+                key, reason = entry.split("\t", 1)
+                waivers[key] = reason
+    if len(waivers) > 2:
+        print(f"mutants: {len(waivers)} waivers, at most two are allowed")
+        return 1
+    counts = {"killed": 0, "survived": 0, "broken": 0, "gone": 0, "waived": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for ident, verdict, text in pool.map(lambda r: run_one(r, out), rows):
+            if verdict == "survived" and ident in waivers:
+                verdict = "waived"
+                text = f"{text}, waived: {waivers[ident]}"
             counts[verdict] += 1
             print(f"{ident}: {text}", flush=True)
     print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
-          f"{counts['broken']} not built, {counts['gone']} with their line gone")
+          f"{counts['waived']} waived as equivalent, {counts['broken']} not built, "
+          f"{counts['gone']} with their line gone")
     return 0 if counts["survived"] == 0 else 1
 
 
