@@ -6,7 +6,8 @@ and read only the requirements and the plan. A second reading of the plan
 against the requirements found four more cases (S1 to S4). Each row gives the
 failing case, its severity, the fix now in the design, and the test or run
 that covers it. The status column says whether that test exists and passes
-in the current tree; "open" means it does not yet.
+in the current tree; "open" means it does not yet, and says why. Every row
+that is open is also a known issue in the README.
 
 .. list-table::
    :header-rows: 1
@@ -26,8 +27,10 @@ in the current tree; "open" means it does not yet.
      - Iteration control keeps a retiring context (K, P, polynomial, store
        buffer, iteration count) for the final CRC, verdict and output. The CRC
        unit and the two store buffers change hands by interlock.
-     - top ``decode_retire_overlap``
-     - open
+     - decoder smoke bench ``retire_overlap``: K=6,144 with poly1 and
+       it_max 2, then K=6,136 (P=13 in the large build) with poly2, K=40 and
+       K=1,024, each block's final CRC and output overlapping the next commit
+     - covered, passes
    * - R2
      - With P=16 lane b+1 overwrote the boundary beta at (b+1)·384 in window
        slot 1 while lane b read it in slot 12, so results depended on the
@@ -36,8 +39,8 @@ in the current tree; "open" means it does not yet.
      - Lane-boundary alphas and betas are latched at every half-iteration
        start. Every boundary value comes from the previous iteration, and is
        zero in the first.
-     - unit ``decoder`` cases K=64 to 120 and K=6,144
-     - open
+     - decoder bench, K=64 to 120 (one window per lane) and K=6,144 (12 windows per lane), every extrinsic half-iteration
+     - covered, passes
    * - R3
      - K=6,120 gives P=15. With bank (f + floor(f/S)) mod S consecutive rows
        of a sub-block shared a bank, so the fill took about 2,655 cycles and
@@ -45,24 +48,24 @@ in the current tree; "open" means it does not yet.
      - serious
      - Layout bank (r + b) mod S, word floor(r/S)·P + b. Every row of all
        lanes and any S consecutive rows of one sub-block are conflict-free.
-     - unit ``qpp`` layout check for every P; rate recovery fill counts
-     - open
+     - ``qpp`` bench layout checks for every P in both builds; ``rr`` bench fill counts (K=6,120 at 0.93 and K=4,600 at 0.72 of K=6,144)
+     - covered, passes
    * - R4
      - An encode head fetched while the encoder was busy blocked the next
        decode fetch.
      - serious
      - Every queue's head is prefetched and validated, and a queue is
        eligible only when the pipeline its head needs has room.
-     - top ``mixed_queues``
-     - open
+     - top ``queues`` (decode queues only)
+     - open: the encoder is not built, so an encode head completes as INVALID and the mixed case cannot run
    * - R5
      - K=6,136, f1=1, f2=2 passed the parity checks but π reached only 1,680
        positions.
      - serious
      - Validation requires gcd(f1, K) = 1 and every prime factor of K to
        divide f2.
-     - top ``validation``
-     - open
+     - top ``validation`` and ``validation_qpp``; ``ctx`` bench ``qpp_pairs`` including K=6,136, f1=1, f2=2
+     - covered, passes
    * - R6
      - A reset in mid-burst with an unreset memory side would let stale beats
        complete old bursts.
@@ -70,7 +73,7 @@ in the current tree; "open" means it does not yet.
      - ``rst_n`` is the AXI ARESETn and the memory side resets with it. A
        quiescent status bit lets software drain first.
      - top ``reset_traffic``
-     - open
+     - covered, passes
    * - R7
      - The same job before and after a fence ran with P=16 and P=12 and gave
        different results.
@@ -79,24 +82,24 @@ in the current tree; "open" means it does not yet.
        unfenced engines. A fence applies at a half-iteration boundary and is
        acknowledged when the engines are idle. Fencing every engine is
        refused.
-     - unit ``decoder`` fence cases; top ``fence``
-     - open
+     - decoder bench fence cases; top ``fence_decode``; decoder checker (no work to an acknowledged engine)
+     - covered, passes
    * - R8
      - Software moved a disabled queue's completion ring while jobs were in
        flight, and their completions landed outside the new ring.
      - serious
      - Ring base and size writes are accepted only while the queue is
        drained.
-     - top ``regs_ring_move``
-     - open
+     - top ``reg_ring_move``
+     - open: the refusal is built, but the test fails at its flush step because flush is not built
    * - R9
      - A flush with one free completion slot and nine visible descriptors had
        nowhere to write its completions and blocked every queue.
      - serious
      - FLUSHED completions take slots one at a time. Flush busy is visible
        and resume waits for it.
-     - top ``flush`` (flush is not built yet)
-     - open
+     - top ``flush`` and ``flush_paused``
+     - open: flush is not built; ``flush_paused`` fails and ``flush`` passes only because the testbench accepts a normal completion for a flushed job
    * - R10
      - The sequence 6,144, 40, 40, 6,144 idled the array about 800 cycles
        because the second long block could not load early.
@@ -104,44 +107,44 @@ in the current tree; "open" means it does not yet.
      - Job table of 8 decode jobs, two shadow slots, and a code block pool
        allocated by block size. Idle cycles are counted with the next block
        ready and not ready.
-     - top ``reconfig``
-     - open
+     - top ``reconfig`` (mean idle per boundary; no per-boundary maximum yet)
+     - covered, passes
    * - R11
      - A literal two-level Log-MAP tree in the one-cycle ACS loop put about
        five carry chains in series, 3.9 to 4.9 ns against 3,125 ps.
      - serious
      - The same tree is computed from the six pairwise differences in
        parallel, with gamma differences from the branch metric unit.
-     - ``make synth-smu``
-     - open
+     - ``make synth-smu``: +441 ps register-to-register after synthesis
+     - covered, met
    * - R12
      - With Ls+La up to 160 and Lp up to 32, the radix-4 candidate spread
        reached 576 and the modulo compare could pick the wrong winner.
      - minor
      - The a-priori sum is clamped to ±63 and the tail LLRs to ±15, which
        keeps every compare below 512 (bound in the architecture document).
-     - unit ``siso`` saturated cases; unit ``decoder`` saturated case
-     - open
+     - ``siso`` bench saturated scenarios; decoder bench saturated case
+     - covered, passes
    * - R13
      - A job with Ncb = 12,000 after one with Ncb = Kw kept the first job's
        values beyond Ncb.
      - minor
      - Positions at or beyond Ncb hold zero.
-     - unit ``rr`` short Ncb after full Ncb
-     - open
+     - ``rr`` bench, short Ncb after a full one
+     - covered, passes
    * - R14
      - A job accepted between two column permutation writes captured a table
        that was no permutation.
      - minor
      - Staging registers and one APPLY write, which checks the permutation.
-     - top ``regs_tables``
-     - open
+     - top ``reg_tables``
+     - covered, passes
    * - R15
      - An abort after 300 of 579 HARQ-out beats, with harq_in equal to
        harq_out, left a half-combined buffer that software could not detect.
      - minor
      - The completion flags a partly written HARQ buffer.
-     - top ``abort_harq`` (abort is not built yet)
+     - not yet (abort is not built); ``harq_partial`` for DMA errors is checked in the ``rr`` bench
      - open
    * - R16
      - A completely full ring read as empty, and a doorbell past the consumer
@@ -149,8 +152,8 @@ in the current tree; "open" means it does not yet.
      - minor
      - Indices carry a wrap bit. A doorbell beyond the ring or past the
        consumer is refused with PSLVERR.
-     - top ``regs_doorbell``
-     - open
+     - top ``reg_doorbell``
+     - covered, passes
    * - S1
      - The plan used one row-column interleaver for all three streams, but
        LTE shifts the parity-2 stream by one position. Every parity-2 LLR
@@ -160,29 +163,29 @@ in the current tree; "open" means it does not yet.
        deinterleaver and the model. The deinterleave pass keeps column 31 of
        the previous row. The model is checked against hand-derived LTE
        positions.
-     - model self-check ``lte_v2_offset``; unit ``rr``
-     - open
+     - model self-check of hand-derived LTE positions (for K=6,144, v2 position 193 carries y2(17)); ``rr`` bench; every top-level decode test
+     - covered for rate recovery and the model, passes; the encoder is not built
    * - S2
      - Job B combined with harq_in equal to job A's harq_out could read the
        old buffer, because A's writes had no response yet.
      - serious
      - HARQ-in reads wait for the write responses of every earlier HARQ-out.
        The interface specification states the order.
-     - unit ``rr`` chained HARQ case; top ``harq_chain``
-     - open
+     - ``rr`` bench HARQ chain with writes visible only at their response; top ``decode_harq``
+     - covered, passes
    * - S3
      - A head prefetched before a ring move survived it and ran from the old
        ring.
      - serious
      - Drained also requires SQ_HEAD = SQ_TAIL, no held head and no
        descriptor read outstanding.
-     - top ``regs_ring_move``
-     - open
+     - top ``reg_ring_move``
+     - open: the drained rule is built, but flush, which must drop a held head, is not, and the test fails
    * - S4
      - K=6,104 (P=14) needs word 195 of an extrinsic bank of 192 words, 6,272
        hard-decision bits, and K=6,040 needs 20 boundary words a bank.
      - serious
      - Extrinsic banks and code block regions of 196 words, a hard-decision
        store of 196 chunks, boundary banks of 20 words.
-     - unit ``decoder`` K=6,104 and K=6,040
-     - open
+     - decoder bench K=6,104 (P=14) and K=6,040 (P=10)
+     - covered, passes

@@ -41,6 +41,7 @@ build: $(OUT)/Vmct_decoder_tb_top
 
 $(OUT)/Vmct_decoder_tb_top: $(SOURCES) $(wildcard $(RTL)/*.sv) $(BENCH)/decoder_bench.cpp \
 		$(MODEL_SOURCES) $(MODEL)/mct_model.h
+	mkdir -p $(OUT)
 	verilator $(VERILATOR_FLAGS) --Mdir $(OUT) --top-module mct_decoder_tb_top \
 		$(SOURCES) $(BENCH)/decoder_bench.cpp $(MODEL_SOURCES)
 

@@ -104,3 +104,36 @@ provides.
 
 ## Known issues
 
+Each line is a feature not yet built, a failing test that stays in the
+suites, a missed target or a weakness found so far.
+
+- The encoder and rate matcher are not built. A valid encode descriptor
+  completes with status INVALID and reason OP, and the top-level `encode` test
+  fails in both builds (listed in `dv/known_failures.txt`).
+- Flush and abort are not built. Q_CMD writes are accepted and change nothing,
+  so the top-level `flush_paused` and `reg_ring_move` tests fail in both builds
+  (listed in `dv/known_failures.txt`), and the design review rows R8, R9, R15
+  and S3 stay open. The `flush` test passes only because the testbench accepts
+  a normal completion for a job that a flush should have stopped.
+- Per-queue statistics beyond the completion and error counters, and power
+  gating of fenced engines, are not built.
+- The mixed encode and decode queue case of design review row R4 cannot run
+  until the encoder exists.
+- Only power-of-two engine counts (2, 4, 8, 16) elaborate.
+- Completions retire in acceptance order across all queues, so an error
+  completion of one queue can wait behind a long decode of another.
+- The queue manager accepts at most one descriptor every six cycles.
+- The reconfiguration test checks the mean idle time per block boundary, not
+  the largest single gap.
+- The top-level `queues` test checks weighted shares only within ±0.12.
+- Only `mct_smu` has been synthesized and timed. The QPP address unit misses
+  3,125 ps after synthesis before placement buffering (worst register to
+  register −2,338 ps, caused by one high-fanout net of block constants), and
+  no other unit, the whole design, layout or the gate-level test has been run.
+- Coverage, formal proofs and the gate-level test are not run yet.
+- Two mutants survive as equivalent and are waived with their reasons in
+  `dv/mutants/waivers.tsv`; no survivor was proved equivalent with eqy.
+- CI takes about 25 minutes on eight cores, against an aim of ten minutes on
+  two, mostly in Verilator builds of the large top level and decoder.
+- The accuracy run (`make accuracy`) takes about 23 minutes and is not part of
+  CI.
