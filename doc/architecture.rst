@@ -544,12 +544,18 @@ with ``out_valid`` two cycles later, held until the next result.
 ``cmd_load`` with ``load_state``, ``cmd_forward`` (t + 2) and
 ``cmd_backward`` (t - 2), one per cycle. The configuration is ``cfg_k``,
 ``cfg_p``, ``cfg_m``, ``cfg_seed`` and ``cfg_interleave``. Each command moves
-two steps. Besides δ(t) the unit holds δ(t+1), δ(t-1) and δ(t-2), each moving
-by 4·f2 mod K per command, so every register takes one modular add a cycle and
+two steps. Besides δ(t) the unit holds δ(t+2), δ(t+1), δ(t-1) and δ(t-2), each moving by
+4·f2 mod K per command, so every register takes one modular add a cycle and
 forward and backward commands may follow each other in any order without a
-load. The unit registers its block constants (4·f2 mod K, multiples of P,
-2·c(b)) from the configuration, so a forward, backward or load command must not
-come in the first cycle of a new configuration. ``cmd_init`` may.
+load. The odd step t+1 is held in registers of its own next to the even
+state, so every output comes from a flop. A forward command moves it by
+δ(t+1) + δ(t+2), and a backward command sets it to the even state minus
+δ(t-1). Without a command the odd registers reload one step past the held
+state, so they follow a configuration change one cycle late. The unit
+registers its block constants (4·f2 mod K, the multiples of P once per group
+of four lanes, c(b) and 2·c(b)) from the configuration, so a forward, backward
+or load command must not come in the first cycle of a new configuration.
+``cmd_init`` may, and the outputs are valid from the cycle after it.
 
 **Networks and RAM wrappers.** ``mct_perm_net`` is a registered N-by-N
 crossbar with a select width parameter ``SelW``. In gather mode output i takes

@@ -2,9 +2,9 @@
 //
 // We track pi(bM + t) as a quotient per lane and a remainder shared by all
 // lanes, and move two trellis steps per command, forward or backward. The odd
-// step of the pair is derived combinationally from the registered even step.
-// To keep one modular add per register per cycle we also hold the increments
-// of steps t-2 to t+1, each of which moves by 4*f2 mod K per command.
+// step of the pair sits in registers of its own, stepped in parallel with the
+// even step, so every output comes straight from a flop. To keep one modular
+// add per register per cycle we also hold the increments of steps t-2 to t+2.
 module mct_qpp_agu
   import mct_pkg::*;
 #(
@@ -34,21 +34,46 @@ module mct_qpp_agu
 
   localparam int unsigned SumW = KW + 2;
   localparam int unsigned QSumW = SisoIdW + 3;
+  localparam int unsigned GroupLanes = 4;
+  localparam int unsigned Groups = (Lanes + GroupLanes - 1) / GroupLanes;
 
   typedef struct packed {
     logic [SisoIdW-1:0] q;
     logic [KW-1:0] r;
   } qpp_value_t;
 
+  typedef struct packed {
+    logic [QSumW-1:0] p4;
+    logic [QSumW-1:0] p3;
+    logic [QSumW-1:0] p2;
+    logic [QSumW-1:0] p1;
+  } p_multiples_t;
+
   // Modular helpers on quotient and remainder pairs
+  function automatic p_multiples_t multiples_of(input logic [LaneCountW-1:0] p);
+    p_multiples_t multiples;
+    multiples.p1 = QSumW'(p);
+    multiples.p2 = QSumW'({p, 1'b0});
+    multiples.p3 = QSumW'({p, 1'b0}) + QSumW'(p);
+    multiples.p4 = QSumW'({p, 2'b00});
+    return multiples;
+  endfunction
+
+  // The last multiple at or below the value wins, and the borrow of each
+  // difference doubles as its compare. Sums that stay under 3P or 4P try only
+  // the lower multiples.
   function automatic logic [SisoIdW-1:0] reduce_p(
-      input logic [QSumW-1:0] value, input logic [QSumW-1:0] p1, input logic [QSumW-1:0] p2,
-      input logic [QSumW-1:0] p3, input logic [QSumW-1:0] p4);
-    if (value >= p4) return SisoIdW'(value - p4);
-    else if (value >= p3) return SisoIdW'(value - p3);
-    else if (value >= p2) return SisoIdW'(value - p2);
-    else if (value >= p1) return SisoIdW'(value - p1);
-    else return SisoIdW'(value);
+      input logic [QSumW-1:0] value, input p_multiples_t multiples, input int unsigned highest);
+    logic [3:0][QSumW-1:0] limits;
+    logic [QSumW:0] diff;
+    logic [SisoIdW-1:0] result;
+    limits = {multiples.p4, multiples.p3, multiples.p2, multiples.p1};
+    result = SisoIdW'(value);
+    for (int k = 0; k < 4; k++) begin
+      diff = {1'b0, value} - {1'b0, limits[k]};
+      if (k < int'(highest) && !diff[QSumW]) result = SisoIdW'(diff);
+    end
+    return result;
   endfunction
 
   function automatic qpp_value_t add_value(input qpp_value_t a, input qpp_value_t b,
@@ -62,6 +87,26 @@ module mct_qpp_agu
     sum.r = carry ? KW'(r - {1'b0, m}) : KW'(r);
     q = (SisoIdW + 2)'(a.q) + (SisoIdW + 2)'(b.q) + (SisoIdW + 2)'(carry);
     sum.q = (q >= (SisoIdW + 2)'(p)) ? SisoIdW'(q - (SisoIdW + 2)'(p)) : SisoIdW'(q);
+    return sum;
+  endfunction
+
+  function automatic qpp_value_t add_twice(input qpp_value_t a, input qpp_value_t b,
+                                           input logic [KW-1:0] m, input p_multiples_t multiples);
+    qpp_value_t sum;
+    logic [SumW-1:0] r;
+    logic [QSumW-1:0] q;
+    r = SumW'(a.r) + SumW'({b.r, 1'b0});
+    q = QSumW'(a.q) + QSumW'({b.q, 1'b0});
+    if (r >= SumW'({m, 1'b0})) begin
+      sum.r = KW'(r - SumW'({m, 1'b0}));
+      q = q + QSumW'(2);
+    end else if (r >= SumW'(m)) begin
+      sum.r = KW'(r - SumW'(m));
+      q = q + QSumW'(1);
+    end else begin
+      sum.r = KW'(r);
+    end
+    sum.q = reduce_p(q, multiples, 2);
     return sum;
   endfunction
 
@@ -80,6 +125,7 @@ module mct_qpp_agu
   // Seeds, or the identity in natural order
   qpp_value_t seed_delta;
   qpp_value_t seed_second;
+  p_multiples_t cfg_multiples;
   logic [Lanes-1:0][SisoIdW-1:0] seed_lane_q;
   logic [Lanes-1:0][SisoIdW-1:0] seed_lane_c;
 
@@ -94,53 +140,91 @@ module mct_qpp_agu
     seed_second.r = cfg_interleave ? cfg_seed.second_r : '0;
   end
 
+  assign cfg_multiples = multiples_of(cfg_p);
+
   // Block constants, refreshed every cycle
   // They trail the configuration by one cycle, so a new configuration must not
   // meet a forward, backward or load command in its first cycle.
   qpp_value_t quad_q;
-  logic [QSumW-1:0] p1_q;
-  logic [QSumW-1:0] p2_q;
-  logic [QSumW-1:0] p3_q;
-  logic [QSumW-1:0] p4_q;
+  p_multiples_t [Groups-1:0] group_multiples_q;
+  logic [Lanes-1:0][SisoIdW-1:0] lane_c_q;
   logic [Lanes-1:0][SisoIdW-1:0] lane_c2_q;
 
   always_ff @(posedge clk) begin
     quad_q <= add_value(seed_second, seed_second, cfg_m, cfg_p);
-    p1_q   <= QSumW'(cfg_p);
-    p2_q   <= QSumW'({cfg_p, 1'b0});
-    p3_q   <= QSumW'({cfg_p, 1'b0}) + QSumW'(cfg_p);
-    p4_q   <= QSumW'({cfg_p, 2'b00});
     for (int lane = 0; lane < Lanes; lane++) begin
-      lane_c2_q[lane] <=
-          reduce_p(QSumW'({seed_lane_c[lane], 1'b0}), QSumW'(cfg_p), QSumW'({cfg_p, 1'b0}), '1, '1);
+      lane_c_q[lane]  <= seed_lane_c[lane];
+      lane_c2_q[lane] <= reduce_p(QSumW'({seed_lane_c[lane], 1'b0}), cfg_multiples, 2);
     end
   end
 
-  // Registered state and increments of steps t+1, t-1 and t-2
+  // Every group of lanes gets its own copy of the multiples of P to cut the
+  // fanout of each flop. The keep attribute stops synthesis from merging the
+  // copies back into one.
+  (* keep *)
+  always_ff @(posedge clk) begin
+    for (int group = 0; group < Groups; group++) begin
+      group_multiples_q[group] <= cfg_multiples;
+    end
+  end
+
+  // Registered state, odd step and increments of steps t+2 to t-2
   qpp_state_t state_q;
+  logic [KW-1:0] odd_rem_q;
+  logic [Lanes-1:0][SisoIdW-1:0] odd_sub_q;
   qpp_value_t delta;
   qpp_value_t delta_next_q;
+  qpp_value_t delta_next2_q;
   qpp_value_t delta_prev_q;
   qpp_value_t delta_prev2_q;
 
   assign delta.q = state_q.delta_q;
   assign delta.r = state_q.delta_r;
 
-  // Odd step of the pair
-  logic [KW:0] odd_sum;
-  logic odd_carry;
-  logic [KW-1:0] odd_rem;
+  // Start of a block or a window
+  logic start;
+  qpp_state_t start_state;
+  qpp_value_t start_delta;
 
-  assign odd_sum   = {1'b0, state_q.rem} + {1'b0, delta.r};
-  assign odd_carry = (odd_sum >= {1'b0, cfg_m});
-  assign odd_rem   = odd_carry ? KW'(odd_sum - {1'b0, cfg_m}) : KW'(odd_sum);
-  assign row_even  = RowW'(state_q.rem >> 1);
-  assign row_odd   = RowW'(odd_rem >> 1);
+  assign start = cmd_init || cmd_load;
+  assign start_delta = cmd_init ? seed_delta : {load_state.delta_q, load_state.delta_r};
 
-  // Two steps forward
+  always_comb begin
+    start_state = load_state;
+    if (cmd_init) begin
+      start_state.step = '0;
+      start_state.rem = '0;
+      start_state.lane_q = '0;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        start_state.lane_q[lane] = seed_lane_q[lane];
+      end
+    end
+    start_state.delta_q = start_delta.q;
+    start_state.delta_r = start_delta.r;
+  end
+
+  // One step from the start or the held state
+  // This path uses the configuration of this cycle, because cmd_init may come
+  // in the first cycle of a new configuration.
+  logic [KW-1:0] one_base_rem;
+  qpp_value_t one_delta;
+  logic [KW:0] one_sum;
+  logic one_carry;
+  logic [KW-1:0] one_rem;
+
+  assign one_base_rem = start ? start_state.rem : state_q.rem;
+  assign one_delta = start ? start_delta : delta;
+  assign one_sum = {1'b0, one_base_rem} + {1'b0, one_delta.r};
+  assign one_carry = (one_sum >= {1'b0, cfg_m});
+  assign one_rem = one_carry ? KW'(one_sum - {1'b0, cfg_m}) : KW'(one_sum);
+
+  // Two steps forward, for the even and the odd step
   logic [SumW-1:0] fwd_sum;
   logic [1:0] fwd_wraps;
   logic [KW-1:0] fwd_rem;
+  logic [SumW-1:0] odd_fwd_sum;
+  logic [1:0] odd_fwd_wraps;
+  logic [KW-1:0] odd_fwd_rem;
 
   always_comb begin
     fwd_sum = SumW'(state_q.rem) + SumW'(delta.r) + SumW'(delta_next_q.r);
@@ -156,10 +240,26 @@ module mct_qpp_agu
     end
   end
 
-  // Two steps backward
+  always_comb begin
+    odd_fwd_sum = SumW'(odd_rem_q) + SumW'(delta_next_q.r) + SumW'(delta_next2_q.r);
+    if (odd_fwd_sum >= SumW'({cfg_m, 1'b0})) begin
+      odd_fwd_wraps = 2'd2;
+      odd_fwd_rem   = KW'(odd_fwd_sum - SumW'({cfg_m, 1'b0}));
+    end else if (odd_fwd_sum >= SumW'(cfg_m)) begin
+      odd_fwd_wraps = 2'd1;
+      odd_fwd_rem   = KW'(odd_fwd_sum - SumW'(cfg_m));
+    end else begin
+      odd_fwd_wraps = 2'd0;
+      odd_fwd_rem   = KW'(odd_fwd_sum);
+    end
+  end
+
+  // Two steps backward, and one step back for the odd step
   logic [SumW-1:0] bwd_sum;
   logic [1:0] bwd_borrows;
   logic [KW-1:0] bwd_rem;
+  logic odd_bwd_borrow;
+  logic [KW-1:0] odd_bwd_rem;
 
   always_comb begin
     bwd_sum = SumW'(state_q.rem) + SumW'({cfg_m, 1'b0}) - SumW'(delta_prev_q.r) -
@@ -176,72 +276,89 @@ module mct_qpp_agu
     end
   end
 
+  assign odd_bwd_borrow = (state_q.rem < delta_prev_q.r);
+  assign odd_bwd_rem = odd_bwd_borrow ? state_q.rem + cfg_m - delta_prev_q.r :
+      state_q.rem - delta_prev_q.r;
+
   // Lane quotients
   // The carries arrive late from the remainder adders, so we reduce every
   // carry value in advance and let the carry pick the result.
+  logic [Lanes-1:0][SisoIdW-1:0] one_sub;
   logic [Lanes-1:0][SisoIdW-1:0] fwd_lane_q;
   logic [Lanes-1:0][SisoIdW-1:0] bwd_lane_q;
+  logic [Lanes-1:0][SisoIdW-1:0] odd_fwd_sub;
+  logic [Lanes-1:0][SisoIdW-1:0] odd_bwd_sub;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    logic [QSumW-1:0] odd_base;
+    p_multiples_t multiples;
+    logic [SisoIdW-1:0] one_base_q;
+    logic [QSumW-1:0] one_base;
     logic [QSumW-1:0] fwd_base;
     logic [QSumW-1:0] bwd_base;
-    logic [1:0][SisoIdW-1:0] odd_options;
+    logic [QSumW-1:0] odd_fwd_base;
+    logic [QSumW-1:0] odd_bwd_base;
+    logic [1:0][SisoIdW-1:0] one_options;
     logic [2:0][SisoIdW-1:0] fwd_options;
     logic [2:0][SisoIdW-1:0] bwd_options;
+    logic [2:0][SisoIdW-1:0] odd_fwd_options;
+    logic [1:0][SisoIdW-1:0] odd_bwd_options;
 
-    assign odd_base = QSumW'(state_q.lane_q[lane]) + QSumW'(delta.q) + QSumW'(seed_lane_c[lane]);
+    assign multiples = group_multiples_q[lane/GroupLanes];
+
+    assign one_base_q = start ? start_state.lane_q[lane] : state_q.lane_q[lane];
+    assign one_base = QSumW'(one_base_q) + QSumW'(one_delta.q) + QSumW'(seed_lane_c[lane]);
     assign fwd_base = QSumW'(state_q.lane_q[lane]) + QSumW'(delta.q) + QSumW'(delta_next_q.q) +
         QSumW'(lane_c2_q[lane]);
-    assign bwd_base = QSumW'(state_q.lane_q[lane]) + p4_q - QSumW'(delta_prev_q.q) -
+    assign bwd_base = QSumW'(state_q.lane_q[lane]) + multiples.p4 - QSumW'(delta_prev_q.q) -
         QSumW'(delta_prev2_q.q) - QSumW'(lane_c2_q[lane]);
+    assign odd_fwd_base = QSumW'(odd_sub_q[lane]) + QSumW'(delta_next_q.q) +
+        QSumW'(delta_next2_q.q) + QSumW'(lane_c2_q[lane]);
+    assign odd_bwd_base = QSumW'(state_q.lane_q[lane]) + multiples.p2 -
+        QSumW'(delta_prev_q.q) - QSumW'(lane_c_q[lane]);
 
     for (genvar carry = 0; carry < 3; carry++) begin : g_carry
-      if (carry < 2) begin : g_odd
-        assign odd_options[carry] = reduce_p(odd_base + QSumW'(carry), p1_q, p2_q, p3_q, p4_q);
+      if (carry < 2) begin : g_single
+        assign one_options[carry] = reduce_p(one_base + QSumW'(carry), cfg_multiples, 4);
+        assign odd_bwd_options[carry] = reduce_p(odd_bwd_base - QSumW'(carry), multiples, 2);
       end
-      assign fwd_options[carry] = reduce_p(fwd_base + QSumW'(carry), p1_q, p2_q, p3_q, p4_q);
-      assign bwd_options[carry] = reduce_p(bwd_base - QSumW'(carry), p1_q, p2_q, p3_q, p4_q);
+      assign fwd_options[carry] = reduce_p(fwd_base + QSumW'(carry), multiples, 4);
+      assign bwd_options[carry] = reduce_p(bwd_base - QSumW'(carry), multiples, 4);
+      assign odd_fwd_options[carry] = reduce_p(odd_fwd_base + QSumW'(carry), multiples, 3);
     end
 
-    assign sub_even[lane] = state_q.lane_q[lane];
-    assign sub_odd[lane] = odd_options[odd_carry];
+    assign one_sub[lane] = one_options[one_carry];
     assign fwd_lane_q[lane] = fwd_options[fwd_wraps];
     assign bwd_lane_q[lane] = bwd_options[bwd_borrows];
+    assign odd_fwd_sub[lane] = odd_fwd_options[odd_fwd_wraps];
+    assign odd_bwd_sub[lane] = odd_bwd_options[odd_bwd_borrow];
   end
 
   // Command select
   qpp_state_t state_d;
-  qpp_value_t start_delta;
   qpp_value_t fwd_delta;
   qpp_value_t delta_next_d;
+  qpp_value_t delta_next2_d;
   qpp_value_t delta_prev_d;
   qpp_value_t delta_prev2_d;
+  logic [KW-1:0] odd_rem_d;
+  logic [Lanes-1:0][SisoIdW-1:0] odd_sub_d;
   logic state_en;
 
-  assign state_en = cmd_init || cmd_load || cmd_forward || cmd_backward;
-  assign start_delta = cmd_init ? seed_delta : {load_state.delta_q, load_state.delta_r};
+  assign state_en  = start || cmd_forward || cmd_backward;
   assign fwd_delta = add_value(delta, quad_q, cfg_m, cfg_p);
 
   always_comb begin
     state_d = state_q;
     delta_next_d = delta_next_q;
+    delta_next2_d = delta_next2_q;
     delta_prev_d = delta_prev_q;
     delta_prev2_d = delta_prev2_q;
-    if (cmd_init || cmd_load) begin
-      if (cmd_init) begin
-        state_d.step = '0;
-        state_d.rem = '0;
-        state_d.lane_q = '0;
-        for (int lane = 0; lane < Lanes; lane++) begin
-          state_d.lane_q[lane] = seed_lane_q[lane];
-        end
-      end else begin
-        state_d = load_state;
-      end
-      state_d.delta_q = start_delta.q;
-      state_d.delta_r = start_delta.r;
+    odd_rem_d = one_rem;
+    odd_sub_d = one_sub;
+    if (start) begin
+      state_d = start_state;
       delta_next_d = add_value(start_delta, seed_second, cfg_m, cfg_p);
+      delta_next2_d = add_twice(start_delta, seed_second, cfg_m, cfg_multiples);
       delta_prev_d = sub_value(start_delta, seed_second, cfg_m, cfg_p);
       delta_prev2_d = sub_value(start_delta, quad_q, cfg_m, cfg_p);
     end else if (cmd_forward) begin
@@ -251,8 +368,11 @@ module mct_qpp_agu
       state_d.delta_q = fwd_delta.q;
       state_d.delta_r = fwd_delta.r;
       delta_next_d = add_value(delta_next_q, quad_q, cfg_m, cfg_p);
+      delta_next2_d = add_value(delta_next2_q, quad_q, cfg_m, cfg_p);
       delta_prev_d = delta_next_q;
       delta_prev2_d = delta;
+      odd_rem_d = odd_fwd_rem;
+      odd_sub_d = odd_fwd_sub;
     end else if (cmd_backward) begin
       state_d.step = state_q.step - KW'(2);
       state_d.rem = bwd_rem;
@@ -260,8 +380,11 @@ module mct_qpp_agu
       state_d.delta_q = delta_prev2_q.q;
       state_d.delta_r = delta_prev2_q.r;
       delta_next_d = delta_prev_q;
+      delta_next2_d = delta;
       delta_prev_d = sub_value(delta_prev_q, quad_q, cfg_m, cfg_p);
       delta_prev2_d = sub_value(delta_prev2_q, quad_q, cfg_m, cfg_p);
+      odd_rem_d = odd_bwd_rem;
+      odd_sub_d = odd_bwd_sub;
     end
   end
 
@@ -276,11 +399,23 @@ module mct_qpp_agu
   always_ff @(posedge clk) begin
     if (state_en) begin
       delta_next_q  <= delta_next_d;
+      delta_next2_q <= delta_next2_d;
       delta_prev_q  <= delta_prev_d;
       delta_prev2_q <= delta_prev2_d;
     end
   end
 
-  assign state = state_q;
+  // The odd step loads every cycle, so without a command it follows the
+  // configuration one cycle late, like the block constants.
+  always_ff @(posedge clk) begin
+    odd_rem_q <= odd_rem_d;
+    odd_sub_q <= odd_sub_d;
+  end
+
+  assign state    = state_q;
+  assign row_even = RowW'(state_q.rem >> 1);
+  assign row_odd  = RowW'(odd_rem_q >> 1);
+  assign sub_even = state_q.lane_q[Lanes-1:0];
+  assign sub_odd  = odd_sub_q;
 
 endmodule

@@ -4,21 +4,23 @@ module mct_qpp_agu_checker
 #(
     parameter int unsigned Lanes = SisoMax
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic       [        KW-1:0] cfg_k,
-    input logic       [LaneCountW-1:0] cfg_p,
-    input logic       [        KW-1:0] cfg_m,
-    input qpp_seed_t                   cfg_seed,
-    input logic                        cfg_interleave,
-    input logic                        cmd_init,
-    input logic                        cmd_load,
-    input logic                        cmd_forward,
-    input logic                        cmd_backward,
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic       [        KW-1:0]              cfg_k,
+    input logic       [LaneCountW-1:0]              cfg_p,
+    input logic       [        KW-1:0]              cfg_m,
+    input qpp_seed_t                                cfg_seed,
+    input logic                                     cfg_interleave,
+    input logic                                     cmd_init,
+    input logic                                     cmd_load,
+    input logic                                     cmd_forward,
+    input logic                                     cmd_backward,
     // The step count is not checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input qpp_state_t                  state_q
+    input qpp_state_t                               state_q,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic       [      RowW-1:0]              row_odd,
+    input logic       [     Lanes-1:0][SisoIdW-1:0] sub_odd
 );
 
   logic checks_on;
@@ -56,6 +58,40 @@ module mct_qpp_agu_checker
       end
     end
   end
+
+  // Odd step, one plain step ahead of the even step
+  // The odd registers follow the configuration one cycle late, so we check them
+  // only while the configuration holds and the state is in range.
+  logic odd_checkable;
+  logic odd_match;
+  int   odd_sum;
+
+  always_comb begin
+    odd_checkable = (cfg_p >= 1) && (int'(cfg_p) <= Lanes) && (cfg_m != 0) &&
+        (state_q.rem < cfg_m) && (state_q.delta_r < cfg_m) &&
+        (int'(state_q.delta_q) < int'(cfg_p));
+    odd_sum = int'(state_q.rem) + int'(state_q.delta_r);
+    if (odd_sum >= int'(cfg_m)) odd_sum -= int'(cfg_m);
+    odd_match = (int'(row_odd) == odd_sum / 2);
+    for (int lane = 0; lane < Lanes; lane++) begin
+      automatic int odd_quotient = 0;
+      automatic int lane_c = cfg_interleave ? int'(cfg_seed.lane_c[lane]) : 0;
+      if (lane < int'(cfg_p)) begin
+        if (int'(state_q.lane_q[lane]) >= int'(cfg_p) || lane_c >= int'(cfg_p)) begin
+          odd_checkable = 1'b0;
+        end
+        odd_quotient = int'(state_q.lane_q[lane]) + int'(state_q.delta_q) + lane_c +
+            ((int'(state_q.rem) + int'(state_q.delta_r) >= int'(cfg_m)) ? 1 : 0);
+        while (odd_quotient >= int'(cfg_p)) odd_quotient -= int'(cfg_p);
+        if (int'(sub_odd[lane]) != odd_quotient) odd_match = 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!checks_on) $stable(
+      {cfg_p, cfg_m, cfg_seed, cfg_interleave}
+  ) && odd_checkable |-> odd_match)
+  else $error("address unit odd step does not follow the even step");
 
   assert property (@(posedge clk) disable iff (!checks_on) $onehot0(
       {cmd_init, cmd_load, cmd_forward, cmd_backward}

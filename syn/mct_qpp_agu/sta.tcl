@@ -1,4 +1,4 @@
-# Worst setup slack between flops and over every path, synthesized netlist
+# Worst setup slack between flops, at the ports and over every path
 set results $::env(RESULTS_DIR)
 
 foreach lib $::env(LIB_FILES) {
@@ -11,6 +11,13 @@ read_sdc $results/1_2_yosys.sdc
 puts "== register to register"
 report_checks -path_delay max -from [all_registers -clock_pins] \
   -to [all_registers -data_pins] -format full -digits 1
+
+puts "== inputs to registers"
+report_checks -path_delay max -from [all_inputs] -to [all_registers -data_pins] \
+  -format full -digits 1
+
+puts "== registers to outputs"
+report_checks -path_delay max -to [all_outputs] -format full -digits 1
 
 puts "== every path"
 report_checks -path_delay max -format end -digits 1

@@ -126,10 +126,11 @@ suites, a missed target or a weakness found so far.
 - The reconfiguration test checks the mean idle time per block boundary, not
   the largest single gap.
 - The top-level `queues` test checks weighted shares only within ±0.12.
-- Only `mct_smu` has been synthesized and timed. The QPP address unit misses
-  3,125 ps after synthesis before placement buffering (worst register to
-  register −2,338 ps, caused by one high-fanout net of block constants), and
-  no other unit, the whole design, layout or the gate-level test has been run.
+- Only `mct_smu` and `mct_qpp_agu` have been synthesized and timed, each on
+  its own and before placement (`make synth-smu`: +441 ps register to
+  register; `syn/mct_qpp_agu/run.sh`: +1,120 ps register to register and
+  +967 ps on every path). No other unit, the whole design, layout or the
+  gate-level test has been run.
 - Coverage, formal proofs and the gate-level test are not run yet.
 - Two mutants survive as equivalent and are waived with their reasons in
   `dv/mutants/waivers.tsv`; no survivor was proved equivalent with eqy.
