@@ -11,7 +11,7 @@ JOBS ?= 2
 RTL_SV := $(shell sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' rtl/mct_common.f)
 SVA_SV := $(wildcard rtl/sva/*.sv)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top elab mutants synth-smu accuracy clean
+.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top elab mutants synth-smu synth-qpp accuracy clean
 
 all: lint test elab
 
@@ -56,6 +56,9 @@ mutants:
 
 synth-smu:
 	syn/mct_smu/run.sh $(OUT)/synth_smu
+
+synth-qpp:
+	syn/mct_qpp_agu/run.sh $(OUT)/synth_qpp
 
 accuracy:
 	$(MAKE) -C dv/model accuracy

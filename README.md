@@ -101,6 +101,7 @@ provides.
 | fixed-point Log-MAP gap to double-precision Log-MAP at FER 1e-2 | 0.152 dB | same model | 0.25 dB | `make accuracy` |
 | Max-Log-MAP, scale 0.75, gap at FER 1e-2 | 0.232 dB | same model | 0.4 dB | `make accuracy` |
 | state metric loop slack, ASAP7 slow corner, 3,125 ps, after synthesis | +441 ps | same unit | 0 | `make synth-smu` |
+| QPP address unit worst slack, same conditions | +967 ps (every path) | not run | 0 | `make synth-qpp` |
 
 ## Known issues
 
@@ -128,7 +129,7 @@ suites, a missed target or a weakness found so far.
 - The top-level `queues` test checks weighted shares only within ±0.12.
 - Only `mct_smu` and `mct_qpp_agu` have been synthesized and timed, each on
   its own and before placement (`make synth-smu`: +441 ps register to
-  register; `syn/mct_qpp_agu/run.sh`: +1,120 ps register to register and
+  register; `make synth-qpp`: +1,120 ps register to register and
   +967 ps on every path). No other unit, the whole design, layout or the
   gate-level test has been run.
 - Coverage, formal proofs and the gate-level test are not run yet.
