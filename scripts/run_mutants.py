@@ -71,7 +71,7 @@ def main():
     table, out = Path(sys.argv[1]), Path(sys.argv[2])
     units = set(sys.argv[3:])
     rows = [r.split("\t") for r in table.read_text().splitlines() if r and not r.startswith("#")]
-    rows = [r for r in rows if not units or r[1] in units]
+    rows = [r for r in rows if not units or r[1] in units or r[0] in units]
     out.mkdir(parents=True, exist_ok=True)
     jobs = int(os.environ.get("MUTANT_JOBS", "2"))
     waiver_file = table.parent / "waivers.tsv"

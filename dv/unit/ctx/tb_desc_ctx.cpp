@@ -721,6 +721,20 @@ void test_reasons(Bench& bench, std::mt19937_64& rng) {
        [&](unsigned i) { return invalid_for(rng, reasons[i], 0x100 + i); });
 }
 
+// A HARQ address must be aligned only where the job uses it
+void test_harq_alignment(Bench& bench, std::mt19937_64& rng) {
+  fill(bench, rng, 72, [&](unsigned i) {
+    ctx_ref::Descriptor d = valid_decode(rng, random_k(rng), 0x600 + i);
+    d.harq = i % 3;
+    if ((i / 3) % 2) {
+      d.harq_in |= 8 << (rng() % 3);
+    } else {
+      d.harq_out |= 8 << (rng() % 3);
+    }
+    return d;
+  });
+}
+
 void test_qpp_pairs(Bench& bench, std::mt19937_64& rng) {
   // Valid pairs for random K, and pairs that break only the QPP rule where K allows it
   fill(bench, rng, 200, [&](unsigned i) {
@@ -835,6 +849,7 @@ int main(int argc, char** argv) {
   std::vector<std::pair<const char*, Test>> tests = {
       {"reasons", test_reasons},
       {"qpp_pairs", test_qpp_pairs},
+      {"harq_alignment", test_harq_alignment},
       {"random_words", test_random_words},
       {"every_k", test_every_k},
       {"fetch_errors", test_fetch_errors},

@@ -873,6 +873,15 @@ int main(int argc, char** argv) {
     run("dma_errors", {a, cases.make(512, 1600, 0, rr::kHarqStore), b, c, d});
   }
 
+  // A HARQ-out error on the last request of a repeating job, whose HARQ-out pass
+  // outlasts its hand-over to the deinterleave
+  {
+    auto a = cases.make(6144, 40000, 1, rr::kHarqStore);
+    const int hout_beats = (rr::kw_of(6144) + kBeatBytes - 1) / kBeatBytes;
+    a.errors.hout_request = (hout_beats + 15) / 16 - 1;
+    run("late_hout_error", {a, cases.make(1024, 3084, 0, rr::kHarqCombine)});
+  }
+
   // Random jobs
   {
     std::vector<JobSpec> jobs;
