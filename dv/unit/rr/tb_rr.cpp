@@ -143,6 +143,9 @@ class Bench {
   // With dma set, the memory behaves like the top level behind mct_axi_dma: one read data bus for
   // both clients, a buffer share per client, latency uniform from 0 to twice its mean and every channel
   // stalling
+  // Holds the HARQ-out request and data channels for a number of cycles
+  void hold_hout(int cycles) { hout_hold_ = cycles; }
+
   Bench(uint64_t seed, bool stalls, int latency, bool dma = false)
       : random_(seed), stalls_(stalls), latency_(latency), dma_(dma), memory_(kMemBytes, 0) {
     top_ = std::make_unique<Vmct_rate_recovery>(&context_);
@@ -394,7 +397,11 @@ class Bench {
                       top_->dma_rr_llr_data, top_->dma_rr_llr_last, top_->dma_rr_llr_resp, llr_port_);
     read_client_drive(hin_beats_, top_->dma_rr_hin_req_ready, top_->dma_rr_hin_valid,
                       top_->dma_rr_hin_data, top_->dma_rr_hin_last, top_->dma_rr_hin_resp, hin_port_);
-    if (dma_) {
+    if (hout_hold_ > 0) {
+      hout_hold_--;
+      top_->dma_rr_hout_req_ready = 0;
+      top_->dma_rr_hout_ready = 0;
+    } else if (dma_) {
       top_->dma_rr_hout_req_ready = random_.percent(100 - kDmaStall);
       top_->dma_rr_hout_ready = random_.percent(100 - kDmaStall);
     } else {
@@ -658,6 +665,7 @@ class Bench {
   }
 
   Random random_;
+  int hout_hold_ = 0;
   bool stalls_;
   int latency_;
   bool dma_;
@@ -880,6 +888,16 @@ int main(int argc, char** argv) {
     const int hout_beats = (rr::kw_of(6144) + kBeatBytes - 1) / kBeatBytes;
     a.errors.hout_request = (hout_beats + 15) / 16 - 1;
     run("late_hout_error", {a, cases.make(1024, 3084, 0, rr::kHarqCombine)});
+  }
+
+  // HARQ-out held back until the job has moved on to its deinterleave, then its
+  // first request fails
+  {
+    auto a = cases.make(40, 200, 0, rr::kHarqStore);
+    a.errors.hout_request = 0;
+    bench.hold_hout(4000);
+    run("held_hout_error", {a, cases.make(48, 160, 1, rr::kHarqNone)});
+    bench.hold_hout(0);
   }
 
   // Random jobs
