@@ -98,9 +98,22 @@ encode                encode jobs (the encoder is not built yet)
 
 The longer variants (``make -C dv/tb long``) run outside CI.
 
+Mutants
+-------
+
+Thirty one-line faults were drawn across the units with their own benches
+(``dv/mutants/mutants.tsv``): six in the SISO engine, four each in the register
+file, the DMA master, the context unit and rate recovery, six in the decoder
+core and two in the code block buffer, half of each share on control lines.
+``make mutants`` applies each one to a copy of the tree and runs the named
+suite. A slang failure counts as not built, and an assertion, a failing test
+or a stopped simulation counts as a kill. Two survivors are waived as
+equivalent with their reasons, and one (M27) is a known issue that still needs
+a test that reaches its path.
+
 Not run yet
 -----------
 
 Coverage, formal proofs and the gate-level test join once every unit runs at
-the top level, and none of them has been run. The mutant table is described
-in ``dv/mutants/README.rst``.
+the top level, and none of them has been run. Only the state metric engine
+and the QPP address unit have been synthesized and timed, each on its own.

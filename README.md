@@ -97,11 +97,20 @@ provides.
 |---|---|---|---|---|
 | throughput, back-to-back K=6,144, HARQ combine, 6 iterations, 100-cycle memory with 25 % stalls | 2.325 bits/clock | 0.647 bits/clock | 2.2 / 0.6 | `make test` (top `throughput`) |
 | array idle per block boundary with the next block ready, mixed sequence | 1.1 cycles (mean) | 1.1 cycles (mean) | at most 64 | `make test` (top `reconfig`) |
-| half-iteration, K=6,144 | 221 cycles (P=16) | 797 cycles (P=4) | 222 / 798 | `make test` (`decoder_large`, `decoder_smoke_small`) |
+| array idle per block boundary with the next block not yet loaded, same sequence | 158.5 cycles (mean) | 353.0 cycles (mean) | reported separately | `make test` (top `reconfig`) |
+| half-iteration, K=6,144, 6 iterations | 221.7 cycles (P=16) | 797.7 cycles (P=4) | 222 / 798 | `make test` (`decoder_smoke_large`, `decoder_smoke_small`) |
+| rate recovery, back-to-back K=6,144 combine jobs, 100-cycle memory with 25 % stalls | 1,728 cycles a job | 3,734 cycles a job | inside the block's decode time | `make test` (`rr`) |
 | fixed-point Log-MAP gap to double-precision Log-MAP at FER 1e-2 | 0.152 dB | same model | 0.25 dB | `make accuracy` |
 | Max-Log-MAP, scale 0.75, gap at FER 1e-2 | 0.232 dB | same model | 0.4 dB | `make accuracy` |
 | state metric loop slack, ASAP7 slow corner, 3,125 ps, after synthesis | +441 ps | same unit | 0 | `make synth-smu` |
 | QPP address unit worst slack, same conditions | +967 ps (every path) | not run | 0 | `make synth-qpp` |
+
+The idle time with the next block not yet loaded comes from short blocks in
+the mixed sequence, which decode faster than rate recovery can load the next
+one behind a 100-cycle memory. The specification reports it separately from
+the reconfiguration figure. The accuracy figures come from one run of
+`make accuracy` (600 frames a point); the synthesis figures are before
+placement.
 
 ## Known issues
 
@@ -133,8 +142,11 @@ suites, a missed target or a weakness found so far.
   +967 ps on every path). No other unit, the whole design, layout or the
   gate-level test has been run.
 - Coverage, formal proofs and the gate-level test are not run yet.
-- Two mutants survive as equivalent and are waived with their reasons in
-  `dv/mutants/waivers.tsv`; no survivor was proved equivalent with eqy.
+- Two surviving mutants (M05, M20) are waived as equivalent with reasons in
+  `dv/mutants/waivers.tsv`; neither was proved with eqy. Mutant M27 (rate
+  recovery, the HARQ-out started flag of the job in its deinterleave stage)
+  survives every rate recovery test, including two added for it, and is listed
+  in `dv/known_failures.txt` until a test reaches that path.
 - CI takes about 25 minutes on eight cores, against an aim of ten minutes on
   two, mostly in Verilator builds of the large top level and decoder.
 - The accuracy run (`make accuracy`) takes about 23 minutes and is not part of
