@@ -48,7 +48,7 @@ Iteration control                      ``mct_iter_ctrl``        sequencer, hard-
 Turbo encoder and rate matcher         ``mct_encoder``          PCCC encoder, sub-block interleaver, bit selection
 =====================================  =======================  =========================================================
 
-``mct_decoder`` is a grouping level that the plan did not have. It keeps the
+``mct_decoder`` is a grouping level with no logic of its own. It keeps the
 many bank-level wires between the array, the networks and the memories out of
 ``mct_top``.
 
