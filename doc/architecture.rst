@@ -48,9 +48,9 @@ Iteration control                      ``mct_iter_ctrl``        sequencer, hard-
 Turbo encoder and rate matcher         ``mct_encoder``          PCCC encoder, sub-block interleaver, bit selection
 =====================================  =======================  =========================================================
 
-``mct_decoder`` is a grouping level with no logic of its own. It keeps the
-many bank-level wires between the array, the networks and the memories out of
-``mct_top``.
+``mct_decoder`` groups the array, the address units, the memories and the
+networks, and holds the per-bank address logic and the read and write
+pipelines between them, so the many bank-level wires stay out of ``mct_top``.
 
 Derived job values
 ------------------
