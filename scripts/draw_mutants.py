@@ -55,7 +55,9 @@ def candidates(files):
 
 def main():
     unit, test, count, seed = sys.argv[1], sys.argv[2], int(sys.argv[3]), sys.argv[4]
-    pool = candidates(sys.argv[5:])
+    existing = TABLE.read_text().splitlines() if TABLE.exists() else []
+    drawn = {(r.split("\t")[3], int(r.split("\t")[4])) for r in existing if r and not r.startswith("#")}
+    pool = [row for row in candidates(sys.argv[5:]) if (row[0], row[1]) not in drawn]
     listing = "\n".join(str(i) for i in range(len(pool))) + "\n"
     order = subprocess.run(
         ["bash", "-c", f"shuf --random-source=<(yes {seed})"],
@@ -72,7 +74,6 @@ def main():
         if pool[int(i)] not in picked:
             picked.append(pool[int(i)])
 
-    existing = TABLE.read_text().splitlines() if TABLE.exists() else []
     next_id = 1 + sum(1 for r in existing if r and not r.startswith("#"))
     with TABLE.open("a") as out:
         if not existing:
