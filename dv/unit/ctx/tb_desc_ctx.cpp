@@ -703,11 +703,19 @@ void fill(Bench& bench, std::mt19937_64& rng, unsigned count,
           const std::function<ctx_ref::Descriptor(unsigned)>& make,
           const std::function<bool(unsigned)>& fetch_error = nullptr) {
   unsigned sent = 0;
-  uint64_t guard = 0;
-  while (sent < count && guard++ < 2000000) {
+  uint64_t stalled = 0;
+  while (sent < count) {
     const unsigned q = rng() % kQueues;
     const bool error = fetch_error && fetch_error(sent);
-    if (bench.submit(q, make(sent), error)) sent++;
+    if (bench.submit(q, make(sent), error)) {
+      sent++;
+      stalled = 0;
+    } else if (++stalled > 100000) {
+      // Every ring stayed full for 100,000 cycles, so nothing is completing
+      bench.fail("watchdog: no ring space for 100000 cycles, " + std::to_string(count - sent) +
+                 " descriptors not submitted");
+      break;
+    }
     bench.step();
   }
   bench.run_until_drained(400000);
