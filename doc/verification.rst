@@ -101,15 +101,17 @@ The longer variants (``make -C dv/tb long``) run outside CI.
 Mutants
 -------
 
-Thirty one-line faults were drawn across the units with their own benches
+One-line faults were drawn across the units with their own benches
 (``dv/mutants/mutants.tsv``): six in the SISO engine, four each in the register
 file, the DMA master, the context unit and rate recovery, six in the decoder
 core and two in the code block buffer, half of each share on control lines.
-``make mutants`` applies each one to a copy of the tree and runs the named
-suite. A slang failure counts as not built, and an assertion, a failing test
-or a stopped simulation counts as a kill. Two survivors are waived as
-equivalent with their reasons, and one (M27) is a known issue that still needs
-a test that reaches its path.
+Three rows turned out to be rejected by slang (M04 and M31 hit the same line,
+M26 indexes past a bank array), so three replacements were drawn, giving 33
+rows. ``make mutants`` applies each one to a copy of the tree and runs the
+named suite. A slang failure counts as not built, and an assertion, a failing
+test or a stopped simulation counts as a kill. The last full run killed 27,
+waived 2 as equivalent with their reasons, and left one (M27) as a known issue
+that still needs a test that reaches its path.
 
 Not run yet
 -----------

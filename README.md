@@ -91,6 +91,14 @@ provides.
   permutation networks, sliding windows, CRC and stability stops, iteration
   counts, and lanes run in passes over the unfenced engines.
 
+## Test status
+
+A run of `.ci/run` on a fresh clone (eight cores) passed `make lint`,
+`make test` with 356 passed, 0 failed and 6 known failing tests, `make elab`
+on both builds, and `make mutants`, in 35 minutes. The mutant table has 33
+rows: 27 killed, 3 that slang rejects (not built), 2 waived as equivalent and
+1 known survivor.
+
 ## Measured results
 
 | figure | large | small | target | measured by |
@@ -147,7 +155,8 @@ suites, a missed target or a weakness found so far.
   recovery, the HARQ-out started flag of the job in its deinterleave stage)
   survives every rate recovery test, including two added for it, and is listed
   in `dv/known_failures.txt` until a test reaches that path.
-- CI takes about 25 minutes on eight cores, against an aim of ten minutes on
-  two, mostly in Verilator builds of the large top level and decoder.
+- CI takes about 35 minutes on eight cores, against an aim of ten minutes on
+  two, mostly in Verilator builds of the top level, the decoder benches and
+  the mutant copies.
 - The accuracy run (`make accuracy`) takes about 23 minutes and is not part of
   CI.
