@@ -95,7 +95,8 @@ provides.
 
 A run of `.ci/run` on a fresh clone (eight cores) passed `make lint`,
 `make test` with 356 passed, 0 failed and 6 known failing tests, `make elab`
-on both builds, and `make mutants`, in 35 minutes. The mutant table has 33
+on both builds, and `make mutants` over the 30 rows the table had then, in 35
+minutes. Three replacement rows drawn afterwards were run alone. Over all 33
 rows: 27 killed, 3 that slang rejects (not built), 2 waived as equivalent and
 1 known survivor.
 
