@@ -242,31 +242,33 @@ module mct_bnd_store
   assign beta_event = |out_beta_valid;
   assign alpha_event = |out_alpha_valid;
 
-  mct_iter_fifo #(
+  mct_fifo #(
       .Width($bits(window_info_t)),
       .Depth(WindowDepth)
   ) u_window_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (1'b0),
       .push     (rd_valid),
       .push_data(window_push),
       .pop      (beta_event),
-      .head     (window_head),
+      .head_data(window_head),
       .empty    (window_empty),
       .full     (window_full),
       .count    (window_level)
   );
 
-  mct_iter_fifo #(
+  mct_fifo #(
       .Width($bits(lane_info_t)),
       .Depth(LaneDepth)
   ) u_lane_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (1'b0),
       .push     (rd_valid && rd_issue.lane_last),
       .push_data(lane_push),
       .pop      (alpha_event),
-      .head     (lane_head),
+      .head_data(lane_head),
       .empty    (lane_empty),
       .full     (lane_full),
       .count    (lane_level)

@@ -12,7 +12,6 @@ rtl/mct_desc_ctx_check.sv
 rtl/mct_desc_ctx_fetch.sv
 rtl/mct_desc_ctx_jobs.sv
 rtl/mct_desc_ctx_setup.sv
-rtl/mct_dma_fifo.sv
 rtl/mct_dma_rd_buffer.sv
 rtl/mct_dma_read.sv
 rtl/mct_dma_rr_arb.sv
@@ -20,9 +19,9 @@ rtl/mct_dma_slice.sv
 rtl/mct_dma_splitter.sv
 rtl/mct_dma_write.sv
 rtl/mct_ext_mem.sv
+rtl/mct_fifo.sv
 rtl/mct_iter_crc.sv
 rtl/mct_iter_ctrl.sv
-rtl/mct_iter_fifo.sv
 rtl/mct_iter_hd_store.sv
 rtl/mct_iter_post.sv
 rtl/mct_iter_reader.sv
@@ -41,7 +40,6 @@ rtl/mct_reset_sync.sv
 rtl/mct_rr_buffer.sv
 rtl/mct_rr_deint.sv
 rtl/mct_rr_fetch.sv
-rtl/mct_rr_fifo.sv
 rtl/mct_rr_hout_write.sv
 rtl/mct_rr_job_seq.sv
 rtl/mct_rr_llr_align.sv

@@ -570,16 +570,17 @@ module mct_decoder
   assign write_load = load_delay_q[LoadDelay-1];
   assign write_backward = (replay_q > 5'd1);
 
-  mct_iter_fifo #(
+  mct_fifo #(
       .Width($bits(window_t)),
       .Depth(WindowDepth)
   ) u_window_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (1'b0),
       .push     (issue_valid && issue.last),
       .push_data(window_push),
       .pop      (write_load),
-      .head     (write_window),
+      .head_data(write_window),
       .empty    (window_empty),
       .full     (window_full),
       .count    (window_count)

@@ -64,12 +64,13 @@ module mct_dma_rd_buffer #(
       .rd_data(ram_rd_data)
   );
 
-  mct_dma_fifo #(
+  mct_fifo #(
       .Depth(StageDepth),
       .Width(Width)
   ) u_stage (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (1'b0),
       .push     (rd_pending_q),
       .push_data(ram_rd_data),
       .pop      (out_valid && out_ready),

@@ -110,12 +110,13 @@ module mct_dma_read
         .idle       (splitter_idle[c])
     );
 
-    mct_dma_fifo #(
+    mct_fifo #(
         .Depth(share(c)),
         .Width(InfoW)
     ) u_info (
         .clk      (clk),
         .rst_n    (rst_n),
+        .flush    (1'b0),
         .push     (grant[c]),
         .push_data({burst_last[c], 4'(burst_len[c] - 5'd1)}),
         .pop      (info_pop[c]),

@@ -144,12 +144,13 @@ module mct_dma_write
   assign {m_axi_awaddr, m_axi_awlen} = aw_out_data;
 
   // Issued bursts, in order, for the W and B channels
-  mct_dma_fifo #(
+  mct_fifo #(
       .Depth(MaxOutstanding),
       .Width(WOrderW)
   ) u_worder (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (1'b0),
       .push     (issue),
       .push_data({grant_client, 4'(burst_len[grant_client] - 5'd1)}),
       .pop      (w_take && w_burst_end),
@@ -159,12 +160,13 @@ module mct_dma_write
       .count    (worder_count)
   );
 
-  mct_dma_fifo #(
+  mct_fifo #(
       .Depth(MaxOutstanding),
       .Width(BOrderW)
   ) u_border (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (1'b0),
       .push     (issue),
       .push_data({grant_client, burst_last[grant_client]}),
       .pop      (b_valid_s1),

@@ -76,16 +76,17 @@ module mct_iter_post
   logic [$clog2(PostDepth+1)-1:0] fifo_count;
   logic pop;
 
-  mct_iter_fifo #(
+  mct_fifo #(
       .Width($bits(post_job_t)),
       .Depth(PostDepth)
   ) u_job_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (1'b0),
       .push     (push),
       .push_data(push_job),
       .pop      (pop),
-      .head     (fifo_head),
+      .head_data(fifo_head),
       .empty    (fifo_empty),
       .full     (fifo_full),
       .count    (fifo_count)

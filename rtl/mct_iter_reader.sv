@@ -162,16 +162,17 @@ module mct_iter_reader
     end
   end
 
-  mct_iter_fifo #(
+  mct_fifo #(
       .Width(ChunkBits + 1),
       .Depth(Depth)
   ) u_out_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (1'b0),
       .push     (push),
       .push_data({push_last, push_data}),
       .pop      (out_valid && out_ready),
-      .head     (fifo_head),
+      .head_data(fifo_head),
       .empty    (fifo_empty),
       .full     (fifo_full),
       .count    (fifo_count)

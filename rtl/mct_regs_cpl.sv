@@ -141,12 +141,13 @@ module mct_regs_cpl
   assign regs_dma_cpl_last      = 1'b1;
 
   // Writes waiting for their B response
-  mct_dma_fifo #(
+  mct_fifo #(
       .Depth(PendingDepth),
       .Width(PendingW)
   ) u_pending (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (1'b0),
       .push     (take),
       .push_data({ctx_regs_cpl_queue, ctx_regs_cpl.status != CPL_OK}),
       .pop      (dma_regs_cpl_rsp_valid),

@@ -150,7 +150,7 @@ module mct_rr_deint
     end
   end
 
-  mct_rr_fifo #(
+  mct_fifo #(
       .Depth(2),
       .Width(RowBits)
   ) u_row_fifo (

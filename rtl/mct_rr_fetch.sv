@@ -162,7 +162,7 @@ module mct_rr_fetch
   assign llr_valid          = llr_prefetch_valid && !stop;
   assign hin_valid          = hin_prefetch_valid && !stop;
 
-  mct_rr_fifo #(
+  mct_fifo #(
       .Depth(PrefetchBeats),
       .Width(AxiDataW)
   ) u_llr_prefetch (
@@ -178,7 +178,7 @@ module mct_rr_fetch
       .count    (llr_prefetch_count)
   );
 
-  mct_rr_fifo #(
+  mct_fifo #(
       .Depth(PrefetchBeats),
       .Width(AxiDataW)
   ) u_hin_prefetch (

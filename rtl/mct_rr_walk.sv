@@ -531,7 +531,7 @@ module mct_rr_walk
       .take_count(take_count)
   );
 
-  mct_rr_fifo #(
+  mct_fifo #(
       .Depth(2),
       .Width(AxiDataW)
   ) u_hin_fifo (

@@ -276,7 +276,7 @@ module mct_rr_walk_banks
     end
   end
 
-  mct_rr_fifo #(
+  mct_fifo #(
       .Depth(HoutDepth),
       .Width(AxiDataW)
   ) u_hout_fifo (

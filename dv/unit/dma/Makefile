@@ -7,7 +7,7 @@ RTL := $(REPO)/rtl
 BENCH := $(REPO)/dv/unit/dma
 BUILD := $(REPO)/build/dma
 
-DMA_RTL := $(addprefix $(RTL)/,mct_pkg.sv mct_ram_1r1w.sv mct_dma_fifo.sv mct_dma_slice.sv \
+DMA_RTL := $(addprefix $(RTL)/,mct_pkg.sv mct_ram_1r1w.sv mct_fifo.sv mct_dma_slice.sv \
 	mct_dma_rr_arb.sv mct_dma_splitter.sv mct_dma_rd_buffer.sv mct_dma_read.sv \
 	mct_dma_write.sv mct_axi_dma.sv)
 DMA_SVA := $(wildcard $(RTL)/sva/mct_axi_dma_checker.sv)

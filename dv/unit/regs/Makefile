@@ -7,7 +7,7 @@ RTL := $(REPO)/rtl
 BENCH := $(REPO)/dv/unit/regs
 BUILD := $(REPO)/build/regs
 
-REGS_RTL := $(addprefix $(RTL)/,mct_pkg.sv mct_dma_fifo.sv mct_regs_wrr.sv mct_regs_cpl.sv \
+REGS_RTL := $(addprefix $(RTL)/,mct_pkg.sv mct_fifo.sv mct_regs_wrr.sv mct_regs_cpl.sv \
 	mct_regs_irq.sv mct_regs_queues.sv sva/mct_regs_queues_checker.sv)
 
 VERILATOR_FLAGS := --cc --exe --build -j 2 --threads 1 --assert -Wno-fatal \

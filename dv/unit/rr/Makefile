@@ -7,7 +7,7 @@ RTL := $(REPO)/rtl
 BENCH := $(REPO)/dv/unit/rr
 BUILD := $(REPO)/build/rr
 
-RR_RTL := $(addprefix $(RTL)/,mct_pkg.sv mct_rr_pkg.sv mct_ram_1r1w.sv mct_rr_fifo.sv \
+RR_RTL := $(addprefix $(RTL)/,mct_pkg.sv mct_rr_pkg.sv mct_ram_1r1w.sv mct_fifo.sv \
 	mct_rr_req_gen.sv mct_rr_fetch.sv mct_rr_hout_write.sv mct_rr_job_seq.sv mct_rr_llr_align.sv \
 	mct_rr_walk_banks.sv mct_rr_walk.sv mct_rr_deint.sv mct_rr_buffer.sv mct_rate_recovery.sv \
 	sva/mct_rate_recovery_checker.sv)

@@ -1,10 +1,11 @@
-// Small flop FIFO used for DMA bookkeeping and output staging
-module mct_dma_fifo #(
-    parameter int unsigned Depth = 4,
+// Small flop FIFO with a synchronous flush
+module mct_fifo #(
+    parameter int unsigned Depth = 2,
     parameter int unsigned Width = 8
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
+    input  logic                       flush,
     input  logic                       push,
     input  logic [          Width-1:0] push_data,
     input  logic                       pop,
@@ -31,6 +32,10 @@ module mct_dma_fifo #(
   // Pointers and occupancy
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else if (flush) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
       count_q  <= '0;
