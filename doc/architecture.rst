@@ -418,8 +418,27 @@ ctx_regs_cpl                    to regs    ``cpl_t`` record
 ctx_regs_idle                   to regs    no job in the context unit, rate recovery or decoder
 ==============================  =========  ============================================================
 
+Abort, flush and encode add these signals:
+
+==============================  =========  ============================================================
+signal                          direction  meaning
+==============================  =========  ============================================================
+regs_ctx_abort[q]               to ctx     pulse: abort every job of queue q accepted up to and
+                                           including this cycle
+regs_ctx_flush[q]               to ctx     level: queue q is flushing, so no new descriptor fetch
+                                           starts for it
+regs_ctx_accept_flush           to ctx     with accept: a flush acceptance. The context unit drops a
+                                           held head, advances SQ_HEAD and queues a FLUSHED record
+                                           behind the queue's earlier completions
+==============================  =========  ============================================================
+
 The queue manager raises accept only for a queue whose head is valid, whose
-class has room, and which has a free completion slot. The context unit keeps
+class has room, and which has a free completion slot. During a flush the queue manager
+issues flush acceptances instead, one per descriptor between SQ_HEAD and
+SQ_TAIL, each with a free completion slot, and only when
+``ctx_regs_fetch_busy[q]`` is low and ``regs_ctx_flush[q]`` was already high
+in the previous cycle, so a descriptor read that started before the flush has
+finished. The context unit keeps
 head_valid and room stable until an accept, so the queue manager may
 arbitrate on registered copies. The live global tables reach the context unit
 as ``regs_ctx_crc_poly1``, ``regs_ctx_crc_poly2`` and ``regs_ctx_colperm``.
@@ -433,6 +452,29 @@ recovery answers each job, in order, with ``rr_ctx_done_valid`` and
 after the B responses of its HARQ-out writes. Regions are freed in allocation
 order when the decoder pulses ``dec_cb_release_valid`` with
 ``dec_cb_release_words``.
+
+**Aborts downstream.** The context unit keeps one abort bit per job table
+slot and per encoder slot, set by ``regs_ctx_abort`` for every job of the
+queue, and cleared when the slot is taken by a new job. It drives them as
+levels: ``ctx_rr_abort[JobSlots]``, ``ctx_dec_abort[JobSlots]`` and
+``ctx_enc_abort[EncSlots]``. Each unit looks at the bit of the job it works
+on and stops that job at its defined point (interface specification, Abort
+and flush). Rate recovery lets the read bursts it issued finish, drops their
+data, waits for the B responses of HARQ-out writes already issued, and
+reports the job in order with ``aborted`` set in ``rr_result_t``. The decoder
+treats a committed block whose bit is set as skipped, stops an active block at
+its next half-iteration boundary, and reports either in order with
+``aborted`` set in ``dec_result_t``. A block already in the retiring context
+completes normally. A job that is aborted before it reaches rate recovery is
+never handed over, and its region is never allocated, so it needs nothing
+downstream.
+
+**Context unit and encoder.** Encode jobs go to the encoder in acceptance
+order as ``ctx_enc_job_valid/ready`` with ``ctx_enc_job`` (``enc_job_t``),
+and the encoder answers each in order with ``enc_ctx_done_valid`` and
+``enc_ctx_done`` (``enc_result_t``) after the B responses of its output
+writes. The encoder has two slots, so ``ctx_regs_room_encode`` is high while
+fewer than two encode jobs are accepted and not yet retired.
 
 **Context unit and decoder.** The first shadow slot is offered as
 ``ctx_dec_cfg_valid`` and ``ctx_dec_cfg`` (``dec_cfg_t``). The decoder pulses

@@ -66,13 +66,16 @@ access in the first cycle after reset is served normally.
 Data formats
 ------------
 
-LLRs and HARQ values are 8-bit two's complement bytes, positive for bit 0. The
-LLR buffer of a decode job holds E bytes in the order of bit selection. A HARQ
+LLRs and HARQ values are 8-bit two's complement bytes, positive for bit 0. A
+HARQ input byte of -128 is read as -127, so every soft value stays within
+-127 to 127. The LLR buffer of a decode job holds E bytes in the order of bit selection. A HARQ
 buffer holds Kw = 96·ceil((K+4)/32) bytes in circular-buffer order, nulls
 included (written as 0). The decoded output holds the K hard decisions as K/8
 bytes, decision 8j + t in bit t of byte j. For an encode job the input holds
 the K information bits in the same packing, and the output holds the E
 rate-matched bits in the same packing, padded with zero bits to a whole byte.
+The encoder writes exactly ceil(E/8) output bytes and reads K/8 input bytes. It
+encodes the first F input bits as 0, whatever the input buffer holds there.
 Every buffer address must be 64-byte aligned.
 
 Descriptor
@@ -158,9 +161,17 @@ word   bits     field         meaning
 1      21       crc_checked   a CRC polynomial was selected
 1      22       harq_partial  HARQ-out writing began and did not finish (it may
                               begin during the combine pass, so it can go with a
-                              DMA_ERROR of any channel)
-2      12:0     k             K of the descriptor (0 for FETCH_ERROR)
+                              DMA_ERROR of any channel or with ABORTED)
+1      23       early_stop    the decode job stopped before it_max
+1      24       encode        the record belongs to an encode descriptor
+2      12:0     k             K of the descriptor (0 for FETCH_ERROR and FLUSHED)
 =====  =======  ============  ==================================================
+
+Bits not listed are 0. An ABORTED record carries the tag, ring slot and K of
+its descriptor, the encode bit and harq_partial, and has iterations, crc_pass,
+crc_checked and early_stop at 0. A FLUSHED record stands for a descriptor that
+was never accepted, so it carries only its ring slot (tag, K and every flag
+0). INVALID records of a validly coded encode op carry the encode bit.
 
 For DMA_ERROR the reason is the channel (1 LLR read, 2 HARQ-in read, 3
 HARQ-out write, 4 output write, 5 encoder input read, 6 encoder output write),
@@ -208,9 +219,14 @@ offset  name                 access  reset         fields
 0x0D0   PERF_IDLE_READY      RO      0             idle array cycles with the next block ready
 0x0D4   PERF_IDLE_NOT_READY  RO      0             idle array cycles with a block accepted and
                                                    not yet ready
+0x0D8   PERF_IDLE_MAX        RO      0             longest single run of idle array cycles with
+                                                   the next block ready
 ======  ===================  ======  ============  ===============================================
 
-Performance counters saturate at 0xFFFFFFFF. The APPLY write is refused with
+Performance counters saturate at 0xFFFFFFFF. PERF_IDLE_MAX holds the largest
+number of consecutive cycles counted by PERF_IDLE_READY since the last clear,
+so it bounds the idle time of every block boundary at which the next block was
+ready. The APPLY write is refused with
 PSLVERR when the staged column permutation is not a permutation of 0..31.
 
 Queue registers sit at 0x100 + 0x40·q for q below NumQueues:
@@ -220,7 +236,8 @@ offset  name             access  reset  fields
 ======  ===============  ======  =====  ====================================================
 0x00    Q_CTRL           RW      0x100  0 enable, 1 pause, 11:8 weight (1 to 15, 0 reads as 1)
 0x04    Q_CMD            WO      -      0 flush, 1 abort
-0x08    Q_STATUS         RO      0x1    0 drained, 1 flush busy, 2 head held, 15:8 jobs in flight
+0x08    Q_STATUS         RO      0x1    0 drained, 1 flush busy, 2 head held, 3 resume pending,
+                                        15:8 jobs in flight
 0x0C    SQ_BASE_LO       RW      0      31:6 ring base, 64-byte aligned
 0x10    SQ_BASE_HI       RW      0      7:0 ring base bits 39:32
 0x14    SQ_SIZE          RW      0      3:0 log2 of the ring size in entries, 0 to 12
@@ -237,6 +254,35 @@ offset  name             access  reset  fields
 0x3C    STAT_ERROR       RO      0      of those, completions with a status other than OK
 ======  ===============  ======  =====  ====================================================
 
+Per-queue statistics sit at 0x400 + 0x40·q for q below NumQueues. They count
+completion records written with an OKAY response, like STAT_DONE. Reads
+return a snapshot, so a driver writes QSTAT_CTRL.snapshot and then reads a
+consistent set. The 32-bit counters wrap at 2^32 and the information bit
+count at 2^48.
+
+======  =================  ======  =====  ====================================================
+offset  name               access  reset  fields
+======  =================  ======  =====  ====================================================
+0x00    QSTAT_CTRL         WO      -      0 snapshot, 1 clear (with both set the snapshot is
+                                          taken first and the live counters then restart
+                                          from 0)
+0x04    QSTAT_OK           RO      0      status OK, CRC passed or not checked
+0x08    QSTAT_CRC_FAIL     RO      0      status OK with crc_checked set and crc_pass clear
+0x0C    QSTAT_INVALID      RO      0      status INVALID
+0x10    QSTAT_FETCH_ERROR  RO      0      status FETCH_ERROR
+0x14    QSTAT_DMA_ERROR    RO      0      status DMA_ERROR
+0x18    QSTAT_ABORTED      RO      0      status ABORTED
+0x1C    QSTAT_FLUSHED      RO      0      status FLUSHED
+0x20    QSTAT_BITS_LO      RO      0      31:0 of the sum of K over decode records with
+                                          status OK
+0x24    QSTAT_BITS_HI      RO      0      15:0 bits 47:32 of that sum
+0x28    QSTAT_ITERATIONS   RO      0      sum of the iterations field over decode records
+0x2C    QSTAT_EARLY_STOP   RO      0      decode records with early_stop set
+======  =================  ======  =====  ====================================================
+
+Jobs in flight in Q_STATUS counts the completion slots reserved and not yet
+written, which includes FLUSHED records in progress.
+
 A ring of 2^n entries uses indices with n+1 bits, the top one the wrap bit.
 The ring is empty when head equals tail and full when they differ in the wrap
 bit alone. Slot (index mod 2^n) of the submission ring is at base + 64·slot,
@@ -245,8 +291,8 @@ and slot of the completion ring at base + 16·slot.
 Queue operation
 ---------------
 
-A queue is eligible when it is enabled, not paused, holds a validated head
-descriptor, and has a completion slot that no accepted job has reserved, and
+A queue is eligible when it is enabled, not paused, not flushing, holds a
+validated head descriptor, and has a completion slot that no accepted job has reserved, and
 when the pipeline that its head needs (decode, encode, or none for an INVALID
 completion) has room. Among eligible queues the block picks by weighted
 round-robin: queue q is granted up to weight(q) acceptances in a row before
@@ -254,7 +300,9 @@ the turn passes to the next eligible queue in index order. Acceptance advances
 SQ_HEAD and reserves one completion slot. Completions of one queue are written
 in acceptance order, each to the next completion slot, and CQ_TAIL advances
 only after the record's B response. The order of completions across queues is
-free.
+free, and a completion never waits for a job of another queue. An INVALID,
+FETCH_ERROR, ABORTED, FLUSHED or encode completion of one queue is written
+while a decode of another queue runs.
 
 Descriptors are fetched ahead of acceptance, one head per queue. A fetch
 error (SLVERR or DECERR on the descriptor read) makes the slot's head an
@@ -275,12 +323,13 @@ weight                             at the next arbitration round
 pause (Q_CTRL.pause = 1)           no acceptance from the queue after the write; accepted jobs
                                    run on
 resume (Q_CTRL.pause = 0)          at once, or after the flush ends while flush busy is set
-abort (Q_CMD.abort)                every accepted job of the queue stops at its next step
-                                   boundary and completes with ABORTED
+abort (Q_CMD.abort)                every job of the queue accepted before the write stops at
+                                   its defined point (see Abort and flush) and completes with
+                                   ABORTED
 flush (Q_CMD.flush)                pause plus abort; every descriptor between SQ_HEAD and
                                    SQ_TAIL completes with FLUSHED in ring order, each when a
                                    completion slot is free; flush busy is set until the last one
-                                   is written and a held head is dropped
+                                   has its B response
 FENCE_SET, FENCE_CLEAR             at the next half-iteration boundary of the active block, or at
                                    once when the array is idle; FENCE_ACK bit e rises when engine e
                                    has finished its last work
@@ -295,6 +344,65 @@ CQ_HEAD                            at once; PSLVERR if the new head is beyond 2�
 An accepted write to SQ_BASE or SQ_SIZE clears SQ_HEAD and SQ_TAIL, and one
 to CQ_BASE or CQ_SIZE clears CQ_HEAD, CQ_TAIL and the completion slot
 reservations. A size above 12 is refused with PSLVERR.
+
+Abort and flush
+---------------
+
+An abort reaches each accepted job of the queue at the defined point of the
+stage it is in. The job then completes with ABORTED, in acceptance order with
+the other jobs of its queue.
+
+==================================  ==============================================================
+stage of the job                    defined point
+==================================  ==============================================================
+waiting for setup, a code block     at once; the job moves no data
+region or rate recovery
+rate recovery                       the next burst boundary; read bursts already issued complete
+                                    on the bus and their data is dropped, and HARQ-out writes
+                                    already issued get their B responses before the completion
+                                    is written
+shadow slot                         removed at once; the other slot and the active block go on
+active on the array                 the next half-iteration boundary; no output is written, and
+                                    the next ready block is committed as after any block
+retiring (final CRC, output write)  none; the job completes normally with its full output
+encode job                          the next burst boundary of its input read or output write; a
+                                    job whose output is completely written completes normally
+==================================  ==============================================================
+
+A job that has already seen a response error completes with DMA_ERROR rather
+than ABORTED. The harq_partial flag of an aborted job is set when HARQ-out
+writing began and did not finish. The job's code block region and every other
+resource it held are freed. Jobs accepted after the abort write are not
+affected, and an abort of a queue with no job in the block changes nothing.
+The output and HARQ-out buffers of an aborted job are undefined, except that
+bytes that were never written keep their old values.
+
+A flush pauses the queue, aborts its accepted jobs and sets flush busy. It
+drops the held head, and a descriptor read of the queue that is in flight
+completes on the bus and is dropped too. Every descriptor between SQ_HEAD and
+SQ_TAIL is then completed with FLUSHED in ring order, each taking a
+completion slot only when one is free. A full completion ring therefore makes
+the flush wait for CQ_HEAD writes while other queues run on. The FLUSHED
+records follow the completions of the queue's accepted jobs. Flush busy clears
+when SQ_HEAD equals SQ_TAIL and every completion of the queue has its B
+response, and the queue then stays paused.
+
+Writes that arrive while flush busy is set take effect as follows:
+
+==================================  ==============================================================
+write during a flush                effect
+==================================  ==============================================================
+SQ_TAIL (doorbell)                  accepted under the usual rules; the new descriptors are
+                                    flushed too, and the flush ends only when SQ_HEAD reaches
+                                    SQ_TAIL
+Q_CMD.abort or Q_CMD.flush          no further effect, because the running flush covers both
+Q_CTRL.pause = 0 (resume)           sets Q_STATUS.resume_pending, and the pause clears when the
+                                    flush ends; Q_CTRL.pause reads 1 until then, and a write of
+                                    pause = 1 cancels the pending resume
+Q_CTRL.enable = 0 (disable)         accepted; the flush runs to its end
+SQ/CQ base or size                  PSLVERR, because the queue is not drained
+CQ_HEAD                             at once, as outside a flush
+==================================  ==============================================================
 
 A queue is drained when it is disabled, no job of it is in the block, no
 flush is running, no completion write is outstanding, SQ_HEAD equals SQ_TAIL,
@@ -320,6 +428,12 @@ Where two requests meet on one resource, the outcome is as follows:
   completion uses the slot reserved at acceptance, so the order is free.
 * APPLY in the same cycle as an acceptance: the accepted job keeps the old
   tables.
+* Q_CMD.abort or Q_CMD.flush in the same cycle as an acceptance of that
+  queue: the accepted job is aborted too. A Q_CMD write with both bits set is
+  a flush.
+* A fence and an abort of the job that owns the array meet at the same
+  half-iteration boundary: the block stops there and the fence applies to the
+  next block.
 * HARQ-in reads of a job wait until every HARQ-out write of every earlier
   accepted decode job, in any queue, has its B response. So a job whose
   harq_in is an earlier job's harq_out reads the new values.

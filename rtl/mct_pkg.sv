@@ -58,6 +58,8 @@ package mct_pkg;
   localparam int unsigned HdWords = 196;
   localparam int unsigned JobSlots = 8;
   localparam int unsigned JobSlotW = 3;
+  localparam int unsigned EncSlots = 2;
+  localparam int unsigned EncSlotW = 1;
 
   // Log-MAP correction, indexed by the metric difference
   localparam int unsigned MaxStarTableSize = 9;
@@ -204,7 +206,9 @@ package mct_pkg;
     logic [15:0] rsvd2;
     logic [2:0] rsvd2a;
     logic [KW-1:0] k;
-    logic [8:0] rsvd1;
+    logic [6:0] rsvd1;
+    logic encode;
+    logic early_stop;
     logic harq_partial;
     logic crc_checked;
     logic crc_pass;
@@ -293,6 +297,7 @@ package mct_pkg;
   // Per-block decoder result, reported when the block retires
   typedef struct packed {
     logic [JobSlotW-1:0] slot;
+    logic aborted;
     logic [IterW-1:0] iterations;
     logic crc_checked;
     logic crc_pass;
@@ -303,10 +308,34 @@ package mct_pkg;
   // Rate recovery result, reported after the job's HARQ-out responses
   typedef struct packed {
     logic [JobSlotW-1:0] slot;
+    logic aborted;
     logic dma_error;
     logic [7:0] dma_reason;
     logic harq_partial;
   } rr_result_t;
+
+  // Encode job, handed over in acceptance order; ncb is as in the descriptor (0 for Kw)
+  typedef struct packed {
+    logic [EncSlotW-1:0] slot;
+    logic [KW-1:0] k;
+    logic [KW-1:0] filler;
+    logic [KW-1:0] f1;
+    logic [KW-1:0] f2;
+    logic [EW-1:0] e;
+    logic [RvW-1:0] rv;
+    logic [NcbW-1:0] ncb;
+    logic [SubblockCols-1:0][4:0] colperm;
+    logic [AddrW-1:0] in_addr;
+    logic [AddrW-1:0] out_addr;
+  } enc_job_t;
+
+  // Encode job result, reported in job order after the output's B responses
+  typedef struct packed {
+    logic [EncSlotW-1:0] slot;
+    logic aborted;
+    logic dma_error;
+    logic [7:0] dma_reason;
+  } enc_result_t;
 
   // Twelve tail LLRs of one block: systematic and parity of both constituents
   typedef struct packed {

@@ -497,6 +497,7 @@ module mct_rate_recovery
       rr_ctx_done_valid <= report;
       if (report) begin
         rr_ctx_done.slot         <= back_cfg_q.slot;
+        rr_ctx_done.aborted      <= 1'b0;
         rr_ctx_done.dma_error    <= back_error_q;
         rr_ctx_done.dma_reason   <= back_reason_q;
         rr_ctx_done.harq_partial <= back_hout_started_q && back_error_q;
