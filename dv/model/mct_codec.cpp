@@ -428,11 +428,11 @@ RateRecoveryResult rate_recover(const Job& job, const std::vector<int8_t>& llrs,
   const unsigned ncb = effective_ncb(job.ncb, cb.kw);
   RateRecoveryResult result;
 
-  // Buffer start values
+  // Buffer start values; a HARQ byte of -128 reads as -127
   std::vector<int> soft(cb.kw, 0);
   if (job.harq == kHarqCombine) {
     for (unsigned n = 0; n < ncb; ++n) {
-      if (cb.source[n] != kNull) soft[n] = harq_in.at(n);
+      if (cb.source[n] != kNull) soft[n] = sat(harq_in.at(n), kSoftMax);
     }
   }
 
