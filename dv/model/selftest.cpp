@@ -232,6 +232,170 @@ void test_subblock() {
   check(ok, "position and source tables are inverse");
 }
 
+// Hand-worked LTE examples, each value stepped out from the definitions in
+// TS 36.212 sections 5.1.3.2 and 5.1.4.1 and not from the model code. Only the
+// LTE column pattern is shared with the model.
+void test_hand_lte() {
+  // Geometry, D = K + 4, R = ceil(D/32), ND = 32R - D
+  struct Geometry {
+    unsigned k, rows, nd;
+  };
+  const Geometry geometries[] = {{40, 2, 20},    {48, 2, 12},     {56, 2, 4},     {1024, 33, 28},
+                                 {6120, 192, 20}, {6136, 192, 4}, {6144, 193, 28}};
+  for (const Geometry& g : geometries) {
+    const CircularBuffer cb = circular_buffer(g.k, 0, kLteColumnPermutation);
+    check(cb.rows == g.rows && cb.nd == g.nd && cb.kw == 96 * g.rows,
+          "hand geometry K=" + std::to_string(g.k) + " R=" + std::to_string(g.rows) +
+              " ND=" + std::to_string(g.nd));
+  }
+
+  // K=6144, R=193, ND=28. Index k of v sits in column floor(k/193) and row
+  // k mod 193, so v0(k) reads y0(C(col) + 32 row) and v2(k) the next y2 index.
+  const CircularBuffer big = circular_buffer(6144, 0, kLteColumnPermutation);
+  const int d = 6148;
+  auto v0 = [&](unsigned index) { return big.source[index]; };
+  auto v1 = [&](unsigned index) { return big.source[6176 + 2 * index]; };
+  auto v2 = [&](unsigned index) { return big.source[6176 + 2 * index + 1]; };
+  // v2(1): column 0, row 1, y2(0 + 32 + 1) = y2(33) = d2(5)
+  check(v2(1) == 2 * d + 5, "hand K=6144 v2(1) at w(6179) carries y2(33) = d2(5)");
+  // v2(193): column 1 (C=16), row 0, y2(17), below ND so null
+  check(v2(193) == kNull, "hand K=6144 v2(193) carries y2(17), a null");
+  // v2(386): column 2 (C=8), row 0, y2(9), null
+  check(v2(386) == kNull, "hand K=6144 v2(386) carries y2(9), a null");
+  // v2(2895): column 15 (C=30), row 0, y2(31) = d2(3), while v0(2895) is y0(30) = d0(2)
+  check(v2(2895) == 2 * d + 3 && v0(2895) == 2, "hand K=6144 column 15 row 0: v0 d0(2), v2 d2(3)");
+  // v2(3093): column 16 (C=1), row 5, y2(1 + 160 + 1) = d2(134), v0 gives y0(161) = d0(133)
+  check(v2(3093) == 2 * d + 134 && v0(3093) == 133,
+        "hand K=6144 column 16 row 5: v0 d0(133), v2 d2(134)");
+  // d2(0) is y2(28), so C(col) + 32 row = 27: column 27, row 0, v2(5211) at w(16599)
+  check(big.position[2][0] == 16599, "hand K=6144 d2(0) at w(16599)");
+  // d0(0) and d1(0) are y(28), C(col) = 28: column 7, row 0, v(1351)
+  check(big.position[0][0] == 1351 && big.position[1][0] == 6176 + 2 * 1351,
+        "hand K=6144 d0(0) at w(1351), d1(0) at w(8878)");
+  // d0(6144) = x(K) is y0(6172) = 28 + 32 * 192: column 7, row 192, w(1543)
+  check(v0(1543) == 6144, "hand K=6144 v0(1543) carries d0(6144), the tail x(K)");
+  // d2(6147) is y2(6175), so C(col) + 32 row = 6174 = 30 + 32 * 192: column 15, row 192
+  check(v2(15 * 193 + 192) == 2 * d + 6147, "hand K=6144 v2(3087) carries d2(6147), the tail z'(K+2)");
+  // Column 31 (C=31), row 192 wraps to y2(6176 mod 6176) = y2(0), null
+  check(v2(6175) == kNull, "hand K=6144 last v2 wraps to y2(0), a null");
+  check(v1(1351) == d + 0, "hand K=6144 v1(1351) carries d1(0)");
+
+  // k0 = R (2 ceil(Ncb / 8R) rv + 2)
+  // K=6144, Ncb=18528: 8R = 1544 goes into Ncb exactly 12 times, k0 = 193 (24 rv + 2)
+  // K=1024, Ncb=2000: R=33, 8R = 264, ceil(2000/264) = 8, k0 = 33 (16 rv + 2)
+  // K=40, Ncb=40: R=2, ceil(40/16) = 3, k0 = 2 (6 rv + 2), so rv 3 starts at Ncb itself
+  const unsigned k0_big[4] = {386, 5018, 9650, 14282};
+  const unsigned k0_mid[4] = {66, 594, 1122, 1650};
+  const unsigned k0_small[4] = {4, 16, 28, 40};
+  for (unsigned rv = 0; rv < 4; ++rv) {
+    check(start_position(193, 18528, rv) == k0_big[rv], "hand k0 K=6144 Ncb=18528 rv=" + std::to_string(rv));
+    check(start_position(33, 2000, rv) == k0_mid[rv], "hand k0 K=1024 Ncb=2000 rv=" + std::to_string(rv));
+    check(start_position(2, 40, rv) == k0_small[rv], "hand k0 K=40 Ncb=40 rv=" + std::to_string(rv));
+  }
+  const CircularBuffer mid = circular_buffer(1024, 0, kLteColumnPermutation);
+  // w(1650) is v1(297), column 9 (C=18) row 0, y1(18), null; w(1651) is v2(297), y2(19),
+  // null; w(1652) is v1(298), row 1, y1(50) = d1(22), the first value sent
+  const std::vector<unsigned> late = bit_selection(mid, 2000, 3, 1100);
+  check(late[0] == 1652 && mid.source[1652] == 1028 + 22, "hand K=1024 Ncb=2000 rv=3 sends w(1652) first");
+
+  // Nulls: ND in each of the three streams plus F in d0 and in d1.
+  // K=1024, F=24: 3 * 28 + 2 * 24 = 132 nulls, 3 * 1028 - 48 = 3036 values.
+  // K=40, F=8: 3 * 20 + 16 = 76 nulls, 116 values.
+  struct NullCase {
+    unsigned k, filler, nulls;
+  };
+  for (const NullCase& c : {NullCase{1024, 24, 132}, NullCase{40, 8, 76}, NullCase{6144, 0, 84}}) {
+    const CircularBuffer cb = circular_buffer(c.k, c.filler, kLteColumnPermutation);
+    unsigned nulls = 0;
+    for (int source : cb.source) nulls += source == kNull;
+    check(nulls == c.nulls && cb.kw - nulls == 3 * (c.k + 4) - 2 * c.filler,
+          "hand null count K=" + std::to_string(c.k) + " F=" + std::to_string(c.filler));
+  }
+  // K=40, F=8: d0(0) is y0(20), column 5 (C=20), row 0, w(10), null; d1(0) at w(84), null.
+  // d2(0) is y2(20), C(col) = 19: column 25, v2(50) at w(165), not null.
+  const CircularBuffer filled = circular_buffer(40, 8, kLteColumnPermutation);
+  check(filled.source[10] == kNull && filled.source[84] == kNull && filled.source[165] == 2 * 44,
+        "hand K=40 F=8 filler nulls in d0 and d1 only");
+  // K=40, Ncb=40 covers v0(0..39), columns 0 to 19. Row 0 is null where C(col) < 20,
+  // which is 13 of those columns, so 27 values lie below Ncb.
+  const CircularBuffer small = circular_buffer(40, 0, kLteColumnPermutation);
+  for (unsigned e : {27u, 54u}) {
+    std::vector<unsigned> hits(40, 0);
+    bool inside = true;
+    for (unsigned n : bit_selection(small, 40, 1, e)) {
+      if (n >= 40) inside = false;
+      else ++hits[n];
+    }
+    unsigned visited = 0;
+    bool even = true;
+    for (unsigned n = 0; n < 40; ++n) {
+      if (hits[n]) ++visited;
+      if (hits[n] && hits[n] != e / 27) even = false;
+    }
+    check(inside && visited == 27 && even,
+          "hand K=40 Ncb=40 holds 27 values, E=" + std::to_string(e) + " visits each E/27 times");
+  }
+
+  // RSC by hand from state 0 with c = 1 1 0 1 0 0 1 0:
+  // (s1 s2 s3) 000 -> 100 -> 110 -> 111 -> 111 -> 011 -> 001 -> 000 -> 000, z = 1 0 0 1 0 1 1 0
+  {
+    std::vector<uint8_t> info(40, 0);
+    const uint8_t head[8] = {1, 1, 0, 1, 0, 0, 1, 0};
+    for (unsigned i = 0; i < 8; ++i) info[i] = head[i];
+    const Streams s = turbo_encode(info, 0, 3, 10);
+    const int z[8] = {1, 0, 0, 1, 0, 1, 1, 0};
+    bool ok = true;
+    for (unsigned i = 0; i < 8; ++i) ok = ok && s.d[1][i] == z[i] && s.d[0][i] == head[i];
+    check(ok, "hand K=40 first eight parity-1 bits");
+  }
+
+  // K=40 (f1=3, f2=10) with one 1 at c(39). Encoder 1 sees it in its last step
+  // and ends in state 100, so its tail is x = 0 1 1, z = 1 0 1. pi(23) = 39, so
+  // encoder 2 sees it at step 23 and then runs on zeros, where a(k) = a(k-2) + a(k-3)
+  // repeats 1 0 1 1 1 0 0 from k = 23. That gives parity-2 ones at 23, 24, 25, 26,
+  // 29, 31, 32, 33, 36, 38 and 39, state 101 after step 39 and a tail of x' = 1 1 1,
+  // z' = 0 0 1.
+  {
+    std::vector<uint8_t> info(40, 0);
+    info[39] = 1;
+    const Streams s = turbo_encode(info, 0, 3, 10);
+    std::vector<int> parity2(44, 0);
+    for (unsigned i : {23u, 24u, 25u, 26u, 29u, 31u, 32u, 33u, 36u, 38u, 39u}) parity2[i] = 1;
+    bool body = true;
+    for (unsigned i = 0; i < 40; ++i) {
+      body = body && s.d[0][i] == (i == 39) && s.d[1][i] == (i == 39) && s.d[2][i] == parity2[i];
+    }
+    check(body, "hand K=40 impulse at c(39): systematic and parity streams");
+    // Placement: d0 = x(K) z(K+1) x'(K) z'(K+1), d1 = z(K) x(K+2) z'(K) x'(K+2),
+    // d2 = x(K+1) z(K+2) x'(K+1) z'(K+2)
+    const int tail[3][4] = {{0, 0, 1, 0}, {1, 1, 0, 1}, {1, 1, 1, 1}};
+    bool tails = true;
+    for (unsigned stream = 0; stream < 3; ++stream) {
+      for (unsigned t = 0; t < 4; ++t) tails = tails && s.d[stream][40 + t] == tail[stream][t];
+    }
+    check(tails, "hand K=40 impulse at c(39): twelve tail bits in their places");
+
+    // 21 ones over the 132 values, so every rv of one full pass (E=132) carries 21 ones
+    // and two passes 42. With rv=0 we start at k0=4. d0(39) is y0(59), column 27 row 1,
+    // w(55), and positions 4 to 54 hold 16 nulls, so it is e(35). d2(23) is y2(43),
+    // column 10 row 1, v2(21) at w(107).
+    for (unsigned rv = 0; rv < 4; ++rv) {
+      for (unsigned e : {132u, 264u}) {
+        const std::vector<uint8_t> bits = rate_match(s, small, 0, rv, e);
+        unsigned ones = 0;
+        for (uint8_t bit : bits) ones += bit;
+        check(ones == 21 * e / 132, "hand K=40 impulse rv=" + std::to_string(rv) + " E=" +
+                                        std::to_string(e) + " carries " + std::to_string(21 * e / 132) + " ones");
+      }
+    }
+    const std::vector<uint8_t> bits = rate_match(s, small, 0, 0, 132);
+    const std::vector<unsigned> positions = bit_selection(small, 0, 0, 132);
+    check(positions[0] == 5 && positions[35] == 55 && bits[35] == 1 && bits[0] == 0,
+          "hand K=40 rv=0: e(0) from w(5), e(35) from w(55) = d0(39)");
+    check(small.source[107] == 2 * 44 + 23, "hand K=40 v2(21) at w(107) carries d2(23)");
+  }
+}
+
 void test_rate_matching() {
   Rng rng(14);
   struct Case {
@@ -643,6 +807,7 @@ int main() {
   test_qpp();
   test_encoder();
   test_subblock();
+  test_hand_lte();
   test_rate_matching();
   test_layout();
   test_noiseless_decode();
