@@ -15,7 +15,7 @@ else
   $(error BUILD must be large or small)
 endif
 
-TB_SOURCES := tb_main.cpp tb_env.cpp tb_commands.cpp axi_memory.cpp
+TB_SOURCES := tb_main.cpp tb_env.cpp tb_commands.cpp tb_encode.cpp axi_memory.cpp
 MODEL_SOURCES := $(shell sed -n "s/^LIB_SOURCES := //p" $(MODEL)/Makefile)
 SVA_LIST := $(if $(wildcard $(ROOT)/rtl/mct_sva.f),-f rtl/mct_sva.f)
 
@@ -28,8 +28,10 @@ RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 CI_TESTS := registers reg_tables reg_doorbell reg_ring_move reg_fence \
   decode_k40 decode_sizes decode_rv decode_filler decode_algo decode_stop decode_harq \
   validation validation_qpp queues flush flush_paused dma_errors fetch_error cpl_write_error \
-  reset_traffic fence_decode axi_interleave irq throughput reconfig encode
-LONG_TESTS := decode_sizes_long validation_qpp_long queues_long throughput_long reconfig_long
+  reset_traffic fence_decode axi_interleave irq throughput reconfig encode \
+  encode_dma encode_loopback encode_mixed encode_abort encode_cycles
+LONG_TESTS := decode_sizes_long validation_qpp_long queues_long throughput_long reconfig_long \
+  encode_sizes_long
 TESTS ?= $(CI_TESTS)
 
 SIM := $(BUILD_DIR)/Vmct_top

@@ -217,6 +217,8 @@ void CommandRunner::run_line(const std::string& raw, TestOutcome& outcome) {
     inject(words, args);
   } else if (command == "perf") {
     perf(words, args, outcome);
+  } else if (command == "enc") {
+    encode_.command(words, args, outcome);
   } else if (command == "random_qpp") {
     random_qpp(args);
   } else if (command == "share") {
@@ -276,6 +278,7 @@ void CommandRunner::submit(const std::vector<std::string>& words, const Args& ar
     }
     job.it_min = static_cast<unsigned>(get(args, "it_min", 0));
     job.it_max = static_cast<unsigned>(get(args, "it_max", 8));
+    encode_.adjust_job(args, job);
 
     // Buffers, placed by the testbench when omitted
     bool decode = job.op != mct::kOpEncode;
@@ -295,6 +298,8 @@ void CommandRunner::submit(const std::vector<std::string>& words, const Args& ar
       job.harq_out_addr = env_.allocate(kw);
     }
     job.out_addr = has(args, "out") ? number(args.at("out")) : env_.allocate(out_bytes);
+    // A gap after encode output, so a write past ceil(E/8) bytes never lands in the next buffer
+    if (!decode) env_.allocate(64);
 
     // Raw overrides for the reserved-bit and field-range cases
     mct::DescriptorWords descriptor = mct::pack_descriptor(job);
@@ -351,6 +356,7 @@ void CommandRunner::submit(const std::vector<std::string>& words, const Args& ar
       options.ebn0_db = has(args, "snr") ? std::stod(args.at("snr")) : kDefaultEbN0;
       options.random_harq_in = !(has(args, "harq_src") && args.at("harq_src") == "tx");
       images = mct::make_job_images(job, env_.live_tables, options);
+      encode_.adjust_images(args, job, seed, images);
       if (decode && job.harq == mct::kHarqCombine) {
         auto found = env_.harq_images.find(job.harq_in_addr);
         if (found != env_.harq_images.end()) {
@@ -402,6 +408,7 @@ void CommandRunner::submit(const std::vector<std::string>& words, const Args& ar
     injections_.clear();
 
     queue_jobs_[q]++;
+    encode_.note_submit(args, pending, images);
     env_.submit(pending, images, chained);
   }
 }
@@ -436,7 +443,9 @@ void CommandRunner::queue_command(const std::vector<std::string>& words, const A
     } else {
       env_.mark_abort(q);
     }
+    encode_.before_stop(q);
     ApbResult result = env_.apb_write(reg::queue(q, reg::kQCmd), action == "flush" ? 1 : 2);
+    encode_.after_stop(q, action == "flush");
     if (result.error != expect_error) checks.fail("Q_CMD " + action + " PSLVERR " + std::to_string(result.error));
   } else if (action == "setup") {
     env_.setup_queue(q, static_cast<unsigned>(get(args, "sq", 5)), static_cast<unsigned>(get(args, "cq", 5)),

@@ -5,6 +5,7 @@
 #include <string>
 #include <vector>
 
+#include "tb_encode.h"
 #include "tb_env.h"
 
 namespace tb {
@@ -17,7 +18,11 @@ struct TestOutcome {
 
 class CommandRunner {
  public:
-  explicit CommandRunner(Env& env) : env_(env) {}
+  explicit CommandRunner(Env& env)
+      : env_(env), encode_(env, [this](const std::string& line) {
+          TestOutcome unused;
+          run_line(line, unused);
+        }) {}
   void run_file(const std::string& path, TestOutcome& outcome);
   void run_line(const std::string& line, TestOutcome& outcome);
 
@@ -42,6 +47,7 @@ class CommandRunner {
   uint32_t register_address(const std::string& name);
 
   Env& env_;
+  EncodeSupport encode_;
   std::vector<Injection> injections_;
   uint64_t last_harq_out_ = 0;
   unsigned submit_count_ = 0;

@@ -451,6 +451,7 @@ void Env::check_completion(unsigned q, const uint32_t record[4]) {
   PendingJob job = state.pending.front();
   state.pending.pop_front();
   state.completed++;
+  if (on_completion) on_completion(q, job, record);
 
   unsigned status = record[0] & 0xFF;
   unsigned reason = (record[0] >> 8) & 0xFF;
@@ -474,7 +475,9 @@ void Env::check_completion(unsigned q, const uint32_t record[4]) {
     }
     return;
   }
-  if (tag != job.job.tag || k != (job.job.k & 0x1FFF)) {
+  // A FLUSHED record carries only its ring slot
+  bool flushed = status == mct::kStatusFlushed;
+  if (tag != (flushed ? 0 : job.job.tag) || k != (flushed ? 0 : job.job.k & 0x1FFF)) {
     fail("tag/k " + std::to_string(tag) + "/" + std::to_string(k) + " do not match the descriptor");
   }
   if (job.kind == Expect::kFlushed) {

@@ -3,6 +3,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <stdexcept>
@@ -154,6 +155,7 @@ class Env {
   bool all_idle() const;
   unsigned completions_total() const { return completions_total_; }
   std::vector<unsigned> completion_order;
+  std::function<void(unsigned q, const PendingJob& job, const uint32_t record[4])> on_completion;
 
   // Tables as the block should hold them
   mct::Tables live_tables;

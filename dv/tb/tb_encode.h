@@ -1,0 +1,87 @@
+// Encode jobs in the top-level testbench
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "tb_env.h"
+
+namespace tb {
+
+struct TestOutcome;
+
+class EncodeSupport {
+ public:
+  using Args = std::map<std::string, std::string>;
+  using LineRunner = std::function<void(const std::string&)>;
+
+  EncodeSupport(Env& env, LineRunner run_line);
+
+  // Hooks of the submit command, in the order it calls them
+  void adjust_job(const Args& args, mct::Job& job);
+  void adjust_images(const Args& args, const mct::Job& job, uint64_t seed, mct::JobImages& images);
+  void note_submit(const Args& args, const PendingJob& pending, const mct::JobImages& images);
+
+  // Around the Q_CMD write of an abort or a flush
+  void before_stop(unsigned q);
+  void after_stop(unsigned q, bool flush);
+
+  // The "enc" command
+  void command(const std::vector<std::string>& words, const Args& args, TestOutcome& outcome);
+
+ private:
+  // What a completion of a job caught by an abort or a flush may be
+  enum class Stop { kNone, kOkOnly, kOkOrAborted, kAbortedOnly, kFlushedOnly };
+
+  struct EncodeRecord {
+    uint64_t serial = 0;
+    unsigned queue = 0;
+    mct::Job job;
+    std::vector<uint8_t> info;
+    std::vector<uint8_t> written;  // output bytes committed so far
+    bool done = false;
+    unsigned status = 0;
+    uint64_t submit_cycle = 0;
+    uint64_t done_cycle = 0;
+  };
+
+  struct LoopBack {
+    unsigned source_tag = 0;
+    std::vector<uint8_t> info_bytes;
+  };
+
+  struct PerfSnapshot {
+    uint32_t cycles = 0;
+    uint32_t blocks = 0;
+    uint32_t idle_max = 0;
+  };
+
+  void on_write(uint64_t address, const std::vector<uint64_t>& strobes, int resp);
+  void on_completion(unsigned q, const PendingJob& job, const uint32_t record[4]);
+  EncodeRecord* find_tag(unsigned tag);
+  void wait_done(const std::vector<EncodeRecord*>& records);
+  void wait_output(const EncodeRecord& record);
+  void wait_queue(unsigned q);
+  PerfSnapshot read_perf();
+  void perf(const Args& args, TestOutcome& outcome);
+  void cycles(const Args& args, TestOutcome& outcome);
+  void every_k(const Args& args);
+
+  Env& env_;
+  LineRunner run_line_;
+  std::map<uint64_t, EncodeRecord> records_;  // by serial
+  std::map<uint64_t, Stop> stops_;            // by serial
+  std::map<uint64_t, LoopBack> loop_backs_;   // by serial of the decode job
+  std::set<unsigned> abort_tags_;             // tags that the next abort must stop
+  std::map<unsigned, unsigned> stop_head_;    // SQ_HEAD read before the Q_CMD write
+  std::map<std::string, PerfSnapshot> saved_;
+  LoopBack pending_loop_back_;
+  bool have_loop_back_ = false;
+  unsigned aborted_seen_ = 0;
+};
+
+}  // namespace tb
