@@ -77,7 +77,6 @@ Expected expect_job(const DescriptorWords& words, const std::vector<uint8_t>& in
   Expected expected;
   expected.tag = job.tag;
   expected.k = job.k;
-  expected.encode = job.op == kOpEncode;
   expected.reason = validate_descriptor(words);
   if (expected.reason != kReasonNone) {
     expected.status = kStatusInvalid;
@@ -128,8 +127,7 @@ std::array<uint32_t, 4> pack_completion(const Expected& expected, unsigned sq_in
   words[1] = (sq_index & 0xFFFF) | (expected.iterations & 0xF) << 16 |
              static_cast<uint32_t>(expected.crc_pass) << 20 |
              static_cast<uint32_t>(expected.crc_checked) << 21 |
-             static_cast<uint32_t>(expected.harq_partial) << 22 |
-             static_cast<uint32_t>(expected.encode) << 24;
+             static_cast<uint32_t>(expected.harq_partial) << 22;
   words[2] = expected.k & 0x1FFF;
   return words;
 }

@@ -292,7 +292,6 @@ struct Expected {
   bool crc_pass = false;
   bool crc_checked = false;
   bool harq_partial = false;
-  bool encode = false;  // completion bit 24, also on INVALID records of op 1
   unsigned k = 0;
   std::vector<uint8_t> out;       // decoded bytes, or packed rate-matched bits
   bool writes_harq_out = false;

@@ -793,15 +793,6 @@ void test_job_level() {
       rate_match(turbo_encode(enc.info, 0, job.f1, job.f2), cb, 0, job.rv, job.e);
   check(encoded.out == pack_bits(bits) && encoded.out.size() == (job.e + 7) / 8,
         "encode job output is the packed rate-matched bits");
-  check(pack_completion(encoded, 3)[1] == (3u | 1u << 24), "encode completion carries bit 24");
-  Job short_encode = encode;
-  short_encode.k = 36;
-  const Expected refused = expect_job(pack_descriptor(short_encode), enc.in, {}, tables, 16);
-  check(refused.status == kStatusInvalid && pack_completion(refused, 0)[1] == 1u << 24,
-        "INVALID record of an encode op carries bit 24");
-  short_encode.op = 2;
-  check(pack_completion(expect_job(pack_descriptor(short_encode), enc.in, {}, tables, 16), 0)[1] == 0,
-        "INVALID record of a reserved op has no encode bit");
 
   Job bad = job;
   bad.f1 = 2;
