@@ -19,8 +19,12 @@ recovery with HARQ combining, the bit-exact fixed-point decoder with its lane,
 window and boundary schedule and stop rules, and a double-precision Log-MAP
 decoder. ``make -C dv/model test`` runs its self-checks: encoder against
 decoder on noiseless input for every P, CRC attach and check, rate matching
-followed by rate recovery, and hand-derived LTE positions of the parity-2
-offset (for K = 6,144, v2 position 193 carries y2(17)).
+followed by rate recovery, and examples worked by hand from the LTE
+definitions: positions of the parity-2 offset (for K = 6,144, v2 position 193
+carries y2(17) and v2 position 3,093 carries d2(134) where v0 carries d0(133)),
+the twelve tail bits and the first parity bits of a K = 40 block stepped
+through the trellis, k0 of every rv for three (K, Ncb) pairs, and null counts
+with filler.
 
 Accuracy is measured on the models alone by ``make accuracy``. It is not part
 of ``make test`` because one run takes about 23 minutes on two threads.
@@ -93,10 +97,22 @@ axi_interleave        read data of different IDs interleaved beat by beat
 irq                   interrupt count threshold
 throughput            back-to-back K = 6,144 blocks, HARQ combine, 6 iterations
 reconfig              mixed sequence with K, f1, f2, algorithm and P changing
-encode                encode jobs (the encoder is not built yet)
+encode                encode jobs across K, every rv, E from K to repetition past Kw,
+                      Ncb below Kw, filler up to K-1, an INVALID encode record
+encode_dma            SLVERR and DECERR on the encoder's input read and output write
+encode_loopback       encode output sent through an AWGN channel into decode jobs of
+                      the same block, which must pass their CRC with the same bits
+encode_mixed          decode bits per clock and PERF_IDLE_MAX with and without a
+                      queue of encode jobs beside (design review R4)
+encode_abort          abort and flush of a queue of encode jobs at several stages,
+                      with other queues running
+encode_cycles         encoder cycles per job for K = 6,144 and E = 18,444 behind the
+                      100-cycle memory, printed
 ====================  ===============================================================
 
-The longer variants (``make -C dv/tb long``) run outside CI.
+The longer variants (``make -C dv/tb long``) run outside CI. Among them,
+``encode_sizes_long`` sends every LTE block size through the encoder twice,
+with rv, E, Ncb and filler varied.
 
 Mutants
 -------
