@@ -54,7 +54,7 @@ std::vector<unsigned> lte_sizes() {
 }
 
 const char* stop_name(int stop) {
-  static const char* names[] = {"any", "OK", "OK or ABORTED", "ABORTED", "FLUSHED"};
+  static const char* names[] = {"any", "the normal one", "the normal one or ABORTED", "ABORTED", "FLUSHED"};
   return names[stop];
 }
 
@@ -225,10 +225,12 @@ void EncodeSupport::on_completion(unsigned q, const PendingJob& job, const uint3
 
   auto stop = stops_.find(job.serial);
   if (stop != stops_.end()) {
+    // Normal is what the model expects, which is INVALID for a descriptor that breaks a rule
+    bool normal = status == job.expected.status;
     bool allowed = true;
     switch (stop->second) {
-      case Stop::kOkOnly: allowed = status == mct::kStatusOk; break;
-      case Stop::kOkOrAborted: allowed = status == mct::kStatusOk || status == mct::kStatusAborted; break;
+      case Stop::kOkOnly: allowed = normal; break;
+      case Stop::kOkOrAborted: allowed = normal || status == mct::kStatusAborted; break;
       case Stop::kAbortedOnly: allowed = status == mct::kStatusAborted; break;
       case Stop::kFlushedOnly: allowed = status == mct::kStatusFlushed; break;
       case Stop::kNone: break;
