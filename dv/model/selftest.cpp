@@ -394,6 +394,11 @@ void test_hand_lte() {
           "hand K=40 rv=0: e(0) from w(5), e(35) from w(55) = d0(39)");
     check(small.source[107] == 2 * 44 + 23, "hand K=40 v2(21) at w(107) carries d2(23)");
   }
+
+  // Output packing, bit 8j + t in bit t of byte j and zero padding: E=11 with e(0), e(9) and e(10) set
+  std::vector<uint8_t> bits(11, 0);
+  bits[0] = bits[9] = bits[10] = 1;
+  check(pack_bits(bits) == std::vector<uint8_t>({0x01, 0x06}), "hand packing of 11 bits into 2 bytes");
 }
 
 void test_rate_matching() {
