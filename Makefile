@@ -40,7 +40,10 @@ elab:
 	  scripts/elab_check.sh $$b $(OUT)/elab || exit 1; \
 	done
 
-test: test-unit test-top
+test:
+	@rm -rf $(OUT)/logs
+	@mkdir -p $(OUT)/logs
+	scripts/run_suite.sh "top unit" $(OUT)/logs
 	@scripts/summary.sh $(OUT)/logs
 
 test-unit:
