@@ -619,12 +619,14 @@ class Bench {
 
   void finish(Expect& expect, int done_word) {
     const JobSpec& spec = expect.spec;
-    int slot = (done_word >> 10) & 7;
+    int slot = (done_word >> 11) & 7;
+    int aborted = (done_word >> 10) & 1;
     int error = (done_word >> 9) & 1;
     int reason = (done_word >> 1) & 0xFF;
     int partial = done_word & 1;
     bool error_planned = spec.errors.llr_beat >= 0 || spec.errors.hin_beat >= 0 || spec.errors.hout_request >= 0;
     if (slot != spec.slot) fail("done slot " + std::to_string(slot) + ", expected " + std::to_string(spec.slot));
+    if (aborted) fail("unexpected aborted flag");
     if (!error_planned) {
       if (error) fail("unexpected DMA error, reason " + std::to_string(reason));
       if (partial) fail("unexpected harq_partial");
