@@ -72,6 +72,8 @@ module mct_rr_walk
   localparam int unsigned ABaseW = KW;
   localparam int unsigned HoutDepth = 8;
   localparam int unsigned HoutCntW = $clog2(HoutDepth + 1);
+  localparam logic [SoftW-1:0] HarqMin = SoftW'(8'h80);
+  localparam logic [SoftW-1:0] HarqMinRead = SoftW'(-SoftMax);
 
   typedef enum logic [2:0] {
     GEN_IDLE,
@@ -571,10 +573,16 @@ module mct_rr_walk
     end
   end
 
+  // A HARQ-in byte of -128 is read as -127, so an untouched position never writes it back
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
+      logic [SoftW-1:0] harq_byte;
+      harq_byte = hin_head[lane*8+:8];
+      if (harq_byte == HarqMin) begin
+        harq_byte = HarqMinRead;
+      end
       issue_llr[lane]  = llr_window[s4_prefix_q[lane][LaneW-1:0]];
-      issue_init[lane] = (hin_needed && s4_live_q[lane]) ? hin_head[lane*8+:8] : '0;
+      issue_init[lane] = (hin_needed && s4_live_q[lane]) ? harq_byte : '0;
     end
   end
 

@@ -79,9 +79,11 @@ inline Result recover(const Params& p, const std::vector<int8_t>& llr,
   Result result;
   result.buffer.assign(kw, 0);
 
-  // Initial soft buffer
+  // Initial soft buffer, a HARQ-in byte of -128 read as -127
   for (int n = 0; n < kw; n++) {
-    if (p.harq == kHarqCombine && n < p.ncb && !is_null(p, n)) result.buffer[n] = harq_in[n];
+    if (p.harq == kHarqCombine && n < p.ncb && !is_null(p, n)) {
+      result.buffer[n] = static_cast<int8_t>(sat(harq_in[n], 127));
+    }
   }
 
   // Bit selection in reverse

@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "Vmct_rate_recovery.h"
+#include "mct_model.h"
 #include "rr_reference.h"
 #include "verilated.h"
 
@@ -209,6 +210,37 @@ class Bench {
     return 1;
   }
 
+  // The unit reference must agree with the project model on every job it predicts
+  void compare_model(const std::vector<int8_t>& llr, const Expect& expect) {
+    const JobSpec& spec = expect.spec;
+    const rr::Result& result = expect.result;
+    const rr::Params& p = spec.params;
+    mct::Job job;
+    job.harq = p.harq;
+    job.rv = p.rv;
+    job.k = p.k;
+    job.filler = p.filler;
+    job.e = p.e;
+    job.ncb = p.ncb;
+    mct::Tables tables;
+    for (int col = 0; col < 32; col++) tables.colperm[col] = static_cast<uint8_t>(p.colperm[col]);
+    mct::RateRecoveryResult model = mct::rate_recover(job, llr, spec.harq_in, tables);
+    int wrong = 0;
+    for (size_t n = 0; n < result.buffer.size(); n++) wrong += model.soft.at(n) != result.buffer[n];
+    const std::array<const std::vector<int>*, 3> streams = {&model.input.sys, &model.input.par1, &model.input.par2};
+    for (int stream = 0; stream < 3; stream++) {
+      for (int x = 0; x < p.k; x++) wrong += streams[stream]->at(x) != result.stream[stream][x];
+    }
+    const mct::TailLlrs& tail = model.input.tail;
+    for (int t = 0; t < 3; t++) {
+      wrong += tail.sys1[t] != expect.tail[t];
+      wrong += tail.par1[t] != expect.tail[3 + t];
+      wrong += tail.sys2[t] != expect.tail[6 + t];
+      wrong += tail.par2[t] != expect.tail[9 + t];
+    }
+    if (wrong) fail("unit reference and model disagree on " + std::to_string(wrong) + " values");
+  }
+
   Expect build_expect(const JobSpec& spec) {
     Expect expect;
     expect.spec = spec;
@@ -235,6 +267,7 @@ class Bench {
     expect.tail = {d(0, 0), d(2, 0), d(1, 1), d(1, 0), d(0, 1), d(2, 1),
                    d(0, 2), d(2, 2), d(1, 3), d(1, 2), d(0, 3), d(2, 3)};
     expect.hout_written.assign(rr::kw_of(k), false);
+    compare_model(llr, expect);
     return expect;
   }
 
@@ -834,6 +867,21 @@ int main(int argc, char** argv) {
       bench.memory()[second.hin_addr + n] = static_cast<uint8_t>(second.harq_in[n]);
     }
     run("combine_saturation", {first, second});
+  }
+
+  // HARQ-in bytes of -128 are read as -127, both where an LLR is added and where none is
+  {
+    auto a = cases.make(1024, 2000, 0, rr::kHarqCombine);
+    auto b = cases.make(40, 300, 2, rr::kHarqCombine, 8);
+    for (auto* spec : {&a, &b}) {
+      for (int n = 0; n < static_cast<int>(spec->harq_in.size()); n++) {
+        int8_t value = (n % 3 == 0) ? -128 : spec->harq_in[n];
+        spec->harq_in[n] = value;
+        bench.memory()[spec->hin_addr + n] = static_cast<uint8_t>(value);
+      }
+    }
+    for (int i = 0; i < b.params.e; i++) bench.memory()[b.llr_addr + i] = static_cast<uint8_t>(i % 7 - 3);
+    run("harq_in_minus_128", {a, b});
   }
 
   // Chained HARQ: each job combines into the previous job's output in place
