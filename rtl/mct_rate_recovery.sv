@@ -6,7 +6,8 @@
 // combine pass folds the LLRs (and HARQ-in) into the buffer and, when it is the
 // only pass, streams HARQ-out as it goes, otherwise a separate pass reads the
 // buffer out. A job is reported after its last buffer write and the responses
-// of its HARQ-out writes.
+// of its HARQ-out writes. An aborted job stops issuing and writing, lets its
+// open reads and writes finish and is reported in its turn.
 module mct_rate_recovery
   import mct_pkg::*;
 #(
@@ -17,11 +18,12 @@ module mct_rate_recovery
     input logic rst_n,
 
     // Jobs from the context unit
-    input  logic       ctx_rr_job_valid,
-    output logic       rr_ctx_job_ready,
-    input  rr_job_t    ctx_rr_job,
-    output logic       rr_ctx_done_valid,
-    output rr_result_t rr_ctx_done,
+    input  logic                      ctx_rr_job_valid,
+    output logic                      rr_ctx_job_ready,
+    input  rr_job_t                   ctx_rr_job,
+    input  logic       [JobSlots-1:0] ctx_rr_abort,
+    output logic                      rr_ctx_done_valid,
+    output rr_result_t                rr_ctx_done,
 
     // LLR read client
     output logic                 rr_dma_llr_req_valid,
@@ -114,6 +116,8 @@ module mct_rate_recovery
   logic [NcbW-1:0] k0_col_start;
   logic error;
   logic [7:0] reason;
+  logic aborted;
+  logic halt;
 
   // Pass control
   logic llr_start;
@@ -135,6 +139,9 @@ module mct_rate_recovery
   logic back_error_q;
   logic [7:0] back_reason_q;
   logic back_hout_started_q;
+  logic back_hout_finished_q;
+  logic back_aborted_q;
+  logic back_abort;
   logic hout_back_q;
   logic deint_start_q;
   logic deint_reading;
@@ -159,6 +166,7 @@ module mct_rate_recovery
   logic hout_req_fire;
   logic [BeatCountW-1:0] hout_taken;
   logic hout_started;
+  logic hout_finished;
   logic hout_error;
   logic [7:0] hout_reason;
   logic hout_beat_valid;
@@ -197,6 +205,7 @@ module mct_rate_recovery
       .rr_ctx_job_ready (rr_ctx_job_ready),
       .ctx_rr_job       (ctx_rr_job),
       .job_accept       (job_accept),
+      .ctx_rr_abort     (ctx_rr_abort),
       .job              (job),
       .kpi              (kpi),
       .kw               (kw),
@@ -237,7 +246,9 @@ module mct_rate_recovery
       .hout_error       (hout_error),
       .hout_reason      (hout_reason),
       .error            (error),
-      .reason           (reason)
+      .reason           (reason),
+      .aborted          (aborted),
+      .halt             (halt)
   );
 
   // Nothing requested is still on its way, in either direction
@@ -251,7 +262,7 @@ module mct_rate_recovery
       .clk                 (clk),
       .rst_n               (rst_n),
       .flush               (job_accept),
-      .stop                (error),
+      .stop                (halt),
       .llr_addr            (job.llr_addr),
       .e                   (job.e),
       .hin_addr            (job.harq_in_addr),
@@ -291,7 +302,7 @@ module mct_rate_recovery
   );
 
   // HARQ-out writes, owned by the back job while its writes are open
-  assign hout_stop = hout_back_q ? back_error_q : error;
+  assign hout_stop = hout_back_q ? (back_error_q || back_aborted_q) : halt;
 
   mct_rr_hout_write #(
       .AxiDataW  (AxiDataW),
@@ -328,6 +339,7 @@ module mct_rate_recovery
       .req_fire             (hout_req_fire),
       .taken                (hout_taken),
       .started              (hout_started),
+      .finished             (hout_finished),
       .error                (hout_error),
       .reason               (hout_reason)
   );
@@ -380,36 +392,46 @@ module mct_rate_recovery
   // tables are copied because the next job rebuilds them during the deinterleave.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      back_valid_q        <= 1'b0;
-      back_busy_q         <= 1'b0;
-      back_error_q        <= 1'b0;
-      back_reason_q       <= '0;
-      back_hout_started_q <= 1'b0;
-      hout_back_q         <= 1'b0;
-      deint_start_q       <= 1'b0;
-      buffer_busy_q       <= 1'b0;
+      back_valid_q         <= 1'b0;
+      back_busy_q          <= 1'b0;
+      back_error_q         <= 1'b0;
+      back_reason_q        <= '0;
+      back_hout_started_q  <= 1'b0;
+      back_hout_finished_q <= 1'b0;
+      back_aborted_q       <= 1'b0;
+      hout_back_q          <= 1'b0;
+      deint_start_q        <= 1'b0;
+      buffer_busy_q        <= 1'b0;
     end else begin
-      deint_start_q <= handoff && !error;
+      deint_start_q <= handoff && !error && !aborted;
       if (handoff) begin
-        back_valid_q        <= 1'b1;
-        back_busy_q         <= !error;
-        back_error_q        <= error;
-        back_reason_q       <= reason;
-        back_hout_started_q <= hout_started || (hout_req_fire && !hout_back_q);
-        hout_back_q         <= harq_out && !hout_quiet;
+        back_valid_q         <= 1'b1;
+        back_busy_q          <= !error && !aborted;
+        back_error_q         <= error;
+        back_reason_q        <= reason;
+        back_hout_started_q  <= hout_started || (hout_req_fire && !hout_back_q);
+        back_hout_finished_q <= hout_finished;
+        back_aborted_q       <= aborted;
+        hout_back_q          <= harq_out && !hout_quiet;
       end else begin
         if (report) begin
           back_valid_q <= 1'b0;
         end
-        if (deint_done) begin
+        if (deint_done || back_abort) begin
           back_busy_q <= 1'b0;
         end
-        if (hout_back_q && hout_error && !back_error_q) begin
+        if (back_abort) begin
+          back_aborted_q <= 1'b1;
+        end
+        if (hout_back_q && hout_error && !back_error_q && !back_aborted_q) begin
           back_error_q  <= 1'b1;
           back_reason_q <= hout_reason;
         end
         if (hout_back_q && hout_req_fire) begin
           back_hout_started_q <= 1'b1;
+        end
+        if (hout_back_q) begin
+          back_hout_finished_q <= hout_finished;
         end
         if (hout_quiet) begin
           hout_back_q <= 1'b0;
@@ -456,6 +478,7 @@ module mct_rate_recovery
       .cfg_word_init     (back_cfg_q.word_init),
       .cfg_tau           (back_cfg_q.tau),
       .start             (deint_start_q),
+      .abort             (back_abort),
       .reading           (deint_reading),
       .done              (deint_done),
       .buf_rd_en         (deint_rd_en),
@@ -485,7 +508,11 @@ module mct_rate_recovery
       .rd_data(buf_rd_data)
   );
 
-  // Job report
+  // The back job's slot level stops its deinterleave in the same cycle
+  assign back_abort = back_valid_q && (back_aborted_q || ctx_rr_abort[back_cfg_q.slot]);
+
+  // Job report. A job that was aborted before its HARQ-out stream finished is
+  // flagged as partial, as is one with a DMA error after its first request.
   assign report = back_valid_q && !back_busy_q && !deint_start_q && !hout_back_q &&
                   !rr_ctx_done_valid;
 
@@ -496,11 +523,12 @@ module mct_rate_recovery
     end else begin
       rr_ctx_done_valid <= report;
       if (report) begin
-        rr_ctx_done.slot         <= back_cfg_q.slot;
-        rr_ctx_done.aborted      <= 1'b0;
-        rr_ctx_done.dma_error    <= back_error_q;
-        rr_ctx_done.dma_reason   <= back_reason_q;
-        rr_ctx_done.harq_partial <= back_hout_started_q && back_error_q;
+        rr_ctx_done.slot <= back_cfg_q.slot;
+        rr_ctx_done.aborted <= back_abort;
+        rr_ctx_done.dma_error <= back_error_q;
+        rr_ctx_done.dma_reason <= back_reason_q;
+        rr_ctx_done.harq_partial <= back_hout_started_q &&
+            (back_error_q || (back_abort && !back_hout_finished_q));
       end
     end
   end

@@ -4,7 +4,8 @@
 // undo the column permutation and saturate to channel width. A writer then
 // cuts each row into chunks of up to 2S consecutive steps that stay inside one
 // sub-block, so every half of every stream writes distinct banks, and takes the
-// four tail columns of the last row.
+// four tail columns of the last row. An abort stops both at once and the pass
+// is over without a done pulse.
 module mct_rr_deint
   import mct_pkg::*;
 #(
@@ -27,6 +28,7 @@ module mct_rr_deint
     input logic [SubblockCols-1:0][         4:0] cfg_tau,
 
     input  logic start,
+    input  logic abort,
     output logic reading,
     output logic done,
 
@@ -97,7 +99,9 @@ module mct_rr_deint
       data_valid_q <= 1'b0;
     end else begin
       data_valid_q <= read_fire;
-      if (start) begin
+      if (abort) begin
+        reading_q <= 1'b0;
+      end else if (start) begin
         reading_q  <= 1'b1;
         read_row_q <= '0;
       end else if (read_fire) begin
@@ -197,7 +201,7 @@ module mct_rr_deint
   end
 
   assign half_length = length >> 1;
-  assign chunk_fire = writing_q && !row_empty;
+  assign chunk_fire = writing_q && !row_empty && !abort;
   assign last_chunk = (step_q + length) == cfg_k;
   assign row_end = ((KW'(col_q) + length) == KW'(Cols)) || last_chunk;
   assign row_pop = chunk_fire && row_end;
@@ -227,6 +231,8 @@ module mct_rr_deint
       offset_q    <= '0;
       row_low_q   <= '0;
       word_base_q <= '0;
+    end else if (abort) begin
+      writing_q <= 1'b0;
     end else if (start) begin
       writing_q   <= 1'b1;
       step_q      <= '0;

@@ -3,7 +3,8 @@
 // Beats come from the walk in buffer order and go out in requests of up to 16
 // beats. A streamed job writes from the beat of k0 to the end and then from 0 up
 // to k0, so the beat holding k0 goes out twice with split strobes. After an
-// error the accepted requests are completed with empty strobes.
+// error or an abort the accepted requests are completed with empty strobes, and
+// the stream then never counts as finished.
 module mct_rr_hout_write
   import mct_pkg::*;
 #(
@@ -49,6 +50,7 @@ module mct_rr_hout_write
     output logic                  req_fire,
     output logic [BeatCountW-1:0] taken,
     output logic                  started,
+    output logic                  finished,
     output logic                  error,
     output logic [           7:0] reason
 );
@@ -78,6 +80,7 @@ module mct_rr_hout_write
   logic [Lanes-1:0] upper_q;
   logic pad_q;
   logic started_q;
+  logic finished_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // Responses are counted per request here, so the beat count of the generator goes unused
   logic [BeatCountW-1:0] outstanding;
@@ -85,6 +88,7 @@ module mct_rr_hout_write
 
   assign taken = taken_q;
   assign started = started_q;
+  assign finished = finished_q;
   assign error = dma_rr_hout_rsp_valid && (dma_rr_hout_rsp_resp != 2'b00);
   assign reason = 8'(DMA_CH_HARQ_OUT) | ((dma_rr_hout_rsp_resp == RespDecErr) ? DecErrFlag : '0);
 
@@ -153,6 +157,7 @@ module mct_rr_hout_write
       split_q        <= 1'b0;
       upper_q        <= '0;
       pad_q          <= 1'b0;
+      finished_q     <= 1'b0;
     end else if (start) begin
       sent_q         <= '0;
       taken_q        <= '0;
@@ -163,9 +168,13 @@ module mct_rr_hout_write
       split_q        <= stream && k0_partial;
       upper_q        <= '1 << k0_lane;
       pad_q          <= 1'b0;
+      finished_q     <= 1'b0;
     end else begin
       if (send) begin
         sent_q <= sent_q + 1'b1;
+        if (!pad_q && seg_q == (second_beats_q != '0) && (seg_sent_q + 1'b1) == seg_beats) begin
+          finished_q <= 1'b1;
+        end
         if ((seg_sent_q + 1'b1) == seg_beats) begin
           seg_q      <= 1'b1;
           seg_sent_q <= '0;

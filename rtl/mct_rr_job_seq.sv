@@ -3,7 +3,8 @@
 // A job is captured, its derived sizes are computed in one cycle and its column
 // tables are built one column per cycle. The job then waits for the buffer,
 // combines and, when HARQ-out cannot stream, reads the buffer out before it is
-// handed to the deinterleave. The first DMA error of the job is kept here.
+// handed to the deinterleave. The first DMA error of the job and its abort are
+// kept here, and either one sends the job through the drain state.
 module mct_rr_job_seq
   import mct_pkg::*;
 #(
@@ -15,10 +16,11 @@ module mct_rr_job_seq
     input logic rst_n,
 
     // Jobs from the context unit
-    input  logic    ctx_rr_job_valid,
-    output logic    rr_ctx_job_ready,
-    input  rr_job_t ctx_rr_job,
-    output logic    job_accept,
+    input  logic                   ctx_rr_job_valid,
+    output logic                   rr_ctx_job_ready,
+    input  rr_job_t                ctx_rr_job,
+    output logic                   job_accept,
+    input  logic    [JobSlots-1:0] ctx_rr_abort,
 
     // Job values
     output rr_job_t                  job,
@@ -67,7 +69,9 @@ module mct_rr_job_seq
     input  logic       hout_error,
     input  logic [7:0] hout_reason,
     output logic       error,
-    output logic [7:0] reason
+    output logic [7:0] reason,
+    output logic       aborted,
+    output logic       halt
 );
 
   localparam int unsigned Lanes = AxiDataW / 8;
@@ -91,6 +95,9 @@ module mct_rr_job_seq
   rr_job_t job_q;
   logic error_q;
   logic [7:0] reason_q;
+  logic aborted_q;
+  logic abort_now;
+  logic halted;
   logic hout_pass;
   logic hout_pass_done_q;
 
@@ -145,6 +152,8 @@ module mct_rr_job_seq
   assign k0_col_start = k0_col_start_q;
   assign error = error_q;
   assign reason = reason_q;
+  assign aborted = abort_now;
+  assign halt = halted;
 
   // Job sequence
   always_ff @(posedge clk or negedge rst_n) begin
@@ -161,28 +170,28 @@ module mct_rr_job_seq
           state_q <= ST_SETUP;
         end
         ST_SETUP: begin
-          if (error_q) begin
+          if (halted) begin
             state_q <= ST_DRAIN;
           end else if (setup_last) begin
             state_q <= ST_WAIT;
           end
         end
         ST_WAIT: begin
-          if (error_q) begin
+          if (halted) begin
             state_q <= ST_DRAIN;
           end else if (!buffer_busy && !hout_back) begin
             state_q <= ST_WALK;
           end
         end
         ST_WALK: begin
-          if (error_q) begin
+          if (halted) begin
             state_q <= ST_DRAIN;
           end else if (walk_done) begin
             state_q <= hout_pass ? ST_HOUT : ST_PASS;
           end
         end
         ST_HOUT: begin
-          if (error_q) begin
+          if (halted) begin
             state_q <= ST_DRAIN;
           end else if (hout_pass_done_q && (hout_taken == kw_beats)) begin
             state_q <= ST_PASS;
@@ -205,16 +214,31 @@ module mct_rr_job_seq
     end
   end
 
+  // Abort. The level of the job's slot stops new passes and requests at once, and
+  // the registered flag takes the job through the drain like an error.
+  assign abort_now = aborted_q || ((state_q != ST_IDLE) && ctx_rr_abort[job_q.slot]);
+  assign halted = error_q || aborted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aborted_q <= 1'b0;
+    end else if (job_accept) begin
+      aborted_q <= 1'b0;
+    end else if (abort_now) begin
+      aborted_q <= 1'b1;
+    end
+  end
+
   // The walk also waits for the back job's HARQ-out, which shares its beat FIFO
-  assign llr_start = (state_q == ST_PREP);
-  assign walk_start = (state_q == ST_WAIT) && !buffer_busy && !hout_back && !error_q;
-  assign hout_start = (state_q == ST_WALK) && walk_done && hout_pass && !error_q;
-  assign hin_start = (state_q == ST_SETUP) && (setup_col_q == SetupW'(1)) && combine;
+  assign llr_start = (state_q == ST_PREP) && !abort_now;
+  assign walk_start = (state_q == ST_WAIT) && !buffer_busy && !hout_back && !error_q && !abort_now;
+  assign hout_start = (state_q == ST_WALK) && walk_done && hout_pass && !error_q && !abort_now;
+  assign hin_start = (state_q == ST_SETUP) && (setup_col_q == SetupW'(1)) && combine && !abort_now;
   assign hout_stream_start = (walk_start && stream_q) || hout_start;
   assign handoff = (state_q == ST_PASS) && !back_valid;
 
   // The walk belongs to the front job only while it combines or reads out
-  assign walk_kill = error_q && ((state_q == ST_WALK) || (state_q == ST_HOUT));
+  assign walk_kill = halted && ((state_q == ST_WALK) || (state_q == ST_HOUT));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -316,8 +340,8 @@ module mct_rr_job_seq
     end
   end
 
-  // Error capture. HARQ-out responses belong to the back job while it still has
-  // writes open, because the front job starts its own only after those.
+  // Error capture, up to the abort. HARQ-out responses belong to the back job while
+  // it still has writes open, because the front job starts its own only after those.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       error_q  <= 1'b0;
@@ -325,7 +349,7 @@ module mct_rr_job_seq
     end else if (job_accept) begin
       error_q  <= 1'b0;
       reason_q <= '0;
-    end else if (!error_q) begin
+    end else if (!error_q && !aborted_q) begin
       if (llr_error) begin
         error_q  <= 1'b1;
         reason_q <= llr_reason;

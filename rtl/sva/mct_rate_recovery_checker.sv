@@ -13,9 +13,13 @@ module mct_rate_recovery_checker
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the slot and error fields are checked, the structs come whole through the bind
     input rr_job_t                                                     ctx_rr_job,
+    input logic       [  JobSlots-1:0]                                 ctx_rr_abort,
     input logic                                                        rr_ctx_done_valid,
     input rr_result_t                                                  rr_ctx_done,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                                        rr_dma_llr_ready,
+    input logic                                                        rr_dma_hin_ready,
+    input logic                                                        front_aborted,
     input logic                                                        rr_dma_llr_req_valid,
     input logic                                                        dma_rr_llr_req_ready,
     input logic       [     AddrW-1:0]                                 rr_dma_llr_req_addr,
@@ -62,6 +66,8 @@ module mct_rate_recovery_checker
   logic [1:0] open_q;
   logic [1:0][JobSlotW-1:0] open_slot_q;
   logic [1:0] tails_q;
+  logic [1:0] killed_q;
+  logic [1:0] killed_now;
   logic [CountW-1:0] hout_pending_q;
   logic [CountW-1:0] hout_pending_next;
   logic hout_older_q;
@@ -98,6 +104,22 @@ module mct_rate_recovery_checker
     end
   end
 
+  // Open jobs whose abort level has been seen
+  for (genvar entry = 0; entry < 2; entry++) begin : g_killed
+    assign killed_now[entry] = killed_q[entry] ||
+        ((open_q > 2'(entry)) && ctx_rr_abort[open_slot_q[entry]]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      killed_q <= '0;
+    end else if (rr_ctx_done_valid) begin
+      killed_q <= {1'b0, killed_now[1]};
+    end else begin
+      killed_q <= killed_now;
+    end
+  end
+
   // HARQ-out responses still owed to streams that began before the latest HARQ-in stream
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,11 +152,26 @@ module mct_rate_recovery_checker
 
   a_one_tail_per_job :
   assert property (@(posedge clk) disable iff (!checks_on_q)
-      rr_ctx_done_valid |-> (rr_ctx_done.dma_error ? tails_q <= 2'd1 : tails_q == 2'd1));
+      rr_ctx_done_valid |->
+      ((rr_ctx_done.dma_error || rr_ctx_done.aborted) ? tails_q <= 2'd1 : tails_q == 2'd1));
 
   a_writes_in_job :
   assert property (@(posedge clk) disable iff (!checks_on_q)
       ((rr_cb_wr_en != '0) || rr_cb_tail_wr_en || (buf_wr_en != '0)) |-> open_q != '0);
+
+  // Aborts. The deinterleave of the oldest job stops in the cycle its level is seen,
+  // and the read data of an aborted front job is taken and dropped.
+  a_no_cb_write_after_abort :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+      ((rr_cb_wr_en != '0) || rr_cb_tail_wr_en) |-> !killed_q[0]);
+
+  a_aborted_only_when_asked :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+      rr_ctx_done_valid && rr_ctx_done.aborted |-> killed_q[0]);
+
+  a_aborted_reads_drain :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+      front_aborted |-> rr_dma_llr_ready && rr_dma_hin_ready);
 
   // HARQ-in never overtakes a HARQ-out write of an earlier job
   a_harq_order :
@@ -240,6 +277,7 @@ bind mct_rate_recovery mct_rate_recovery_checker #(
     .BufAddrW(BufAddrW)
 ) u_rate_recovery_checker (
     .*,
+    .front_aborted   (u_job_seq.aborted_q),
     .walk_lanes_valid(u_walk.u_banks.s5_valid_q),
     .walk_mode       (u_walk.u_banks.s5_tag_q.mode),
     .walk_group      (u_walk.u_banks.s5_group_q),

@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <limits>
 #include <map>
 #include <memory>
 #include <string>
@@ -33,6 +34,7 @@ constexpr int kDmaShare = 96;
 constexpr int kDmaBurst = 16;
 constexpr int kDmaStall = 25;
 constexpr int kPageBytes = 4096;
+constexpr uint64_t kNever = std::numeric_limits<uint64_t>::max();
 
 const std::array<int, 32> kLtePermutation = {0, 16, 8, 24, 4, 20, 12, 28, 2, 18, 10,
                                              26, 6, 22, 14, 30, 1, 17, 9, 25, 5, 21,
@@ -89,6 +91,15 @@ struct ErrorPlan {
   int resp = kRespSlvErr;
 };
 
+// The abort level of the job's slot rises once any of these is reached
+struct AbortPlan {
+  int after_cycles = -1;      // cycles after acceptance, 0 for the cycle after
+  int after_llr_beats = -1;   // LLR beats of the job taken from the DMA
+  int after_hout_beats = -1;  // HARQ-out data beats of the job sent
+  int after_cb_cycles = -1;   // cycles with code block writes of the job
+  bool after_tail = false;    // the tail write of the job
+};
+
 struct JobSpec {
   rr::Params params;
   uint64_t llr_addr = 0;
@@ -97,6 +108,7 @@ struct JobSpec {
   int cb_base = 0;
   int slot = 0;
   ErrorPlan errors;
+  AbortPlan abort;
   std::vector<int8_t> harq_in;  // expected HARQ-in contents, from the reference
   std::string name;
 };
@@ -107,6 +119,7 @@ struct ReadBeat {
   int resp;
   uint64_t addr = 0;
   bool last = false;
+  int job = 0;
 };
 
 // Read side of the top-level DMA: requests wait here until a burst fits the client's buffer share
@@ -137,6 +150,14 @@ struct Expect {
   std::vector<bool> hout_written;  // HARQ-out bytes sent with their strobe set
   int hout_written_count = 0;
   int hout_requests = 0;
+  uint64_t accept_cycle = 0;
+  uint64_t abort_cycle = kNever;  // first cycle the abort level is driven
+  uint64_t error_cycle = kNever;  // first cycle an error response reaches the unit
+  int llr_taken = 0;
+  int hout_sent = 0;
+  int cb_cycles = 0;
+  bool tail_written = false;
+  std::vector<uint8_t> hout_before;  // HARQ-out buffer at acceptance
 };
 
 class Bench {
@@ -188,6 +209,10 @@ class Bench {
 
   std::vector<std::tuple<int, uint64_t, uint64_t, uint64_t>> timings;  // k, combine, deint, fill
   std::vector<uint64_t> done_cycles;
+  int aborted_reports = 0;
+  int partial_reports = 0;
+  int errors_kept = 0;     // aborted jobs whose DMA error came first
+  int errors_dropped = 0;  // aborted jobs whose DMA error came after the abort
 
  private:
   void fail(const std::string& message) {
@@ -278,6 +303,8 @@ class Bench {
     }
     const JobSpec& spec = pending_.front();
     const rr::Params& p = spec.params;
+    // The context unit clears a slot's abort level when a new job takes the slot
+    abort_bits_ &= ~(1u << spec.slot);
     int rows = rr::rows_of(p.k);
     int k0 = rr::start_position(p.k, p.ncb, p.rv);
     if (k0 >= p.ncb) k0 -= p.ncb;
@@ -344,7 +371,7 @@ class Bench {
   }
 
   void accept_read(std::deque<ReadBeat>& beats, DmaPort& port, uint64_t addr, int count, int& job_beat,
-                   int error_beat, int error_resp) {
+                   int error_beat, int error_resp, int job) {
     if (addr % kBeatBytes != 0) fail("unaligned read request");
     if (count < 1) fail("read request of zero beats");
     uint64_t ready = cycle_ + latency_ + (stalls_ ? random_.below(30) : 0);
@@ -356,6 +383,7 @@ class Bench {
       entry.resp = (job_beat == error_beat) ? error_resp : 0;
       entry.addr = addr + beat * kBeatBytes;
       entry.last = beat == count - 1;
+      entry.job = job;
       job_beat++;
       (dma_ ? port.waiting : beats).push_back(entry);
     }
@@ -421,11 +449,13 @@ class Bench {
 
   int step() {
     int finished = 0;
+    const uint64_t now = cycle_;
     Expect* current = expected_.empty() ? nullptr : &expected_.front();
 
     // Drive inputs
     if (dma_) dma_cycle();
     drive_job();
+    top_->ctx_rr_abort = abort_bits_;
     read_client_drive(llr_beats_, top_->dma_rr_llr_req_ready, top_->dma_rr_llr_valid,
                       top_->dma_rr_llr_data, top_->dma_rr_llr_last, top_->dma_rr_llr_resp, llr_port_);
     read_client_drive(hin_beats_, top_->dma_rr_hin_req_ready, top_->dma_rr_hin_valid,
@@ -471,6 +501,15 @@ class Bench {
     uint64_t strobes = get_bits(top_->rr_dma_hout_strb, 0, kBeatBytes);
     bool done = top_->rr_ctx_done_valid;
     int done_word = top_->rr_ctx_done;
+    bool llr_ready = top_->rr_dma_llr_ready;
+    bool hin_ready = top_->rr_dma_hin_ready;
+    std::array<bool, 3> req_valid = {static_cast<bool>(top_->rr_dma_llr_req_valid),
+                                     static_cast<bool>(top_->rr_dma_hin_req_valid),
+                                     static_cast<bool>(top_->rr_dma_hout_req_valid)};
+    std::array<bool, 3> req_fire = {llr_req, hin_req, hout_req};
+    for (int channel = 0; channel < 3; channel++) {
+      if (req_valid[channel] && !req_waiting_[channel]) req_since_[channel] = now;
+    }
 
     // Code block buffer writes of this cycle
     std::vector<std::tuple<int, int, int, int, int>> cb_writes;
@@ -501,6 +540,12 @@ class Bench {
     if (job_fire) {
       expected_.push_back(build_expect(pending_.front()));
       expected_.back().spec = pending_.front();
+      expected_.back().accept_cycle = now;
+      if (pending_.front().params.harq != rr::kHarqNone) {
+        uint64_t base = pending_.front().hout_addr;
+        expected_.back().hout_before.assign(memory_.begin() + base,
+                                            memory_.begin() + base + rr::kw_of(pending_.front().params.k));
+      }
       accept_cycle_.push_back(cycle_);
       pending_.pop_front();
       llr_job_beat_ = 0;
@@ -509,9 +554,30 @@ class Bench {
       current = &expected_.front();
     }
     Expect* newest = expected_.empty() ? nullptr : &expected_.back();
+    int newest_index = jobs_done_ + static_cast<int>(expected_.size()) - 1;
+
+    // Nothing new is requested for a job once its abort level has been seen, and a request
+    // whose valid was raised before then still goes out
+    for (int channel = 0; channel < 3; channel++) {
+      if (req_fire[channel] && newest && channel < 2 && req_since_[channel] > newest->abort_cycle) {
+        fail(std::string(channel == 0 ? "LLR" : "HARQ-in") + " request after the abort");
+      }
+      req_waiting_[channel] = req_valid[channel] && !req_fire[channel];
+    }
+
+    // The read data of an aborted job is taken at once
+    for (int stream = 0; stream < 2; stream++) {
+      const auto& beats = stream == 0 ? llr_beats_ : hin_beats_;
+      bool offered = stream == 0 ? top_->dma_rr_llr_valid : top_->dma_rr_hin_valid;
+      bool ready = stream == 0 ? llr_ready : hin_ready;
+      if (offered && !ready && !beats.empty()) {
+        Expect* owner = open_job(beats.front().job);
+        if (owner && owner->abort_cycle < now) fail("read data of an aborted job held back");
+      }
+    }
     if (llr_req && newest) {
       accept_read(llr_beats_, llr_port_, llr_addr, llr_count, llr_job_beat_, newest->spec.errors.llr_beat,
-                  newest->spec.errors.resp);
+                  newest->spec.errors.resp, newest_index);
     }
     if (hin_req && newest) {
       for (auto& write : writes_) {
@@ -521,13 +587,20 @@ class Bench {
         }
       }
       accept_read(hin_beats_, hin_port_, hin_addr, hin_count, hin_job_beat_, newest->spec.errors.hin_beat,
-                  newest->spec.errors.resp);
+                  newest->spec.errors.resp, newest_index);
     }
     if (llr_beat) {
+      Expect* owner = open_job(llr_beats_.front().job);
+      if (owner) {
+        owner->llr_taken++;
+        if (llr_beats_.front().resp != 0) owner->error_cycle = std::min(owner->error_cycle, now);
+      }
       llr_beats_.pop_front();
       llr_port_.credit++;
     }
     if (hin_beat) {
+      Expect* owner = open_job(hin_beats_.front().job);
+      if (owner && hin_beats_.front().resp != 0) owner->error_cycle = std::min(owner->error_cycle, now);
       hin_beats_.pop_front();
       hin_port_.credit++;
     }
@@ -537,6 +610,7 @@ class Bench {
       if (!owner) {
         fail("HARQ-out request at " + std::to_string(hout_addr) + " outside every open job");
       } else {
+        if (req_since_[2] > owner->abort_cycle) fail("HARQ-out request after the abort");
         WriteRequest request;
         request.addr = hout_addr;
         request.beats = hout_count;
@@ -565,6 +639,7 @@ class Bench {
         int index = target->job - jobs_done_;
         Expect* owner = (index >= 0 && index < static_cast<int>(expected_.size())) ? &expected_[index] : nullptr;
         uint64_t at = target->addr + target->received * kBeatBytes;
+        if (owner) owner->hout_sent++;
         for (int byte = 0; byte < kBeatBytes; byte++) {
           target->data.push_back(hout_data[byte]);
           target->strobe.push_back((strobes >> byte) & 1);
@@ -589,6 +664,8 @@ class Bench {
     }
     if (respond) {
       WriteRequest& write = writes_.front();
+      Expect* owner = open_job(write.job);
+      if (owner && write.resp != 0) owner->error_cycle = std::min(owner->error_cycle, now);
       if (write.resp == 0) {
         for (size_t byte = 0; byte < write.data.size(); byte++) {
           if (write.strobe[byte]) memory_[write.addr + byte] = write.data[byte];
@@ -597,6 +674,11 @@ class Bench {
       writes_.pop_front();
     }
 
+    if (current && !cb_writes.empty()) {
+      current->cb_cycles++;
+      if (current->abort_cycle < now) fail("code block write after the abort");
+    }
+    if (current && tail_write && current->abort_cycle < now) fail("tail write after the abort");
     for (auto& write : cb_writes) {
       if (!current) {
         fail("code block write with no job open");
@@ -631,6 +713,7 @@ class Bench {
         }
         tail_cycle_ = cycle_;
         tail_seen_ = true;
+        current->tail_written = true;
       }
     }
 
@@ -638,7 +721,7 @@ class Bench {
       if (!current) {
         fail("done with no job open");
       } else {
-        finish(*current, done_word);
+        finish(*current, done_word, now);
         done_cycles.push_back(cycle_);
         expected_.pop_front();
         accept_cycle_.pop_front();
@@ -647,20 +730,62 @@ class Bench {
         finished = 1;
       }
     }
+
+    // Abort levels rise from the next cycle
+    for (auto& expect : expected_) {
+      const AbortPlan& plan = expect.spec.abort;
+      if (expect.abort_cycle != kNever) continue;
+      bool trigger = (plan.after_cycles >= 0 && now >= expect.accept_cycle + plan.after_cycles) ||
+                     (plan.after_llr_beats >= 0 && expect.llr_taken >= plan.after_llr_beats) ||
+                     (plan.after_hout_beats >= 0 && expect.hout_sent >= plan.after_hout_beats) ||
+                     (plan.after_cb_cycles >= 0 && expect.cb_cycles >= plan.after_cb_cycles) ||
+                     (plan.after_tail && expect.tail_written);
+      if (trigger) {
+        expect.abort_cycle = now + 1;
+        abort_bits_ |= 1u << expect.spec.slot;
+      }
+    }
     return finished;
   }
 
-  void finish(Expect& expect, int done_word) {
+  Expect* open_job(int index) {
+    int at = index - jobs_done_;
+    return (at >= 0 && at < static_cast<int>(expected_.size())) ? &expected_[at] : nullptr;
+  }
+
+  void finish(Expect& expect, int done_word, uint64_t now) {
     const JobSpec& spec = expect.spec;
     int slot = (done_word >> 11) & 7;
     int aborted = (done_word >> 10) & 1;
     int error = (done_word >> 9) & 1;
     int reason = (done_word >> 1) & 0xFF;
     int partial = done_word & 1;
+    int index = jobs_done_;
     bool error_planned = spec.errors.llr_beat >= 0 || spec.errors.hin_beat >= 0 || spec.errors.hout_request >= 0;
+    bool abort_seen = expect.abort_cycle < now;
     if (slot != spec.slot) fail("done slot " + std::to_string(slot) + ", expected " + std::to_string(spec.slot));
-    if (aborted) fail("unexpected aborted flag");
-    if (!error_planned) {
+    if (aborted != (abort_seen ? 1 : 0)) fail("aborted flag " + std::to_string(aborted));
+
+    // Reads and writes of the job are over before its report
+    for (const auto* beats : {&llr_beats_, &hin_beats_, &llr_port_.waiting, &llr_port_.flight, &hin_port_.waiting,
+                              &hin_port_.flight}) {
+      for (const auto& beat : *beats) {
+        if (beat.job == index) {
+          fail("reported with read data still on its way");
+          break;
+        }
+      }
+    }
+    for (const auto& write : writes_) {
+      if (write.job == index) {
+        fail("reported before every HARQ-out response");
+        break;
+      }
+    }
+
+    if (abort_seen) {
+      finish_aborted(expect, error, reason, partial);
+    } else if (!error_planned) {
       if (error) fail("unexpected DMA error, reason " + std::to_string(reason));
       if (partial) fail("unexpected harq_partial");
       if (!expect.writes.empty()) {
@@ -672,35 +797,72 @@ class Bench {
         if (expect.hout_written_count != kw) {
           fail(std::to_string(kw - expect.hout_written_count) + " HARQ-out bytes never written");
         }
-        int wrong = 0;
-        for (int n = 0; n < kw; n++) {
-          int8_t got = static_cast<int8_t>(memory_[spec.hout_addr + n]);
-          if (got != expect.result.buffer[n]) {
-            if (wrong < 3) {
-              fail("HARQ-out byte " + std::to_string(n) + ": got " + std::to_string(got) + ", expected " +
-                   std::to_string(expect.result.buffer[n]));
-            }
-            wrong++;
-          }
-        }
-        if (wrong > 3) fail(std::to_string(wrong) + " HARQ-out bytes wrong");
+        check_hout_bytes(expect, false);
       }
       timings.emplace_back(spec.params.k, first_write_.front() - accept_cycle_.front(),
                            tail_cycle_ - first_write_.front(), tail_cycle_ - accept_cycle_.front());
     } else {
-      int channel = spec.errors.llr_beat >= 0 ? 1 : spec.errors.hin_beat >= 0 ? 2 : 3;
-      int want = channel + (spec.errors.resp == kRespDecErr ? 128 : 0);
+      int want = error_reason(spec);
       if (!error) fail("DMA error not reported");
       if (reason != want) fail("DMA reason " + std::to_string(reason) + ", expected " + std::to_string(want));
       // HARQ-out may already have begun when a read fails, because it streams from the combine pass
       bool began = expect.hout_requests > 0;
-      if (partial != ((channel == 3 || began) ? 1 : 0)) fail("harq_partial " + std::to_string(partial));
+      if (partial != ((want % 128 == 3 || began) ? 1 : 0)) fail("harq_partial " + std::to_string(partial));
     }
     tail_seen_ = false;
   }
 
+  static int error_reason(const JobSpec& spec) {
+    int channel = spec.errors.llr_beat >= 0 ? 1 : spec.errors.hin_beat >= 0 ? 2 : 3;
+    return channel + (spec.errors.resp == kRespDecErr ? 128 : 0);
+  }
+
+  // An aborted job keeps an error that came before its abort, and its HARQ-out is partial when
+  // writing began and not every byte went out with its strobe set
+  void finish_aborted(Expect& expect, int error, int reason, int partial) {
+    const JobSpec& spec = expect.spec;
+    bool error_first = expect.error_cycle <= expect.abort_cycle;
+    if (expect.error_cycle != kNever) (error_first ? errors_kept : errors_dropped)++;
+    if (error != (error_first ? 1 : 0)) fail("DMA error flag " + std::to_string(error) + " on an aborted job");
+    if (error_first && reason != error_reason(spec)) fail("DMA reason " + std::to_string(reason));
+    bool began = expect.hout_requests > 0;
+    bool complete = spec.params.harq != rr::kHarqNone && expect.hout_written_count == rr::kw_of(spec.params.k);
+    bool want = began && (error_first || !complete);
+    if (partial != (want ? 1 : 0)) {
+      fail("harq_partial " + std::to_string(partial) + " after " + std::to_string(expect.hout_sent) +
+           " HARQ-out beats");
+    }
+    if (spec.params.harq != rr::kHarqNone && expect.error_cycle == kNever) check_hout_bytes(expect, true);
+    aborted_reports++;
+    if (partial) partial_reports++;
+  }
+
+  // Written HARQ-out bytes hold the reference values; with keep_rest, bytes never written hold
+  // what they held when the job was accepted
+  void check_hout_bytes(const Expect& expect, bool keep_rest) {
+    const JobSpec& spec = expect.spec;
+    int kw = rr::kw_of(spec.params.k);
+    int wrong = 0;
+    for (int n = 0; n < kw; n++) {
+      int8_t got = static_cast<int8_t>(memory_[spec.hout_addr + n]);
+      int8_t want = expect.result.buffer[n];
+      if (keep_rest && !expect.hout_written[n]) want = static_cast<int8_t>(expect.hout_before[n]);
+      if (got != want) {
+        if (wrong < 3) {
+          fail("HARQ-out byte " + std::to_string(n) + ": got " + std::to_string(got) + ", expected " +
+               std::to_string(want));
+        }
+        wrong++;
+      }
+    }
+    if (wrong > 3) fail(std::to_string(wrong) + " HARQ-out bytes wrong");
+  }
+
   Random random_;
   int hout_hold_ = 0;
+  uint32_t abort_bits_ = 0;
+  std::array<uint64_t, 3> req_since_{};  // LLR, HARQ-in, HARQ-out: cycle the pending valid rose
+  std::array<bool, 3> req_waiting_{};
   bool stalls_;
   int latency_;
   bool dma_;
@@ -948,6 +1110,153 @@ int main(int argc, char** argv) {
     bench.hold_hout(4000);
     run("held_hout_error", {a, cases.make(48, 160, 1, rr::kHarqNone)});
     bench.hold_hout(0);
+  }
+
+  // The held case again on a job that streams its few HARQ-out beats from the combine
+  // pass, so its first request goes out only after the hand-over
+  {
+    auto a = cases.make(40, 120, 0, rr::kHarqStore);
+    a.errors.hout_request = 0;
+    bench.hold_hout(4000);
+    run("held_stream_hout_error", {a, cases.make(48, 160, 1, rr::kHarqNone)});
+    bench.hold_hout(0);
+  }
+
+  // Aborts. Each names the number of aborted reports it must see, and the jobs around the
+  // aborted ones must come out bit-exact.
+  auto run_aborts = [&](const std::string& name, std::vector<JobSpec> jobs, int aborted, int partial) {
+    if (!only.empty() && name.find(only) == std::string::npos) return;
+    int before = bench.aborted_reports;
+    int partial_before = bench.partial_reports;
+    int failures = bench.run(jobs, name);
+    if (bench.aborted_reports - before < aborted) {
+      std::printf("  %s: %d aborted reports, expected %d\n", name.c_str(), bench.aborted_reports - before, aborted);
+      failures++;
+    }
+    if (bench.partial_reports - partial_before < partial) {
+      std::printf("  %s: %d partial reports, expected %d\n", name.c_str(), bench.partial_reports - partial_before,
+                  partial);
+      failures++;
+    }
+    report(name, failures);
+  };
+
+  // Accepted and not started, alone and behind a job that is deinterleaving
+  {
+    auto a = cases.make(1024, 3084, 0, rr::kHarqCombine);
+    a.abort.after_cycles = 0;
+    auto c = cases.make(2048, 6156, 1, rr::kHarqStore);
+    c.abort.after_cycles = 0;
+    run_aborts("abort_accepted", {a, cases.make(1024, 3084, 1, rr::kHarqCombine), cases.make(6144, 18444, 0, rr::kHarqStore),
+                                  c, cases.make(512, 1600, 2, rr::kHarqCombine)},
+               2, 0);
+  }
+
+  // In the combine pass, streaming HARQ-out or not, and in a HARQ-out pass of its own
+  {
+    auto a = cases.make(2048, 6156, 0, rr::kHarqCombine);
+    a.abort.after_llr_beats = 40;
+    auto b = cases.make(2048, 3000, 1, rr::kHarqStore);
+    b.abort.after_hout_beats = 20;
+    auto c = cases.make(1024, 8000, 2, rr::kHarqStore);
+    c.abort.after_hout_beats = 30;
+    auto d = cases.make(6144, 9000, 0, rr::kHarqNone);
+    d.abort.after_llr_beats = 100;
+    run_aborts("abort_combine", {a, cases.make(1024, 3084, 3, rr::kHarqCombine), b, cases.make(40, 132, 0, rr::kHarqStore),
+                                 c, d, cases.make(6144, 18444, 2, rr::kHarqCombine)},
+               4, 3);
+  }
+
+  // In the deinterleave, while the next job combines, and after the tail while HARQ-out
+  // responses are still owed
+  {
+    auto a = cases.make(6144, 18444, 0, rr::kHarqCombine);
+    a.abort.after_cb_cycles = 3;
+    auto b = cases.make(6144, 40000, 1, rr::kHarqStore);
+    b.abort.after_tail = true;
+    run_aborts("abort_deinterleave", {a, cases.make(6144, 18444, 1, rr::kHarqCombine), b,
+                                      cases.make(1024, 3084, 0, rr::kHarqCombine)},
+               2, 0);
+  }
+
+  // Both jobs in flight: the back one in its deinterleave and the front one just accepted
+  {
+    auto a = cases.make(6144, 18444, 2, rr::kHarqStore);
+    a.abort.after_cb_cycles = 5;
+    auto b = cases.make(2048, 6156, 3, rr::kHarqCombine);
+    b.abort.after_cycles = 0;
+    run_aborts("abort_both", {a, b, cases.make(2048, 6156, 0, rr::kHarqCombine)}, 2, 0);
+  }
+
+  // A DMA error before the abort is kept, and a HARQ-out error whose response comes after
+  // it is not
+  {
+    auto a = cases.make(1024, 3084, 0, rr::kHarqCombine);
+    a.errors.llr_beat = 5;
+    a.abort.after_llr_beats = 12;
+    auto b = cases.make(6144, 40000, 1, rr::kHarqStore);
+    b.errors.hout_request = 2;
+    b.abort.after_hout_beats = 40;
+    int kept = bench.errors_kept;
+    int dropped = bench.errors_dropped;
+    run_aborts("abort_and_error", {a, cases.make(512, 1600, 0, rr::kHarqStore), b,
+                                   cases.make(1024, 3084, 3, rr::kHarqCombine)},
+               2, 1);
+    if (only.empty() || std::string("abort_and_error").find(only) != std::string::npos) {
+      int failures = (bench.errors_kept - kept < 1) + (bench.errors_dropped - dropped < 1);
+      if (failures) std::printf("  abort_and_error: the error did not come once before and once after an abort\n");
+      report("abort_and_error_order", failures);
+    }
+  }
+
+  // Design review R15: an abort part way through HARQ-out of a job whose HARQ-in and
+  // HARQ-out buffers are the same leaves a mix of old and new bytes, so the report must
+  // flag the buffer as partial
+  {
+    auto a = cases.make(6144, 18444, 0, rr::kHarqCombine);
+    a.hout_addr = a.hin_addr;
+    a.abort.after_hout_beats = 300;
+    auto b = cases.make(6144, 30000, 2, rr::kHarqCombine);
+    b.hout_addr = b.hin_addr;
+    b.abort.after_hout_beats = 300;
+    run_aborts("abort_r15_partial", {a, b, cases.make(6144, 18444, 1, rr::kHarqCombine)}, 2, 2);
+  }
+
+  // A held HARQ-out stream aborted after the hand-over, so its first request goes out with
+  // the job already in the back
+  {
+    auto a = cases.make(40, 120, 0, rr::kHarqStore);
+    a.abort.after_tail = true;
+    bench.hold_hout(4000);
+    // The narrow bus has more HARQ-out beats than the walk may queue, so there the
+    // requests go out before the hand-over and the stream can finish
+    run_aborts("abort_held_stream", {a, cases.make(48, 160, 1, rr::kHarqNone)}, 1, kBeatBytes == 32 ? 1 : 0);
+    bench.hold_hout(0);
+  }
+
+  // Random jobs, some aborted at a random point
+  {
+    std::vector<JobSpec> jobs;
+    int planned = 0;
+    for (int i = 0; i < 24; i++) {
+      int k = 40 + 8 * random.below((6144 - 40) / 8 + 1);
+      if (i % 4 == 0) k = 40 + 8 * random.below(40);
+      int kw = rr::kw_of(k);
+      int e = k + random.below(random.percent(20) ? 3 * kw : kw);
+      auto job = cases.make(k, e, random.below(4), random.below(3));
+      if (random.percent(40)) {
+        planned++;
+        switch (random.below(5)) {
+          case 0: job.abort.after_cycles = random.below(400); break;
+          case 1: job.abort.after_llr_beats = random.below((e + kBeatBytes - 1) / kBeatBytes); break;
+          case 2: job.abort.after_hout_beats = random.below(kw / kBeatBytes + 1); break;
+          case 3: job.abort.after_cb_cycles = random.below(8); break;
+          default: job.abort.after_tail = true; break;
+        }
+      }
+      jobs.push_back(job);
+    }
+    run_aborts("abort_random", jobs, planned / 2, 0);
   }
 
   // Random jobs
