@@ -98,6 +98,7 @@ struct AbortPlan {
   int after_hout_beats = -1;  // HARQ-out data beats of the job sent
   int after_cb_cycles = -1;   // cycles with code block writes of the job
   bool after_tail = false;    // the tail write of the job
+  bool offered = false;       // already while the job is offered, before it is taken
 };
 
 struct JobSpec {
@@ -305,6 +306,7 @@ class Bench {
     const rr::Params& p = spec.params;
     // The context unit clears a slot's abort level when a new job takes the slot
     abort_bits_ &= ~(1u << spec.slot);
+    if (spec.abort.offered) abort_bits_ |= 1u << spec.slot;
     int rows = rr::rows_of(p.k);
     int k0 = rr::start_position(p.k, p.ncb, p.rv);
     if (k0 >= p.ncb) k0 -= p.ncb;
@@ -541,6 +543,7 @@ class Bench {
       expected_.push_back(build_expect(pending_.front()));
       expected_.back().spec = pending_.front();
       expected_.back().accept_cycle = now;
+      if (pending_.front().abort.offered) expected_.back().abort_cycle = now;
       if (pending_.front().params.harq != rr::kHarqNone) {
         uint64_t base = pending_.front().hout_addr;
         expected_.back().hout_before.assign(memory_.begin() + base,
@@ -1186,6 +1189,14 @@ int main(int argc, char** argv) {
     auto b = cases.make(2048, 6156, 3, rr::kHarqCombine);
     b.abort.after_cycles = 0;
     run_aborts("abort_both", {a, b, cases.make(2048, 6156, 0, rr::kHarqCombine)}, 2, 0);
+  }
+
+  // Aborted while it is offered, so the level is already up when the job is taken
+  {
+    auto a = cases.make(1024, 3084, 2, rr::kHarqCombine);
+    a.abort.offered = true;
+    run_aborts("abort_offered", {cases.make(2048, 6156, 1, rr::kHarqStore), a, cases.make(1024, 3084, 0, rr::kHarqCombine)},
+               1, 0);
   }
 
   // A DMA error before the abort is kept, and a HARQ-out error whose response comes after
