@@ -140,8 +140,6 @@ void EncodeSupport::note_submit(const Args& args, const PendingJob& pending, con
   uint64_t serial = env_.next_serial;
   if (pending.job.op == mct::kOpEncode && pending.reason == 0) {
     EncodeRecord record;
-    record.serial = serial;
-    record.queue = pending.queue;
     record.job = pending.job;
     record.info = images.info;
     record.written.assign((pending.job.e + 7) / 8, 0);
@@ -158,7 +156,6 @@ void EncodeSupport::note_submit(const Args& args, const PendingJob& pending, con
     checks.fail("loop-back: the model does not decode encode job tag " + std::to_string(pending_loop_back_.source_tag) +
                 "'s output back to its block" + (expected.crc_pass ? "" : " (CRC fails)"));
   }
-  loop_backs_[serial] = pending_loop_back_;
 }
 
 // Abort and flush
@@ -274,7 +271,6 @@ void EncodeSupport::on_completion(unsigned q, const PendingJob& job, const uint3
                     record[0], record[1], record[2]);
       checks.fail(who + text);
     }
-    aborted_seen_++;
   }
 }
 

@@ -38,8 +38,6 @@ class EncodeSupport {
   enum class Stop { kNone, kOkOnly, kOkOrAborted, kAbortedOnly, kFlushedOnly };
 
   struct EncodeRecord {
-    uint64_t serial = 0;
-    unsigned queue = 0;
     mct::Job job;
     std::vector<uint8_t> info;
     std::vector<uint8_t> written;  // output bytes committed so far
@@ -75,13 +73,11 @@ class EncodeSupport {
   LineRunner run_line_;
   std::map<uint64_t, EncodeRecord> records_;  // by serial
   std::map<uint64_t, Stop> stops_;            // by serial
-  std::map<uint64_t, LoopBack> loop_backs_;   // by serial of the decode job
   std::set<unsigned> abort_tags_;             // tags that the next abort must stop
   std::map<unsigned, unsigned> stop_head_;    // SQ_HEAD read before the Q_CMD write
   std::map<std::string, PerfSnapshot> saved_;
   LoopBack pending_loop_back_;
   bool have_loop_back_ = false;
-  unsigned aborted_seen_ = 0;
 };
 
 }  // namespace tb
