@@ -23,6 +23,8 @@ submit q=2 op=enc k=6120 f1=auto e=6200 rv=1 ncb=6500 seed=61
 
 # Short blocks, the largest filler, and an INVALID encode record with its encode bit
 submit q=3 op=enc k=40 f1=3 f2=10 e=517 rv=2 ncb=40
+# k0 = 40 equals Ncb here, so the walk starts at position 0
+submit q=3 op=enc k=40 f1=3 f2=10 e=100 rv=3 ncb=40
 submit q=3 op=enc k=48 f1=7 f2=12 e=48 rv=3
 submit q=3 op=enc k=256 f1=15 f2=32 e=799 rv=0 filler=255
 submit q=3 op=enc k=4096 f1=31 f2=64 e=12300 rv=3 filler=8
