@@ -33,6 +33,7 @@ rtl/mct_ram_1p.sv
 rtl/mct_ram_1r1w.sv
 rtl/mct_rate_recovery.sv
 rtl/mct_regs_cpl.sv
+rtl/mct_regs_flush.sv
 rtl/mct_regs_irq.sv
 rtl/mct_regs_queues.sv
 rtl/mct_regs_wrr.sv

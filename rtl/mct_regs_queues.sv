@@ -39,6 +39,9 @@ module mct_regs_queues
     input  logic                                         ctx_regs_room_encode,
     output logic                                         regs_ctx_accept_valid,
     output logic        [    QueueIdW-1:0]               regs_ctx_accept_queue,
+    output logic                                         regs_ctx_accept_flush,
+    output logic        [   NumQueues-1:0]               regs_ctx_abort,
+    output logic        [   NumQueues-1:0]               regs_ctx_flush,
     input  logic                                         ctx_regs_cpl_valid,
     output logic                                         ctx_regs_cpl_ready,
     input  logic        [    QueueIdW-1:0]               ctx_regs_cpl_queue,
@@ -205,7 +208,10 @@ module mct_regs_queues
 
   // Queue state
   logic        [   NumQueues-1:0]               enable_q;
-  logic        [   NumQueues-1:0]               pause_q;
+  logic        [   NumQueues-1:0]               pause;
+  logic        [   NumQueues-1:0]               resume_pending;
+  logic        [   NumQueues-1:0]               flush_busy;
+  logic        [   NumQueues-1:0]               flush_ready;
   logic        [   NumQueues-1:0][         3:0] weight_q;
   logic        [   NumQueues-1:0][   AddrW-1:6] sq_base_q;
   logic        [   NumQueues-1:0][         3:0] sq_size_q;
@@ -234,11 +240,19 @@ module mct_regs_queues
   logic        [   NumQueues-1:0]               eligible_q;
   logic        [   NumQueues-1:0]               eligible_now;
   logic        [   NumQueues-1:0]               slot_free;
+  logic        [   NumQueues-1:0]               slots_written;
   logic        [   NumQueues-1:0]               class_room;
+  logic        [   NumQueues-1:0]               cmd_write;
+  logic        [   NumQueues-1:0]               pause_write;
+  logic        [   NumQueues-1:0]               error_pause;
+  logic        [   NumQueues-1:0]               tail_access;
+  logic        [   NumQueues-1:0]               flush_access;
+  logic        [   NumQueues-1:0]               arbiter_eligible;
 
   // Acceptance and completions
   logic                                         accept_valid;
   logic        [    QueueIdW-1:0]               accept_queue;
+  logic                                         accept_flush;
   logic                                         take_valid;
   logic        [    QueueIdW-1:0]               take_queue;
   logic                                         done_valid;
@@ -293,8 +307,9 @@ module mct_regs_queues
     assign jobs = ring_dist(cq_reserve_q[q], cq_tail_q[q], cq_size_q[q]);
     assign in_flight[q] = (jobs > wide_idx_t'(8'hFF)) ? 8'hFF : jobs[7:0];
 
-    assign drained[q] = !enable_q[q] && (jobs == '0) && (ctx_regs_sq_head[q] == sq_tail_q[q]) &&
-        !ctx_regs_head_valid[q] && !ctx_regs_fetch_busy[q];
+    assign slots_written[q] = (jobs == '0);
+    assign drained[q] = !enable_q[q] && !flush_busy[q] && (jobs == '0) &&
+        (ctx_regs_sq_head[q] == sq_tail_q[q]) && !ctx_regs_head_valid[q] && !ctx_regs_fetch_busy[q];
 
     // Doorbells must stay inside the index range and within one ring of the consumer
     assign new_sq_tail = RingIdxW'(merge(32'(sq_tail_q[q]), pwdata, pstrb));
@@ -403,15 +418,16 @@ module mct_regs_queues
     end else if (queue_hit) begin
       case (queue_offset)
         OffQCtrl:
-        read_data = {20'b0, weight_q[queue_sel], 6'b0, pause_q[queue_sel], enable_q[queue_sel]};
+        read_data = {20'b0, weight_q[queue_sel], 6'b0, pause[queue_sel], enable_q[queue_sel]};
         OffQCmd: ;
         OffQStatus: begin
           read_data = {
             16'b0,
             in_flight[queue_sel],
-            5'b0,
+            4'b0,
+            resume_pending[queue_sel],
             ctx_regs_head_valid[queue_sel],
-            1'b0,
+            flush_busy[queue_sel],
             drained[queue_sel]
           };
           error = pwrite;
@@ -616,6 +632,15 @@ module mct_regs_queues
     logic [31:0] merged;
 
     assign queue_write = write && queue_onehot[q];
+    assign cmd_write[q] = queue_write && (queue_offset == OffQCmd);
+    assign pause_write[q] = queue_write && (queue_offset == OffQCtrl) && pstrb[0];
+    assign error_pause[q] = cpl_error && (done_queue == QueueIdW'(q));
+
+    // Raw access decode for the arbiter, so a flush or tail write holds off a
+    // grant that would otherwise be decided in the same cycle
+    assign tail_access[q] = access && pwrite && queue_onehot[q] && (queue_offset == OffSqTail);
+    assign flush_access[q] = access && pwrite && queue_onehot[q] && (queue_offset == OffQCmd) &&
+        write_bits[0];
 
     // A ring move or resize restarts the submission indices in the context unit too
     assign regs_ctx_sq_clear[q] = queue_write && ((queue_offset == OffSqBaseLo) ||
@@ -624,8 +649,7 @@ module mct_regs_queues
     always_comb begin
       merged = '0;
       case (queue_offset)
-        OffQCtrl:
-        merged = merge({20'b0, weight_q[q], 6'b0, pause_q[q], enable_q[q]}, pwdata, pstrb);
+        OffQCtrl: merged = merge({20'b0, weight_q[q], 6'b0, pause[q], enable_q[q]}, pwdata, pstrb);
         OffSqBaseLo: merged = merge({sq_base_q[q][31:6], 6'b0}, pwdata, pstrb);
         OffSqBaseHi: merged = merge(32'(sq_base_q[q][AddrW-1:32]), pwdata, pstrb);
         OffSqSize: merged = merge(32'(sq_size_q[q]), pwdata, pstrb);
@@ -644,7 +668,6 @@ module mct_regs_queues
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         enable_q[q]         <= 1'b0;
-        pause_q[q]          <= 1'b0;
         weight_q[q]         <= 4'd1;
         sq_base_q[q]        <= '0;
         sq_size_q[q]        <= '0;
@@ -658,7 +681,6 @@ module mct_regs_queues
           case (queue_offset)
             OffQCtrl: begin
               enable_q[q] <= merged[0];
-              pause_q[q]  <= merged[1];
               weight_q[q] <= (merged[11:8] == '0) ? 4'd1 : merged[11:8];
             end
             OffSqBaseLo: begin
@@ -683,10 +705,6 @@ module mct_regs_queues
             end
             default: ;
           endcase
-        end
-        // A failed completion write pauses its queue
-        if (cpl_error && (done_queue == QueueIdW'(q))) begin
-          pause_q[q] <= 1'b1;
         end
       end
     end
@@ -751,20 +769,55 @@ module mct_regs_queues
     end
   end
 
-  // Arbitration; enable and pause are applied live so a pause write stops the queue at once
+  // Commands, pause and flush
+  mct_regs_flush #(
+      .NumQueues(NumQueues)
+  ) u_flush (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cmd_write          (cmd_write),
+      .cmd_flush          (write_bits[0]),
+      .cmd_abort          (write_bits[1]),
+      .pause_write        (pause_write),
+      .pause_value        (pwdata[1]),
+      .error_pause        (error_pause),
+      .tail_access        (tail_access),
+      .sq_tail            (sq_tail_q),
+      .ctx_regs_sq_head   (ctx_regs_sq_head),
+      .ctx_regs_fetch_busy(ctx_regs_fetch_busy),
+      .slot_free          (slot_free),
+      .slots_written      (slots_written),
+      .pause              (pause),
+      .resume_pending     (resume_pending),
+      .flush_busy         (flush_busy),
+      .flush_ready        (flush_ready),
+      .regs_ctx_abort     (regs_ctx_abort)
+  );
+
+  // Arbitration; enable and pause are applied live so a pause write stops the
+  // queue at once. A flushing queue competes with its flush acceptances only.
+  assign arbiter_eligible = (eligible_q & enable_q & ~pause & ~flush_busy & ~flush_access) |
+      flush_ready;
+
   mct_regs_wrr #(
       .NumQueues(NumQueues)
   ) u_wrr (
       .clk         (clk),
       .rst_n       (rst_n),
-      .eligible    (eligible_q & enable_q & ~pause_q),
+      .eligible    (arbiter_eligible),
       .weight      (weight_q),
       .accept_valid(accept_valid),
       .accept_queue(accept_queue)
   );
 
+  // A flush starts and ends only with no grant of its queue under way, so the
+  // flush state at the grant marks it
+  assign accept_flush = accept_valid && flush_busy[accept_queue[QueueSelW-1:0]];
+
   assign regs_ctx_accept_valid = accept_valid;
   assign regs_ctx_accept_queue = accept_queue;
+  assign regs_ctx_accept_flush = accept_flush;
+  assign regs_ctx_flush = flush_busy;
   assign regs_ctx_enable = enable_q;
   assign regs_ctx_sq_size_log2 = sq_size_q;
   assign regs_ctx_sq_tail = sq_tail_q;

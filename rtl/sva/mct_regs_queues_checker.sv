@@ -16,8 +16,13 @@ module mct_regs_queues_checker
     input head_class_e [ NumQueues-1:0]               ctx_regs_head_class,
     input logic                                       ctx_regs_room_decode,
     input logic                                       ctx_regs_room_encode,
+    input logic        [ NumQueues-1:0]               ctx_regs_fetch_busy,
+    input logic        [ NumQueues-1:0][RingIdxW-1:0] ctx_regs_sq_head,
     input logic                                       regs_ctx_accept_valid,
     input logic        [  QueueIdW-1:0]               regs_ctx_accept_queue,
+    input logic                                       regs_ctx_accept_flush,
+    input logic        [ NumQueues-1:0]               regs_ctx_abort,
+    input logic        [ NumQueues-1:0]               regs_ctx_flush,
     input logic                                       regs_dma_cpl_req_valid,
     input logic                                       dma_regs_cpl_req_ready,
     input logic        [     AddrW-1:0]               regs_dma_cpl_req_addr,
@@ -26,7 +31,9 @@ module mct_regs_queues_checker
     input logic        [  AxiDataW-1:0]               regs_dma_cpl_data,
     input logic        [AxiDataW/8-1:0]               regs_dma_cpl_strb,
     input logic        [ NumQueues-1:0]               enable_q,
-    input logic        [ NumQueues-1:0]               pause_q,
+    input logic        [ NumQueues-1:0]               pause,
+    input logic        [ NumQueues-1:0]               flush_busy,
+    input logic        [ NumQueues-1:0][RingIdxW-1:0] sq_tail_q,
     input logic        [ NumQueues-1:0][         3:0] cq_size_q,
     input logic        [ NumQueues-1:0][RingIdxW-1:0] cq_tail_q,
     input logic        [ NumQueues-1:0][RingIdxW-1:0] cq_head_q,
@@ -52,6 +59,7 @@ module mct_regs_queues_checker
   logic [QueueSelW-1:0] done_index;
   logic                 checks_on_q;
   logic [NumQueues-1:0] open_q;
+  logic [NumQueues-1:0] flush_q;
 
   assign accept_index = regs_ctx_accept_queue[QueueSelW-1:0];
   assign take_index   = take_queue[QueueSelW-1:0];
@@ -62,9 +70,11 @@ module mct_regs_queues_checker
     if (!rst_n) begin
       checks_on_q <= 1'b0;
       open_q      <= '0;
+      flush_q     <= '0;
     end else begin
       checks_on_q <= 1'b1;
-      open_q      <= enable_q & ~pause_q;
+      open_q      <= enable_q & ~pause;
+      flush_q     <= regs_ctx_flush;
     end
   end
 
@@ -78,16 +88,16 @@ module mct_regs_queues_checker
   a_apb_error :
   assert property (@(posedge clk) disable iff (!checks_on_q) pslverr |-> pready);
 
-  // Acceptance only of an open queue with a head, pipeline room and a free completion slot
+  // Normal acceptance only of an open queue with a head, pipeline room and a free completion slot
   a_accept_open :
   assert property (@(posedge clk) disable iff (!checks_on_q)
-      regs_ctx_accept_valid |-> open_q[accept_index]);
+      regs_ctx_accept_valid && !regs_ctx_accept_flush |-> open_q[accept_index]);
   a_accept_head :
   assert property (@(posedge clk) disable iff (!checks_on_q)
-      regs_ctx_accept_valid |-> ctx_regs_head_valid[accept_index]);
+      regs_ctx_accept_valid && !regs_ctx_accept_flush |-> ctx_regs_head_valid[accept_index]);
   a_accept_room :
   assert property (@(posedge clk) disable iff (!checks_on_q)
-      regs_ctx_accept_valid |->
+      regs_ctx_accept_valid && !regs_ctx_accept_flush |->
       (ctx_regs_head_class[accept_index] == HEAD_ERROR) ||
       ((ctx_regs_head_class[accept_index] == HEAD_DECODE) && ctx_regs_room_decode) ||
       ((ctx_regs_head_class[accept_index] == HEAD_ENCODE) && ctx_regs_room_encode));
@@ -95,6 +105,31 @@ module mct_regs_queues_checker
   assert property (@(posedge clk) disable iff (!checks_on_q) regs_ctx_accept_valid |-> ring_dist(
       cq_reserve_q[accept_index], cq_head_q[accept_index], cq_size_q[accept_index]
   ) < (IdxW'(1) << cq_size_q[accept_index]));
+
+  // A flushing queue gets flush acceptances only, each with a descriptor left,
+  // no descriptor read outstanding and a flush the context unit has already seen
+  a_flush_no_normal :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+      regs_ctx_accept_valid && flush_busy[accept_index] |-> regs_ctx_accept_flush);
+  a_flush_accept_pre :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+      regs_ctx_accept_valid && regs_ctx_accept_flush |->
+      regs_ctx_flush[accept_index] && flush_q[accept_index] &&
+      !ctx_regs_fetch_busy[accept_index] &&
+      (ctx_regs_sq_head[accept_index] != sq_tail_q[accept_index]));
+  a_flush_only_with_accept :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+      regs_ctx_accept_flush |-> regs_ctx_accept_valid);
+  a_flush_paused :
+  assert property (@(posedge clk) disable iff (!checks_on_q) (flush_busy & ~pause) == '0);
+  a_flush_level :
+  assert property (@(posedge clk) disable iff (!checks_on_q) regs_ctx_flush == flush_busy);
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_abort
+    a_abort_pulse :
+    assert property (@(posedge clk) disable iff (!checks_on_q)
+        regs_ctx_abort[q] |=> !regs_ctx_abort[q]);
+  end
 
   // Completions of a queue follow its reservations, and responses follow writes
   a_take_reserved :
@@ -105,6 +140,12 @@ module mct_regs_queues_checker
       done_valid |-> cq_tail_q[done_index] != cq_write_q[done_index]);
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_queue
+    // Reservations never run more than a ring ahead of the consumer
+    a_reserve_in_ring :
+    assert property (@(posedge clk) disable iff (!checks_on_q) ring_dist(
+        cq_reserve_q[q], cq_head_q[q], cq_size_q[q]
+    ) <= (IdxW'(1) << cq_size_q[q]));
+
     a_ring_order :
     assert property (@(posedge clk) disable iff (!checks_on_q) ring_dist(
         cq_write_q[q], cq_tail_q[q], cq_size_q[q]
@@ -133,8 +174,11 @@ module mct_regs_queues_checker
 
   // Quiet in reset; sampled on the clock, because an immediate check on the
   // reset edge races the asynchronous reset of the flops it looks at
+  /* verilator lint_off SYNCASYNCNET */
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !pready && !irq && !regs_ctx_accept_valid);
+  assert property (@(posedge clk) !rst_n |-> !pready && !irq && !regs_ctx_accept_valid &&
+      regs_ctx_abort == '0 && regs_ctx_flush == '0);
+  /* verilator lint_on SYNCASYNCNET */
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Queue numbers need fewer bits in small builds

@@ -77,11 +77,17 @@ struct Completion {
   uint32_t word[4];
 };
 
+// Completion status codes and record fields
+constexpr uint32_t kCplOk = 0, kCplInvalid = 1, kCplAborted = 2, kCplFlushed = 3,
+                   kCplDmaError = 4, kCplFetchError = 5;
+constexpr uint32_t kCrcPass = 1u << 20, kCrcChecked = 1u << 21, kEarlyStop = 1u << 23,
+                   kEncode = 1u << 24;
+
 struct Job {
   int queue;
   uint32_t sq_index;
-  uint16_t tag;
-  uint8_t status;
+  bool flushed;
+  uint32_t word[4];
   uint64_t ready_cycle;
 };
 
@@ -114,14 +120,21 @@ class Bench {
   uint32_t sq_head[kQueues] = {};
   uint32_t sq_size_log2[kQueues] = {};
   bool fetch_hold[kQueues] = {};
+  uint64_t fetch_busy_until[kQueues] = {};
   int head_class[kQueues] = {};
   bool room_decode = true;
   bool room_encode = true;
   std::deque<Job> jobs;
   std::vector<std::pair<int, uint32_t>> accepts;
+  std::vector<uint64_t> accept_cycles;
+  std::vector<std::pair<int, uint32_t>> flush_accepts;
+  std::vector<uint64_t> flush_accept_cycles;
+  std::vector<std::pair<int, uint64_t>> abort_pulses;
   uint16_t next_tag = 1;
   int cpl_delay = 20;
   std::vector<uint8_t> bad_status_for;
+  // Record of the next normal acceptance, when a test wants particular fields
+  std::function<void(Job&)> record_for;
 
   // Completion memory and DMA model
   std::map<uint64_t, uint8_t> memory;
@@ -169,11 +182,15 @@ void Bench::drive() {
   auto& t = *top_;
   for (int q = 0; q < kQueues; q++) {
     uint32_t tail = static_cast<uint32_t>(get_field(t.regs_ctx_sq_tail, q * kIdxBits, kIdxBits));
-    bool valid = get_field(t.regs_ctx_enable, q, 1) && tail != sq_head[q] && !fetch_hold[q];
+    bool flushing = get_field(t.regs_ctx_flush, q, 1);
+    bool fetching = fetch_busy_until[q] > cycle;
+    // A flush drops the held head and starts no fetch
+    bool valid = get_field(t.regs_ctx_enable, q, 1) && tail != sq_head[q] && !fetch_hold[q] &&
+                 !fetching && !flushing;
     set_field(t.ctx_regs_head_valid, q, 1, valid);
     set_field(t.ctx_regs_head_class, q * 2, 2, static_cast<uint64_t>(head_class[q]));
     set_field(t.ctx_regs_sq_head, q * kIdxBits, kIdxBits, sq_head[q]);
-    set_field(t.ctx_regs_fetch_busy, q, 1, 0);
+    set_field(t.ctx_regs_fetch_busy, q, 1, fetching);
   }
   t.ctx_regs_room_decode = room_decode;
   t.ctx_regs_room_encode = room_encode;
@@ -188,10 +205,8 @@ void Bench::drive() {
   }
   t.ctx_regs_cpl_valid = cpl_valid_;
   t.ctx_regs_cpl_queue = cpl_job_.queue;
-  uint32_t words[4] = {static_cast<uint32_t>(cpl_job_.status) | (uint32_t{cpl_job_.tag} << 16),
-                       cpl_job_.sq_index & 0xFFF, 0x55u, 0};
   for (int word = 0; word < 4; word++) {
-    set_field(t.ctx_regs_cpl, 32 * word, 32, words[word]);
+    set_field(t.ctx_regs_cpl, 32 * word, 32, cpl_job_.word[word]);
   }
 
   t.dma_regs_cpl_req_ready = random_() % 4 != 0;
@@ -216,21 +231,50 @@ void Bench::tick() {
   if (t.regs_ctx_accept_valid) {
     int q = t.regs_ctx_accept_queue;
     expect(q < kQueues, "accept of a queue outside the build");
+    bool flushing = get_field(t.regs_ctx_flush, q, 1);
     uint32_t mask = (2u << sq_size_log2[q]) - 1;
-    Job job{q, sq_head[q], next_tag++, 0, cycle + static_cast<uint64_t>(cpl_delay)};
-    for (uint8_t bad : bad_status_for) {
-      if (bad == q) job.status = 1;
+    uint32_t slot = sq_head[q] & ((1u << sq_size_log2[q]) - 1);
+    Job job{q, sq_head[q], false, {}, cycle + static_cast<uint64_t>(cpl_delay)};
+    if (t.regs_ctx_accept_flush) {
+      // A FLUSHED record carries only its ring slot
+      expect(flushing, "flush acceptance of a queue that is not flushing");
+      job.flushed = true;
+      job.word[0] = kCplFlushed;
+      job.word[1] = slot;
+      flush_accepts.push_back({q, sq_head[q]});
+      flush_accept_cycles.push_back(cycle);
+    } else {
+      expect(!flushing, "normal acceptance of a flushing queue");
+      uint32_t status = kCplOk;
+      for (uint8_t bad : bad_status_for) {
+        if (bad == q) status = kCplInvalid;
+      }
+      job.word[0] = status | (uint32_t{next_tag++} << 16);
+      job.word[1] = slot;
+      job.word[2] = 0x55u;
+      if (record_for) record_for(job);
+      accepts.push_back({q, sq_head[q]});
+      accept_cycles.push_back(cycle);
     }
     jobs.push_back(job);
-    accepts.push_back({q, sq_head[q]});
     sq_head[q] = (sq_head[q] + 1) & mask;
+  }
+
+  // Abort of every job of the queue accepted up to this cycle
+  for (int q = 0; q < kQueues; q++) {
+    if (!get_field(t.regs_ctx_abort, q, 1)) continue;
+    abort_pulses.push_back({q, cycle});
+    for (auto& job : jobs) {
+      if (job.queue != q || job.flushed) continue;
+      job.word[0] = (job.word[0] & 0xFFFF0000u) | kCplAborted;
+      job.word[1] &= 0xFFFFu;
+    }
   }
 
   // Completion handshake
   if (cpl_valid_ && t.ctx_regs_cpl_ready) {
-    Completion completion{cpl_job_.queue,
-                          {static_cast<uint32_t>(cpl_job_.status) | (uint32_t{cpl_job_.tag} << 16),
-                           cpl_job_.sq_index & 0xFFF, 0x55u, 0}};
+    Completion completion{cpl_job_.queue, {}};
+    for (int word = 0; word < 4; word++) completion.word[word] = cpl_job_.word[word];
     sent.push_back(completion);
     cpl_valid_ = false;
   }
@@ -587,6 +631,168 @@ void test_perf(Bench& b) {
   b.expect(b.read(kPerfBusy) == 0, "PERF_BUSY");
 }
 
+bool flushing(Bench& b, int q) { return get_field(b.top_->regs_ctx_flush, q, 1); }
+
+uint32_t record_status(Bench& b, uint64_t cq_base, uint32_t slot) {
+  auto it = b.memory.find(cq_base + 16ull * slot);
+  return it == b.memory.end() ? 0xFFu : it->second;
+}
+
+// Flush with a full completion ring, writes during the flush, then a held resume
+void test_flush(Bench& b) {
+  uint64_t base = 0x50'0000'0000ull;
+  configure_queue(b, 0, 3, 2, base);
+  b.cpl_delay = 150;
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x101), "enable queue 0");
+  b.expect(b.write(queue_reg(0, kSqTail), 6), "doorbell");
+  b.run_until([&] { return b.accepts.size() == 4; }, 500);
+  b.expect(b.accepts.size() == 4, "four jobs accepted before the flush");
+
+  b.expect(b.write(queue_reg(0, kQCmd), 1), "Q_CMD flush");
+  b.expect(b.abort_pulses.size() == 1 && b.abort_pulses[0].first == 0,
+           "a flush gives exactly one abort pulse");
+  b.expect(flushing(b, 0), "flush line low during the flush");
+  b.expect(b.read(queue_reg(0, kQStatus)) == 0x402, "Q_STATUS with flush busy and 4 in flight");
+  b.expect(b.read(queue_reg(0, kQCtrl)) == 0x103, "flush does not pause the queue");
+
+  // The aborted jobs complete, and the full ring holds the flush
+  b.run_until([&] { return b.read(queue_reg(0, kCqTail)) == 4; }, 1000);
+  b.run_until([&] { return false; }, 100);
+  b.expect(b.flush_accepts.empty(), "flush acceptance without a free completion slot");
+  b.expect(b.read(queue_reg(0, kQStatus)) == 0x002, "Q_STATUS while the flush waits");
+  for (uint32_t slot = 0; slot < 4; slot++) {
+    b.expect(record_status(b, base, slot) == kCplAborted, "accepted job not completed ABORTED");
+  }
+
+  // Writes during the flush
+  b.expect(!b.write(queue_reg(0, kSqBaseLo), 0x2000), "SQ_BASE_LO accepted during a flush");
+  b.expect(!b.write(queue_reg(0, kCqSize), 3), "CQ_SIZE accepted during a flush");
+  b.expect(b.write(queue_reg(0, kQCmd), 2), "Q_CMD abort during a flush");
+  b.expect(b.write(queue_reg(0, kQCmd), 1), "Q_CMD flush during a flush");
+  b.expect(b.abort_pulses.size() == 1, "abort pulse from a command during a flush");
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x101), "resume during a flush");
+  b.expect(b.read(queue_reg(0, kQStatus)) == 0x00A, "resume pending not set");
+  b.expect(b.read(queue_reg(0, kQCtrl)) == 0x103, "pause cleared before the flush ended");
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x103), "pause during a flush");
+  b.expect(b.read(queue_reg(0, kQStatus)) == 0x002, "pause did not cancel the pending resume");
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x101), "resume again during a flush");
+  b.expect(b.write(queue_reg(0, kSqTail), 7), "doorbell during a flush");
+
+  // Another queue runs on while this flush waits
+  if (kQueues > 1) {
+    configure_queue(b, 1, 3, 3, 0x51'0000'0000ull);
+    b.cpl_delay = 20;
+    b.expect(b.write(queue_reg(1, kQCtrl), 0x101), "enable queue 1");
+    b.expect(b.write(queue_reg(1, kSqTail), 3), "doorbell queue 1");
+    b.run_until([&] { return b.read(queue_reg(1, kCqTail)) == 3; }, 1000);
+    b.expect(b.accepts.size() == 7, "queue 1 held up by the flush of queue 0");
+    b.expect(flushing(b, 0) && b.flush_accepts.empty(), "flush of queue 0 moved without a slot");
+  }
+
+  // Two slots free: two flushed, then the third waits again
+  b.expect(b.write(queue_reg(0, kCqHead), 2), "CQ_HEAD during a flush");
+  b.run_until([&] { return false; }, 300);
+  b.expect(b.flush_accepts.size() == 2, "two flush acceptances for two free slots");
+  b.expect(b.read(queue_reg(0, kQStatus)) == 0x00A, "flush ended early");
+  b.expect(b.write(queue_reg(0, kCqHead), 4), "CQ_HEAD during a flush");
+  b.run_until([&] { return !flushing(b, 0); }, 1000);
+  b.run_until([&] { return false; }, 10);
+  b.expect(b.flush_accepts.size() == 3, "one flush acceptance per descriptor");
+  for (size_t n = 0; n < b.flush_accepts.size(); n++) {
+    b.expect(b.flush_accepts[n].first == 0 && b.flush_accepts[n].second == 4 + n,
+             "flush acceptances not in ring order");
+  }
+  b.expect(b.read(queue_reg(0, kCqTail)) == 7, "CQ_TAIL after the flush");
+  b.expect(b.read(queue_reg(0, kSqHead)) == 7, "SQ_HEAD after the flush");
+  b.expect(b.read(queue_reg(0, kQStatus)) == 0x000, "Q_STATUS after the flush");
+  b.expect(b.read(queue_reg(0, kQCtrl)) == 0x101, "held resume not applied at the end");
+  for (uint32_t slot = 0; slot < 3; slot++) {
+    b.expect(record_status(b, base, slot) == kCplFlushed, "FLUSHED record missing");
+  }
+
+  // The resumed queue accepts normally again
+  b.expect(b.write(queue_reg(0, kCqHead), 7), "CQ_HEAD");
+  b.expect(b.write(queue_reg(0, kSqTail), 8), "doorbell after the flush");
+  b.run_until([&] { return b.read(queue_reg(0, kCqTail)) == 8; }, 1000);
+  b.expect(b.accepts.back().first == 0 && b.accepts.back().second == 7,
+           "no normal acceptance after the resume");
+  check_ring(b, 0, base, 2, 8);
+}
+
+// A flush of a disabled queue waits for an outstanding descriptor read
+void test_flush_fetch_busy(Bench& b) {
+  uint64_t base = 0x52'0000'0000ull;
+  configure_queue(b, 0, 3, 3, base);
+  b.expect(b.write(queue_reg(0, kSqTail), 3), "doorbell of a disabled queue");
+  b.fetch_busy_until[0] = b.cycle + 120;
+  b.expect(b.write(queue_reg(0, kQCmd), 1), "Q_CMD flush");
+  b.run_until([&] { return !flushing(b, 0); }, 2000);
+  b.expect(b.flush_accepts.size() == 3, "one flush acceptance per descriptor");
+  b.expect(!b.flush_accept_cycles.empty() && b.flush_accept_cycles[0] >= b.fetch_busy_until[0],
+           "flush acceptance during a descriptor read");
+  b.expect(b.accepts.empty(), "normal acceptance of a disabled queue");
+  b.run_until([&] { return false; }, 10);
+  b.expect(b.read(queue_reg(0, kQStatus)) == 0x001, "queue not drained after the flush");
+  b.expect(b.read(queue_reg(0, kQCtrl)) == 0x102, "queue not paused after the flush");
+  for (uint32_t slot = 0; slot < 3; slot++) {
+    b.expect(record_status(b, base, slot) == kCplFlushed, "FLUSHED record missing");
+  }
+  check_ring(b, 0, base, 3, 3);
+}
+
+// Flush of an empty queue, a command with both bits, strobes, and a disable during a flush
+void test_flush_idle(Bench& b) {
+  configure_queue(b, 0, 3, 3, 0x53'0000'0000ull);
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x101), "enable");
+  b.expect(b.write(queue_reg(0, kQCmd), 3, 0x2), "Q_CMD without its low byte");
+  b.expect(b.abort_pulses.empty() && !flushing(b, 0), "Q_CMD strobes ignored");
+  b.expect(b.write(queue_reg(0, kQCmd), 3), "Q_CMD with both bits");
+  b.expect(b.abort_pulses.size() == 1, "flush without an abort pulse");
+  b.run_until([&] { return !flushing(b, 0); }, 20);
+  b.expect(!flushing(b, 0), "flush of an empty queue does not end");
+  b.expect(b.read(queue_reg(0, kQCtrl)) == 0x103, "queue not paused after the flush");
+
+  // Disable while flushing: accepted, the flush runs to its end
+  b.cpl_delay = 100;
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x101), "resume");
+  b.expect(b.write(queue_reg(0, kSqTail), 4), "doorbell");
+  b.run_until([&] { return b.accepts.size() == 4; }, 500);
+  b.expect(b.write(queue_reg(0, kSqTail), 6), "doorbell");
+  b.expect(b.write(queue_reg(0, kQCmd), 1), "Q_CMD flush");
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x102), "disable during a flush");
+  b.expect(flushing(b, 0), "disable ended the flush");
+  b.run_until([&] { return !flushing(b, 0); }, 1000);
+  b.run_until([&] { return false; }, 10);
+  b.expect(b.accepts.size() + b.flush_accepts.size() == 6, "flush after a disable incomplete");
+  b.expect(b.read(queue_reg(0, kQStatus)) == 0x001, "queue not drained after the flush");
+  b.expect(b.read(queue_reg(0, kQCtrl)) == 0x102, "Q_CTRL after the flush");
+}
+
+// Abort alone: jobs accepted before the write are aborted, later ones run
+void test_abort(Bench& b) {
+  configure_queue(b, 0, 3, 3, 0x54'0000'0000ull);
+  b.cpl_delay = 200;
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x101), "enable");
+  b.expect(b.write(queue_reg(0, kSqTail), 3), "doorbell");
+  b.run_until([&] { return b.accepts.size() == 3; }, 500);
+  uint64_t start = b.cycle;
+  b.expect(b.write(queue_reg(0, kQCmd), 2), "Q_CMD abort");
+  b.expect(b.abort_pulses.size() == 1 && b.abort_pulses[0].first == 0 &&
+               b.abort_pulses[0].second >= start && b.abort_pulses[0].second < b.cycle,
+           "one abort pulse within the write");
+  b.expect(b.read(queue_reg(0, kQStatus)) == 0x300, "abort changed the queue state");
+  b.expect(b.read(queue_reg(0, kQCtrl)) == 0x101, "abort paused the queue");
+  b.cpl_delay = 20;
+  b.expect(b.write(queue_reg(0, kSqTail), 5), "doorbell after the abort");
+  b.run_until([&] { return b.read(queue_reg(0, kCqTail)) == 5; }, 2000);
+  b.expect(b.accepts.size() == 5 && b.sent.size() == 5, "five completions");
+  for (size_t n = 0; n < b.sent.size(); n++) {
+    uint32_t expected = n < 3 ? kCplAborted : kCplOk;
+    b.expect((b.sent[n].word[0] & 0xFF) == expected, "abort reached the wrong jobs");
+  }
+  b.expect(b.abort_pulses.size() == 1, "extra abort pulse");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -603,6 +809,10 @@ int main(int argc, char** argv) {
       {"room_and_class", test_room_and_class},
       {"completion_error", test_completion_error},
       {"perf_counters", test_perf},
+      {"flush", test_flush},
+      {"flush_fetch_busy", test_flush_fetch_busy},
+      {"flush_idle", test_flush_idle},
+      {"abort", test_abort},
   };
   int passed = 0;
   int failed = 0;
