@@ -1,6 +1,7 @@
 // Completion writer. A record from the context unit goes to the next slot of
 // its queue's completion ring as one bus beat, and its B response is matched
-// in order through a short list of outstanding writes.
+// in order through a short list of outstanding writes. The list keeps the
+// record fields that the statistics count, so they come out with the response.
 module mct_regs_cpl
   import mct_pkg::*;
 #(
@@ -37,6 +38,7 @@ module mct_regs_cpl
     output logic [QueueIdW-1:0] done_queue,
     output logic                done_ok,
     output logic                done_bad_status,
+    output cpl_t                done_record,
     output logic                idle
 );
 
@@ -44,8 +46,21 @@ module mct_regs_cpl
   localparam int unsigned ByteShift = $clog2(StrbW);
   localparam int unsigned SlotW = RingIdxW - 1;
   localparam int unsigned PendingDepth = 4;
-  localparam int unsigned PendingW = QueueIdW + 1;
   localparam logic [1:0] RespOkay = 2'b00;
+
+  // Outstanding write: the queue and the counted fields of its record
+  typedef struct packed {
+    logic [QueueIdW-1:0] queue_id;
+    logic [7:0]          status;
+    logic [IterW-1:0]    iterations;
+    logic                crc_pass;
+    logic                crc_checked;
+    logic                early_stop;
+    logic                encode;
+    logic [KW-1:0]       k;
+  } pending_t;
+
+  localparam int unsigned PendingW = $bits(pending_t);
 
   typedef enum logic [1:0] {
     WR_IDLE,
@@ -69,12 +84,14 @@ module mct_regs_cpl
   logic      [             ByteShift-1:0] record_lane;
   logic                                   pending_empty;
   logic                                   pending_full;
-  logic      [              PendingW-1:0] pending_head;
+  pending_t                               pending_push;
+  pending_t                               pending_head;
   logic      [$clog2(PendingDepth+1)-1:0] pending_count;
   logic                                   done_valid_q;
   logic      [              QueueIdW-1:0] done_queue_q;
   logic                                   done_ok_q;
   logic                                   done_bad_status_q;
+  cpl_t                                   done_record_q;
 
   assign ctx_regs_cpl_ready = (state_q == WR_IDLE) && !pending_full;
   assign take = ctx_regs_cpl_valid && ctx_regs_cpl_ready;
@@ -141,6 +158,18 @@ module mct_regs_cpl
   assign regs_dma_cpl_last      = 1'b1;
 
   // Writes waiting for their B response
+  always_comb begin
+    pending_push             = '0;
+    pending_push.queue_id    = ctx_regs_cpl_queue;
+    pending_push.status      = ctx_regs_cpl.status;
+    pending_push.iterations  = ctx_regs_cpl.iterations;
+    pending_push.crc_pass    = ctx_regs_cpl.crc_pass;
+    pending_push.crc_checked = ctx_regs_cpl.crc_checked;
+    pending_push.early_stop  = ctx_regs_cpl.early_stop;
+    pending_push.encode      = ctx_regs_cpl.encode;
+    pending_push.k           = ctx_regs_cpl.k;
+  end
+
   mct_fifo #(
       .Depth(PendingDepth),
       .Width(PendingW)
@@ -149,7 +178,7 @@ module mct_regs_cpl
       .rst_n    (rst_n),
       .flush    (1'b0),
       .push     (take),
-      .push_data({ctx_regs_cpl_queue, ctx_regs_cpl.status != CPL_OK}),
+      .push_data(pending_push),
       .pop      (dma_regs_cpl_rsp_valid),
       .head_data(pending_head),
       .empty    (pending_empty),
@@ -163,12 +192,20 @@ module mct_regs_cpl
       done_queue_q      <= '0;
       done_ok_q         <= 1'b0;
       done_bad_status_q <= 1'b0;
+      done_record_q     <= '0;
     end else begin
       done_valid_q <= dma_regs_cpl_rsp_valid;
       if (dma_regs_cpl_rsp_valid) begin
-        done_queue_q      <= pending_head[PendingW-1:1];
-        done_bad_status_q <= pending_head[0];
-        done_ok_q         <= (dma_regs_cpl_rsp_resp == RespOkay);
+        done_queue_q              <= pending_head.queue_id;
+        done_bad_status_q         <= (pending_head.status != CPL_OK);
+        done_ok_q                 <= (dma_regs_cpl_rsp_resp == RespOkay);
+        done_record_q.status      <= pending_head.status;
+        done_record_q.iterations  <= pending_head.iterations;
+        done_record_q.crc_pass    <= pending_head.crc_pass;
+        done_record_q.crc_checked <= pending_head.crc_checked;
+        done_record_q.early_stop  <= pending_head.early_stop;
+        done_record_q.encode      <= pending_head.encode;
+        done_record_q.k           <= pending_head.k;
       end
     end
   end
@@ -177,6 +214,7 @@ module mct_regs_cpl
   assign done_queue      = done_queue_q;
   assign done_ok         = done_ok_q;
   assign done_bad_status = done_bad_status_q;
+  assign done_record     = done_record_q;
   assign idle            = (state_q == WR_IDLE) && pending_empty && !done_valid_q;
 
   /* verilator lint_off UNUSEDSIGNAL */

@@ -124,6 +124,8 @@ module mct_regs_queues
   localparam logic [31:0] VersionValue = 32'h0001_0000;
   localparam logic [31:0] BuildValue = {16'(AxiDataW), 8'(NumQueues), 8'(NumSiso)};
   localparam int unsigned QueueBlock = 4;
+  localparam int unsigned StatsBlock = 16;
+  localparam logic [3:0] StatsLastWord = 4'd11;
   localparam int unsigned IrqErrorBit = 16;
   localparam int unsigned IrqW = IrqErrorBit + 1;
   localparam logic [3:0] RingLog2Max = 4'd12;
@@ -172,6 +174,12 @@ module mct_regs_queues
   logic        [   QueueSelW-1:0]               queue_sel;
   logic        [             5:0]               queue_offset;
   logic        [   NumQueues-1:0]               queue_onehot;
+  logic                                         stats_hit;
+  logic        [   QueueSelW-1:0]               stats_sel;
+  logic        [   NumQueues-1:0]               stats_onehot;
+  logic        [             3:0]               stats_word;
+  logic        [            31:0]               stats_data;
+  logic                                         stats_ctrl_write;
   logic        [            31:0]               read_data;
   logic                                         error;
   logic                                         pready_q;
@@ -259,6 +267,7 @@ module mct_regs_queues
   logic        [    QueueIdW-1:0]               done_queue;
   logic                                         done_ok;
   logic                                         done_bad_status;
+  cpl_t                                         done_record;
   logic                                         cpl_idle;
   logic        [   NumQueues-1:0]               coalesce_raise;
   logic                                         cpl_error;
@@ -274,10 +283,18 @@ module mct_regs_queues
   assign queue_offset = {paddr[5:2], 2'b00};
   assign fence_bits = write_bits[NumSiso-1:0];
 
+  assign stats_hit = (block >= 6'(StatsBlock)) && (block < 6'(StatsBlock + NumQueues));
+  assign stats_sel = stats_hit ? QueueSelW'(block - 6'(StatsBlock)) : '0;
+  assign stats_word = paddr[5:2];
+
   always_comb begin
     queue_onehot = '0;
+    stats_onehot = '0;
     if (queue_hit) begin
       queue_onehot[queue_sel] = 1'b1;
+    end
+    if (stats_hit) begin
+      stats_onehot[stats_sel] = 1'b1;
     end
   end
 
@@ -484,12 +501,21 @@ module mct_regs_queues
         end
         default: error = 1'b1;
       endcase
+    end else if (stats_hit) begin
+      // QSTAT_CTRL is write-only, the counters read-only
+      if (stats_word == '0) begin
+        read_data = '0;
+      end else begin
+        read_data = stats_data;
+        error = pwrite || (stats_word > StatsLastWord);
+      end
     end else begin
       error = 1'b1;
     end
   end
 
   assign write = access && pwrite && !error;
+  assign stats_ctrl_write = write && stats_hit && (stats_word == '0);
 
   // APB response
   always_ff @(posedge clk or negedge rst_n) begin
@@ -826,6 +852,22 @@ module mct_regs_queues
   assign regs_ctx_colperm = live_colperm_q;
   assign regs_dec_fence_mask = fence_mask_q;
 
+  // Per-queue statistics of written completions
+  mct_regs_stats #(
+      .NumQueues(NumQueues)
+  ) u_stats (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .done_valid (done_valid && done_ok),
+      .done_queue (done_queue),
+      .done_record(done_record),
+      .snapshot   (stats_onehot & {NumQueues{stats_ctrl_write && write_bits[0]}}),
+      .clear      (stats_onehot & {NumQueues{stats_ctrl_write && write_bits[1]}}),
+      .read_queue (QueueIdW'(stats_sel)),
+      .read_word  (stats_word),
+      .read_data  (stats_data)
+  );
+
   // Completion writes
   mct_regs_cpl #(
       .NumQueues(NumQueues),
@@ -857,6 +899,7 @@ module mct_regs_queues
       .done_queue            (done_queue),
       .done_ok               (done_ok),
       .done_bad_status       (done_bad_status),
+      .done_record           (done_record),
       .idle                  (cpl_idle)
   );
 

@@ -54,6 +54,24 @@
 #define MCT_STAT_DONE             0x38u
 #define MCT_STAT_ERROR            0x3Cu
 
+/* Per-queue statistics */
+#define MCT_QSTAT_BASE            0x400u
+#define MCT_QSTAT_STRIDE          0x40u
+#define MCT_QSTAT(q)              (MCT_QSTAT_BASE + MCT_QSTAT_STRIDE * (q))
+
+#define MCT_QSTAT_CTRL            0x00u
+#define MCT_QSTAT_OK              0x04u
+#define MCT_QSTAT_CRC_FAIL        0x08u
+#define MCT_QSTAT_INVALID         0x0Cu
+#define MCT_QSTAT_FETCH_ERROR     0x10u
+#define MCT_QSTAT_DMA_ERROR       0x14u
+#define MCT_QSTAT_ABORTED         0x18u
+#define MCT_QSTAT_FLUSHED         0x1Cu
+#define MCT_QSTAT_BITS_LO         0x20u
+#define MCT_QSTAT_BITS_HI         0x24u
+#define MCT_QSTAT_ITERATIONS      0x28u
+#define MCT_QSTAT_EARLY_STOP      0x2Cu
+
 /* Reset and constant values */
 #define MCT_ID_VALUE              0x4D435444u
 #define MCT_VERSION_VALUE         0x00010000u
@@ -118,6 +136,11 @@
 #define MCT_Q_STATUS_RESUME_PENDING (1u << 3)
 #define MCT_Q_STATUS_IN_FLIGHT_SHIFT 8
 #define MCT_Q_STATUS_IN_FLIGHT_MASK  0x0000FF00u
+
+/* QSTAT_CTRL; with both bits the snapshot is taken before the clear */
+#define MCT_QSTAT_CTRL_SNAPSHOT   (1u << 0)
+#define MCT_QSTAT_CTRL_CLEAR      (1u << 1)
+#define MCT_QSTAT_BITS_HI_MASK    0x0000FFFFu
 
 /* Ring registers */
 #define MCT_SQ_BASE_LO_MASK       0xFFFFFFC0u
@@ -211,6 +234,8 @@ struct mct_desc {
 #define MCT_CPL_W1_CRC_PASS       (1u << 20)
 #define MCT_CPL_W1_CRC_CHECKED    (1u << 21)
 #define MCT_CPL_W1_HARQ_PARTIAL   (1u << 22)
+#define MCT_CPL_W1_EARLY_STOP     (1u << 23)
+#define MCT_CPL_W1_ENCODE         (1u << 24)
 
 #define MCT_CPL_W2_K_SHIFT        0
 #define MCT_CPL_W2_K_MASK         0x00001FFFu

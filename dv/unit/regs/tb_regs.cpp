@@ -33,6 +33,11 @@ constexpr uint32_t kQCtrl = 0x00, kQCmd = 0x04, kQStatus = 0x08, kSqBaseLo = 0x0
                    kCqSize = 0x28, kCqTail = 0x2C, kCqHead = 0x30, kIrqCoalesce = 0x34,
                    kStatDone = 0x38, kStatError = 0x3C;
 constexpr uint32_t queue_reg(int queue, uint32_t offset) { return 0x100 + 0x40 * queue + offset; }
+constexpr uint32_t kQStatCtrl = 0x00, kQStatOk = 0x04, kQStatCrcFail = 0x08, kQStatInvalid = 0x0C,
+                   kQStatFetchError = 0x10, kQStatDmaError = 0x14, kQStatAborted = 0x18,
+                   kQStatFlushed = 0x1C, kQStatBitsLo = 0x20, kQStatBitsHi = 0x24,
+                   kQStatIterations = 0x28, kQStatEarlyStop = 0x2C;
+constexpr uint32_t stat_reg(int queue, uint32_t offset) { return 0x400 + 0x40 * queue + offset; }
 
 const uint8_t kLteColPerm[32] = {0, 16, 8,  24, 4, 20, 12, 28, 2, 18, 10, 26, 6, 22, 14, 30,
                                  1, 17, 9,  25, 5, 21, 13, 29, 3, 19, 11, 27, 7, 23, 15, 31};
@@ -638,6 +643,144 @@ uint32_t record_status(Bench& b, uint64_t cq_base, uint32_t slot) {
   return it == b.memory.end() ? 0xFFu : it->second;
 }
 
+// Statistics expected from the records, by the rules of the register table
+struct Stats {
+  uint32_t word[12] = {};
+  void count(const uint32_t record[4]) {
+    uint32_t status = record[0] & 0xFF;
+    bool decode = !(record[1] & kEncode);
+    uint32_t k = record[2] & 0x1FFF;
+    uint32_t iterations = (record[1] >> 16) & 0xF;
+    bool crc_fail = (record[1] & kCrcChecked) && !(record[1] & kCrcPass);
+    switch (status) {
+      case kCplOk: word[crc_fail ? 2 : 1]++; break;
+      case kCplInvalid: word[3]++; break;
+      case kCplFetchError: word[4]++; break;
+      case kCplDmaError: word[5]++; break;
+      case kCplAborted: word[6]++; break;
+      case kCplFlushed: word[7]++; break;
+      default: break;
+    }
+    if (decode) {
+      uint64_t bits = (uint64_t{word[9]} << 32 | word[8]) + (status == kCplOk ? k : 0);
+      word[8] = static_cast<uint32_t>(bits);
+      word[9] = static_cast<uint32_t>(bits >> 32) & 0xFFFF;
+      word[10] += iterations;
+      if (record[1] & kEarlyStop) word[11]++;
+    }
+  }
+};
+
+void check_stats(Bench& b, int q, const Stats& expected, const std::string& what) {
+  for (uint32_t word = 1; word < 12; word++) {
+    bool error = true;
+    uint32_t value = b.read(stat_reg(q, 4 * word), &error);
+    b.expect(!error, "QSTAT read refused");
+    b.expect(value == expected.word[word], what + ": QSTAT word " + std::to_string(word) +
+                                               " is " + std::to_string(value) + ", expected " +
+                                               std::to_string(expected.word[word]));
+  }
+}
+
+void test_stats(Bench& b) {
+  uint64_t base = 0x60'0000'0000ull;
+  const uint32_t records[][3] = {
+      {kCplOk, kCrcChecked | kCrcPass | kEarlyStop | 3u << 16, 6144},
+      {kCplOk, kCrcChecked | 8u << 16, 40},
+      {kCplOk, 5u << 16, 1024},
+      {kCplOk, kEncode, 512},
+      {kCplInvalid | 7u << 8, 0, 2000},
+      {kCplInvalid | 2u << 8, kEncode | 4u << 16, 48},
+      {kCplFetchError, 0, 0},
+      {kCplDmaError | 1u << 8, 2u << 16, 256},
+      {kCplAborted, 0, 3072},
+      {kCplFlushed, 0, 0},
+      {7, kEarlyStop | 1u << 16, 80},
+      {kCplOk, kCrcChecked | kCrcPass | 6u << 16, 4096},
+  };
+  const size_t count = sizeof records / sizeof records[0];
+  size_t next = 0;
+  b.record_for = [&](Job& job) {
+    const uint32_t* record = records[next % count];
+    job.word[0] = (job.word[0] & 0xFFFF0000u) | record[0];
+    job.word[1] = (job.word[1] & 0xFFFFu) | record[1];
+    job.word[2] = record[2];
+    next++;
+  };
+
+  for (int q = 0; q < kQueues; q++) {
+    for (uint32_t word = 0; word < 12; word++) {
+      b.expect(b.read(stat_reg(q, 4 * word)) == 0, "QSTAT reset value");
+    }
+  }
+
+  // The last record's write fails, so it counts nowhere
+  configure_queue(b, 0, 4, 4, base);
+  b.error_address = base + 16 * (count - 1);
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x101), "enable");
+  b.expect(b.write(queue_reg(0, kSqTail), count), "doorbell");
+  b.run_until([&] { return b.read(queue_reg(0, kCqTail)) == count; }, 4000);
+  b.run_until([&] { return false; }, 10);
+  Stats first;
+  for (size_t n = 0; n + 1 < count; n++) {
+    uint32_t record[4] = {records[n][0], records[n][1], records[n][2], 0};
+    first.count(record);
+  }
+  check_stats(b, 0, Stats{}, "before a snapshot");
+  b.expect(b.write(stat_reg(0, kQStatCtrl), 1, 0x2), "QSTAT_CTRL without its low byte");
+  check_stats(b, 0, Stats{}, "snapshot without its strobe");
+  b.expect(b.write(stat_reg(0, kQStatCtrl), 1), "QSTAT_CTRL snapshot");
+  check_stats(b, 0, first, "first snapshot");
+  b.expect(b.read(queue_reg(0, kStatDone)) == count - 1, "STAT_DONE");
+  if (kQueues > 1) {
+    b.expect(b.write(stat_reg(kQueues - 1, kQStatCtrl), 1), "QSTAT_CTRL of another queue");
+    check_stats(b, kQueues - 1, Stats{}, "queue without completions");
+  }
+
+  // Clear alone keeps the snapshot; the next snapshot is empty
+  b.expect(b.write(stat_reg(0, kQStatCtrl), 2), "QSTAT_CTRL clear");
+  check_stats(b, 0, first, "snapshot after a clear");
+  b.expect(b.write(stat_reg(0, kQStatCtrl), 1), "QSTAT_CTRL snapshot");
+  check_stats(b, 0, Stats{}, "snapshot after a clear");
+
+  // Two more records, then snapshot and clear together
+  b.error_address = ~uint64_t{0};
+  b.expect(b.write(kError, 1), "ERROR clear");
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x101), "resume after the write error");
+  b.expect(b.write(queue_reg(0, kCqHead), count), "CQ_HEAD");
+  b.expect(b.write(queue_reg(0, kSqTail), count + 2), "doorbell");
+  b.run_until([&] { return b.read(queue_reg(0, kCqTail)) == count + 2; }, 4000);
+  b.run_until([&] { return false; }, 10);
+  Stats second;
+  for (size_t n = count; n < count + 2; n++) {
+    uint32_t record[4] = {records[n % count][0], records[n % count][1], records[n % count][2], 0};
+    second.count(record);
+  }
+  b.expect(b.write(stat_reg(0, kQStatCtrl), 3), "QSTAT_CTRL snapshot and clear");
+  check_stats(b, 0, second, "snapshot taken with a clear");
+  b.expect(b.write(stat_reg(0, kQStatCtrl), 1), "QSTAT_CTRL snapshot");
+  check_stats(b, 0, Stats{}, "live counters after snapshot and clear");
+  b.record_for = nullptr;
+}
+
+void test_stats_access(Bench& b) {
+  bool error = false;
+  b.expect(b.read(stat_reg(0, kQStatCtrl), &error) == 0 && !error, "QSTAT_CTRL reads as 0");
+  for (uint32_t offset : {kQStatOk, kQStatBitsHi, kQStatEarlyStop}) {
+    b.expect(!b.write(stat_reg(0, offset), 0), "write to a QSTAT counter accepted");
+  }
+  for (uint32_t offset : {0x30u, 0x34u, 0x38u, 0x3Cu}) {
+    b.read(stat_reg(0, offset), &error);
+    b.expect(error, "read of an unmapped QSTAT offset without PSLVERR");
+    b.expect(!b.write(stat_reg(0, offset), 1), "write of an unmapped QSTAT offset accepted");
+  }
+  for (int q = kQueues; q < 8 + kQueues && stat_reg(q, 0) < 0x1000; q++) {
+    b.read(stat_reg(q, kQStatOk), &error);
+    b.expect(error, "QSTAT of a queue outside the build without PSLVERR");
+    b.expect(!b.write(stat_reg(q, kQStatCtrl), 1), "QSTAT_CTRL outside the build accepted");
+  }
+}
+
 // Flush with a full completion ring, writes during the flush, then a held resume
 void test_flush(Bench& b) {
   uint64_t base = 0x50'0000'0000ull;
@@ -813,6 +956,8 @@ int main(int argc, char** argv) {
       {"flush_fetch_busy", test_flush_fetch_busy},
       {"flush_idle", test_flush_idle},
       {"abort", test_abort},
+      {"stats", test_stats},
+      {"stats_access", test_stats_access},
   };
   int passed = 0;
   int failed = 0;
