@@ -35,8 +35,11 @@ rtl/mct_rate_recovery.sv
 rtl/mct_regs_cpl.sv
 rtl/mct_regs_flush.sv
 rtl/mct_regs_irq.sv
+rtl/mct_regs_perf.sv
 rtl/mct_regs_queues.sv
+rtl/mct_regs_ring.sv
 rtl/mct_regs_stats.sv
+rtl/mct_regs_tables.sv
 rtl/mct_regs_wrr.sv
 rtl/mct_reset_sync.sv
 rtl/mct_rr_buffer.sv

@@ -30,15 +30,15 @@ module mct_regs_queues_checker
     input logic                                       dma_regs_cpl_ready,
     input logic        [  AxiDataW-1:0]               regs_dma_cpl_data,
     input logic        [AxiDataW/8-1:0]               regs_dma_cpl_strb,
-    input logic        [ NumQueues-1:0]               enable_q,
+    input logic        [ NumQueues-1:0]               enable,
     input logic        [ NumQueues-1:0]               pause,
     input logic        [ NumQueues-1:0]               flush_busy,
-    input logic        [ NumQueues-1:0][RingIdxW-1:0] sq_tail_q,
-    input logic        [ NumQueues-1:0][         3:0] cq_size_q,
-    input logic        [ NumQueues-1:0][RingIdxW-1:0] cq_tail_q,
-    input logic        [ NumQueues-1:0][RingIdxW-1:0] cq_head_q,
-    input logic        [ NumQueues-1:0][RingIdxW-1:0] cq_reserve_q,
-    input logic        [ NumQueues-1:0][RingIdxW-1:0] cq_write_q,
+    input logic        [ NumQueues-1:0][RingIdxW-1:0] sq_tail,
+    input logic        [ NumQueues-1:0][         3:0] cq_size,
+    input logic        [ NumQueues-1:0][RingIdxW-1:0] cq_tail,
+    input logic        [ NumQueues-1:0][RingIdxW-1:0] cq_head,
+    input logic        [ NumQueues-1:0][RingIdxW-1:0] cq_reserve,
+    input logic        [ NumQueues-1:0][RingIdxW-1:0] cq_write,
     input logic                                       take_valid,
     input logic        [  QueueIdW-1:0]               take_queue,
     input logic                                       done_valid,
@@ -73,7 +73,7 @@ module mct_regs_queues_checker
       flush_q     <= '0;
     end else begin
       checks_on_q <= 1'b1;
-      open_q      <= enable_q & ~pause;
+      open_q      <= enable & ~pause;
       flush_q     <= regs_ctx_flush;
     end
   end
@@ -103,8 +103,8 @@ module mct_regs_queues_checker
       ((ctx_regs_head_class[accept_index] == HEAD_ENCODE) && ctx_regs_room_encode));
   a_accept_slot :
   assert property (@(posedge clk) disable iff (!checks_on_q) regs_ctx_accept_valid |-> ring_dist(
-      cq_reserve_q[accept_index], cq_head_q[accept_index], cq_size_q[accept_index]
-  ) < (IdxW'(1) << cq_size_q[accept_index]));
+      cq_reserve[accept_index], cq_head[accept_index], cq_size[accept_index]
+  ) < (IdxW'(1) << cq_size[accept_index]));
 
   // A flushing queue gets flush acceptances only, each with a descriptor left,
   // no descriptor read outstanding and a flush the context unit has already seen
@@ -116,7 +116,7 @@ module mct_regs_queues_checker
       regs_ctx_accept_valid && regs_ctx_accept_flush |->
       regs_ctx_flush[accept_index] && flush_q[accept_index] &&
       !ctx_regs_fetch_busy[accept_index] &&
-      (ctx_regs_sq_head[accept_index] != sq_tail_q[accept_index]));
+      (ctx_regs_sq_head[accept_index] != sq_tail[accept_index]));
   a_flush_only_with_accept :
   assert property (@(posedge clk) disable iff (!checks_on_q)
       regs_ctx_accept_flush |-> regs_ctx_accept_valid);
@@ -134,26 +134,26 @@ module mct_regs_queues_checker
   // Completions of a queue follow its reservations, and responses follow writes
   a_take_reserved :
   assert property (@(posedge clk) disable iff (!checks_on_q)
-      take_valid |-> cq_write_q[take_index] != cq_reserve_q[take_index]);
+      take_valid |-> cq_write[take_index] != cq_reserve[take_index]);
   a_done_written :
   assert property (@(posedge clk) disable iff (!checks_on_q)
-      done_valid |-> cq_tail_q[done_index] != cq_write_q[done_index]);
+      done_valid |-> cq_tail[done_index] != cq_write[done_index]);
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_queue
     // Reservations never run more than a ring ahead of the consumer
     a_reserve_in_ring :
     assert property (@(posedge clk) disable iff (!checks_on_q) ring_dist(
-        cq_reserve_q[q], cq_head_q[q], cq_size_q[q]
-    ) <= (IdxW'(1) << cq_size_q[q]));
+        cq_reserve[q], cq_head[q], cq_size[q]
+    ) <= (IdxW'(1) << cq_size[q]));
 
     a_ring_order :
     assert property (@(posedge clk) disable iff (!checks_on_q) ring_dist(
-        cq_write_q[q], cq_tail_q[q], cq_size_q[q]
+        cq_write[q], cq_tail[q], cq_size[q]
     ) <= ring_dist(
-        cq_reserve_q[q], cq_tail_q[q], cq_size_q[q]
+        cq_reserve[q], cq_tail[q], cq_size[q]
     ) && ring_dist(
-        cq_reserve_q[q], cq_tail_q[q], cq_size_q[q]
-    ) <= (IdxW'(1) << cq_size_q[q]));
+        cq_reserve[q], cq_tail[q], cq_size[q]
+    ) <= (IdxW'(1) << cq_size[q]));
   end
 
   // Completion write client handshakes

@@ -29,6 +29,7 @@
 #define MCT_PERF_BLOCKS           0x0CCu
 #define MCT_PERF_IDLE_READY       0x0D0u
 #define MCT_PERF_IDLE_NOT_READY   0x0D4u
+#define MCT_PERF_IDLE_MAX         0x0D8u
 
 #define MCT_COLPERM_REGS          8u
 

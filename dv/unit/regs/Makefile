@@ -8,7 +8,7 @@ BENCH := $(REPO)/dv/unit/regs
 BUILD := $(REPO)/build/regs
 
 REGS_RTL := $(addprefix $(RTL)/,mct_pkg.sv mct_fifo.sv mct_regs_wrr.sv mct_regs_cpl.sv \
-	mct_regs_irq.sv mct_regs_flush.sv mct_regs_stats.sv mct_regs_queues.sv sva/mct_regs_queues_checker.sv)
+	mct_regs_irq.sv mct_regs_perf.sv mct_regs_flush.sv mct_regs_ring.sv mct_regs_stats.sv mct_regs_tables.sv mct_regs_queues.sv sva/mct_regs_queues_checker.sv)
 
 VERILATOR_FLAGS := --cc --exe --build -j 2 --threads 1 --assert -Wno-fatal \
 	--top-module mct_regs_queues -CFLAGS "-O1 -std=c++17"
@@ -30,9 +30,16 @@ $(BUILD)/%/Vmct_regs_queues: $(REGS_RTL) $(BENCH)/tb_regs.cpp
 
 run: $(foreach b,$(BUILDS),$(BUILD)/$(b)/Vmct_regs_queues)
 	@rm -f $(BUILD)/results.log
-	@for b in $(BUILDS); do $(BUILD)/$$b/Vmct_regs_queues | tee -a $(BUILD)/results.log || exit 1; done
-	@grep -E '^[0-9]+ passed' $(BUILD)/results.log | \
-		awk '{ pass += $$1; fail += $$3 } END { printf "%d passed, %d failed\n", pass, fail; exit fail != 0 }'
+	@status=0; \
+	for b in $(BUILDS); do \
+	  $(BUILD)/$$b/Vmct_regs_queues | tee -a $(BUILD)/results.log || status=1; \
+	done; \
+	grep -E '^[0-9]+ passed' $(BUILD)/results.log | \
+	  awk '{ pass += $$1; fail += $$3 } END { printf "%d passed, %d failed\n", pass, fail; exit fail != 0 }' || status=1; \
+	if [ $$status -ne 0 ] && ! grep -q '^FAIL' $(BUILD)/results.log; then \
+	  echo "FAIL regs: a simulation stopped before its summary"; \
+	fi; \
+	exit $$status
 
 lint:
 	for b in $(BUILDS); do \

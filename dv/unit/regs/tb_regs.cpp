@@ -27,7 +27,8 @@ constexpr uint32_t kId = 0x000, kVersion = 0x004, kBuild = 0x008, kStatus = 0x00
                    kIrqStatus = 0x014, kIrqEnable = 0x018, kCrcPoly1 = 0x020, kCrcPoly2 = 0x024,
                    kApply = 0x028, kColPerm = 0x040, kLiveCrcPoly1 = 0x060, kLiveCrcPoly2 = 0x064,
                    kLiveColPerm = 0x080, kFenceSet = 0x0A0, kFenceClear = 0x0A4, kFenceMask = 0x0A8,
-                   kPerfCtrl = 0x0C0, kPerfCycles = 0x0C4, kPerfBusy = 0x0C8, kPerfBlocks = 0x0CC;
+                   kPerfCtrl = 0x0C0, kPerfCycles = 0x0C4, kPerfBusy = 0x0C8, kPerfBlocks = 0x0CC,
+                   kPerfIdleReady = 0x0D0, kPerfIdleNotReady = 0x0D4, kPerfIdleMax = 0x0D8;
 constexpr uint32_t kQCtrl = 0x00, kQCmd = 0x04, kQStatus = 0x08, kSqBaseLo = 0x0C, kSqBaseHi = 0x10,
                    kSqSize = 0x14, kSqTail = 0x18, kSqHead = 0x1C, kCqBaseLo = 0x20, kCqBaseHi = 0x24,
                    kCqSize = 0x28, kCqTail = 0x2C, kCqHead = 0x30, kIrqCoalesce = 0x34,
@@ -411,7 +412,7 @@ void test_reset_values(Bench& b) {
 
 void test_access_errors(Bench& b) {
   bool error = false;
-  for (uint32_t address : {0x01Cu, 0x02Cu, 0x068u, 0x0B0u, 0x0D8u, 0x0FCu,
+  for (uint32_t address : {0x01Cu, 0x02Cu, 0x068u, 0x0B0u, 0x0DCu, 0x0FCu,
                            static_cast<uint32_t>(queue_reg(kQueues, 0)), 0xFFCu}) {
     b.read(address, &error);
     b.expect(error, "read of an unmapped address without PSLVERR");
@@ -634,6 +635,43 @@ void test_perf(Bench& b) {
   b.expect(b.write(kPerfCtrl, 1), "PERF_CTRL");
   b.expect(b.read(kPerfBlocks) == 0 && b.read(kPerfCycles) < 10, "performance counters clear");
   b.expect(b.read(kPerfBusy) == 0, "PERF_BUSY");
+}
+
+// Longest run of idle-ready cycles
+void test_perf_idle_max(Bench& b) {
+  auto idle_for = [&](int cycles) {
+    b.top_->dec_regs_perf_idle_ready = 1;
+    for (int n = 0; n < cycles; n++) b.tick();
+    b.top_->dec_regs_perf_idle_ready = 0;
+  };
+  b.expect(b.write(kPerfCtrl, 1), "PERF_CTRL");
+  b.expect(b.read(kPerfIdleMax) == 0, "PERF_IDLE_MAX after a clear");
+  for (int run : {3, 7, 2, 7, 5}) {
+    idle_for(run);
+    b.tick();
+  }
+  b.expect(b.read(kPerfIdleReady) == 24, "PERF_IDLE_READY");
+  b.expect(b.read(kPerfIdleMax) == 7, "PERF_IDLE_MAX of runs 3, 7, 2, 7, 5");
+  b.expect(!b.write(kPerfIdleMax, 0), "write to PERF_IDLE_MAX accepted");
+
+  idle_for(1);
+  b.expect(b.read(kPerfIdleMax) == 7, "a short run changed PERF_IDLE_MAX");
+  idle_for(20);
+  b.expect(b.read(kPerfIdleMax) == 20, "PERF_IDLE_MAX of a longer run");
+  b.expect(b.write(kPerfCtrl, 1), "PERF_CTRL");
+  b.expect(b.read(kPerfIdleMax) == 0 && b.read(kPerfIdleReady) == 0, "clear of PERF_IDLE_MAX");
+
+  // A run across a clear counts from the clear, like PERF_IDLE_READY
+  b.top_->dec_regs_perf_idle_ready = 1;
+  b.tick();
+  b.tick();
+  b.expect(b.write(kPerfCtrl, 1), "PERF_CTRL during a run");
+  for (int n = 0; n < 5; n++) b.tick();
+  b.top_->dec_regs_perf_idle_ready = 0;
+  uint32_t counted = b.read(kPerfIdleReady);
+  b.expect(counted >= 5 && b.read(kPerfIdleMax) == counted,
+           "PERF_IDLE_MAX of one run differs from PERF_IDLE_READY");
+  b.expect(b.read(kPerfIdleNotReady) == 0, "PERF_IDLE_NOT_READY");
 }
 
 bool flushing(Bench& b, int q) { return get_field(b.top_->regs_ctx_flush, q, 1); }
@@ -952,6 +990,7 @@ int main(int argc, char** argv) {
       {"room_and_class", test_room_and_class},
       {"completion_error", test_completion_error},
       {"perf_counters", test_perf},
+      {"perf_idle_max", test_perf_idle_max},
       {"flush", test_flush},
       {"flush_fetch_busy", test_flush_fetch_busy},
       {"flush_idle", test_flush_idle},
