@@ -1,6 +1,7 @@
 // Directed register and queue manager tests
 #include <verilated.h>
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <deque>
@@ -587,6 +588,61 @@ void test_weighted_round_robin(Bench& b) {
   b.run_until([&] { return b.jobs.empty(); }, 4000);
 }
 
+// Exact grant order with every enabled queue eligible from the same cycle.
+// Weights of -1 leave the queue disabled; 0 is written and reads as 1.
+void check_grant_order(Bench& b, const std::vector<int>& weights) {
+  std::string name = "weights";
+  for (int w : weights) name += " " + std::to_string(w);
+  b.room_decode = false;
+  std::vector<int> pattern;
+  for (int q = 0; q < kQueues; q++) {
+    int weight = q < static_cast<int>(weights.size()) ? weights[q] : -1;
+    configure_queue(b, q, 6, 6, 0x70'0000'0000ull + (uint64_t{1} << 24) * q);
+    b.expect(b.write(queue_reg(q, kSqTail), 64), "doorbell");
+    if (weight < 0) continue;
+    b.expect(b.write(queue_reg(q, kQCtrl), 1u | static_cast<uint32_t>(weight) << 8), "Q_CTRL");
+    for (int n = 0; n < std::max(weight, 1); n++) pattern.push_back(q);
+  }
+  b.run_until([&] { return false; }, 20);
+  b.expect(b.accepts.empty(), "acceptance without decode room");
+
+  // Every head is valid, so room makes every enabled queue eligible at once
+  b.room_decode = true;
+  size_t wanted = 3 * pattern.size();
+  b.run_until([&] { return b.accepts.size() >= wanted; }, 20 * static_cast<int>(wanted) + 100);
+  b.expect(b.accepts.size() >= wanted, name + ": too few acceptances");
+  if (b.accepts.size() < wanted) return;
+
+  // The first grant opens the turn of some queue; from there the order is fixed
+  size_t phase = 0;
+  while (phase < pattern.size() && pattern[phase] != b.accepts[0].first) phase++;
+  std::string seen;
+  std::string expected;
+  for (size_t n = 0; n < wanted; n++) {
+    seen += static_cast<char>('0' + b.accepts[n].first);
+    expected += static_cast<char>('0' + pattern[(phase + n) % pattern.size()]);
+  }
+  b.expect(seen == expected, name + ": grant order " + seen + ", expected " + expected);
+  for (size_t n = 1; n < wanted; n++) {
+    b.expect(b.accept_cycles[n] - b.accept_cycles[n - 1] >= 6,
+             name + ": acceptances closer than six cycles");
+  }
+}
+
+void test_grant_order(Bench& b) {
+  const std::vector<std::vector<int>> sets = {
+      {1, 1, 1, 1, 1, 1, 1, 1}, {3, 1, 4, 2, 5, 1, 2, 6}, {15, 1, 0, 2, 1, 1, 1, 1},
+      {2, -1, 3, 1, -1, 4, 1, 2}, {1, 2, 3, 4},
+  };
+  for (const auto& weights : sets) {
+    Bench bench;
+    bench.reset();
+    check_grant_order(bench, weights);
+    std::string failure = bench.take_failure();
+    b.expect(failure.empty(), failure);
+  }
+}
+
 void test_room_and_class(Bench& b) {
   configure_queue(b, 0, 3, 3, 0x20'0000'0000ull);
   b.room_decode = false;
@@ -987,6 +1043,7 @@ int main(int argc, char** argv) {
       {"ring_checks", test_ring_checks},
       {"completion_flow", test_completion_flow},
       {"weighted_round_robin", test_weighted_round_robin},
+      {"grant_order", test_grant_order},
       {"room_and_class", test_room_and_class},
       {"completion_error", test_completion_error},
       {"perf_counters", test_perf},
