@@ -302,7 +302,9 @@ module mct_regs_queues
   end
 
   assign write = access && pwrite && !error;
-  assign stats_ctrl_write = write && stats_hit && (stats_word == '0);
+
+  // QSTAT_CTRL is never refused, so its strobe skips the error decode
+  assign stats_ctrl_write = access && pwrite && stats_hit && (stats_word == '0);
 
   // APB response
   always_ff @(posedge clk or negedge rst_n) begin
