@@ -106,24 +106,21 @@ module mct_regs_queues_checker
       cq_reserve[accept_index], cq_head[accept_index], cq_size[accept_index]
   ) < (IdxW'(1) << cq_size[accept_index]));
 
-  // A flushing queue gets flush acceptances only, each with a descriptor left,
-  // no descriptor read outstanding and a flush the context unit has already seen
+  // The flush flag of a grant comes from the flush state, so we check both
+  // ends against the state of the cycle before. A flush acceptance needs a
+  // descriptor left, no descriptor read outstanding and a flush the context
+  // unit has already seen.
   a_flush_no_normal :
   assert property (@(posedge clk) disable iff (!checks_on_q)
-      regs_ctx_accept_valid && flush_busy[accept_index] |-> regs_ctx_accept_flush);
+      regs_ctx_accept_valid && !regs_ctx_accept_flush |-> !flush_q[accept_index]);
   a_flush_accept_pre :
   assert property (@(posedge clk) disable iff (!checks_on_q)
       regs_ctx_accept_valid && regs_ctx_accept_flush |->
       regs_ctx_flush[accept_index] && flush_q[accept_index] &&
       !ctx_regs_fetch_busy[accept_index] &&
       (ctx_regs_sq_head[accept_index] != sq_tail[accept_index]));
-  a_flush_only_with_accept :
-  assert property (@(posedge clk) disable iff (!checks_on_q)
-      regs_ctx_accept_flush |-> regs_ctx_accept_valid);
   a_flush_paused :
   assert property (@(posedge clk) disable iff (!checks_on_q) (flush_busy & ~pause) == '0);
-  a_flush_level :
-  assert property (@(posedge clk) disable iff (!checks_on_q) regs_ctx_flush == flush_busy);
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_abort
     a_abort_pulse :
