@@ -33,8 +33,13 @@ rtl/mct_ram_1p.sv
 rtl/mct_ram_1r1w.sv
 rtl/mct_rate_recovery.sv
 rtl/mct_regs_cpl.sv
+rtl/mct_regs_flush.sv
 rtl/mct_regs_irq.sv
+rtl/mct_regs_perf.sv
 rtl/mct_regs_queues.sv
+rtl/mct_regs_ring.sv
+rtl/mct_regs_stats.sv
+rtl/mct_regs_tables.sv
 rtl/mct_regs_wrr.sv
 rtl/mct_reset_sync.sv
 rtl/mct_rr_buffer.sv
