@@ -9,8 +9,10 @@ rtl/mct_cb_buffer.sv
 rtl/mct_decoder.sv
 rtl/mct_desc_ctx.sv
 rtl/mct_desc_ctx_check.sv
+rtl/mct_desc_ctx_enc.sv
 rtl/mct_desc_ctx_fetch.sv
 rtl/mct_desc_ctx_jobs.sv
+rtl/mct_desc_ctx_retire.sv
 rtl/mct_desc_ctx_setup.sv
 rtl/mct_dma_rd_buffer.sv
 rtl/mct_dma_read.sv

@@ -1,9 +1,10 @@
 // Descriptor and context unit.
 // Every queue gets its head descriptor prefetched and validated, and the
 // queue manager accepts heads from here. Decode jobs go to the job table,
-// which prepares them for rate recovery and the decoder, while refused and
-// unreadable descriptors only wait for their turn to complete. All accepted
-// jobs retire through one queue in acceptance order.
+// which prepares them for rate recovery and the decoder, encode jobs go to
+// the encoder table, and refused and unreadable descriptors only wait for
+// their turn to complete. Completions keep acceptance order within each
+// queue and are otherwise written as soon as they are ready.
 module mct_desc_ctx
   import mct_pkg::*;
   import mct_desc_ctx_pkg::*;
@@ -29,6 +30,9 @@ module mct_desc_ctx
     output logic                                         ctx_regs_room_encode,
     input  logic                                         regs_ctx_accept_valid,
     input  logic        [    QueueIdW-1:0]               regs_ctx_accept_queue,
+    input  logic                                         regs_ctx_accept_flush,
+    input  logic        [   NumQueues-1:0]               regs_ctx_abort,
+    input  logic        [   NumQueues-1:0]               regs_ctx_flush,
     output logic                                         ctx_regs_cpl_valid,
     input  logic                                         ctx_regs_cpl_ready,
     output logic        [    QueueIdW-1:0]               ctx_regs_cpl_queue,
@@ -50,30 +54,34 @@ module mct_desc_ctx
     input  logic [          1:0] dma_ctx_desc_resp,
 
     // Code block buffer and rate recovery
-    output logic                     ctx_cb_alloc_valid,
-    input  logic                     cb_ctx_alloc_ready,
-    output logic       [CbAddrW-1:0] ctx_cb_alloc_words,
-    input  logic       [CbAddrW-1:0] cb_ctx_alloc_base,
-    output logic                     ctx_rr_job_valid,
-    input  logic                     rr_ctx_job_ready,
-    output rr_job_t                  ctx_rr_job,
-    input  logic                     rr_ctx_done_valid,
-    input  rr_result_t               rr_ctx_done,
+    output logic                      ctx_cb_alloc_valid,
+    input  logic                      cb_ctx_alloc_ready,
+    output logic       [ CbAddrW-1:0] ctx_cb_alloc_words,
+    input  logic       [ CbAddrW-1:0] cb_ctx_alloc_base,
+    output logic                      ctx_rr_job_valid,
+    input  logic                      rr_ctx_job_ready,
+    output rr_job_t                   ctx_rr_job,
+    input  logic                      rr_ctx_done_valid,
+    input  rr_result_t                rr_ctx_done,
+    output logic       [JobSlots-1:0] ctx_rr_abort,
 
     // Decoder
-    output logic        ctx_dec_cfg_valid,
-    output dec_cfg_t    ctx_dec_cfg,
-    output logic        ctx_dec_pending,
-    input  logic        dec_ctx_commit,
-    input  logic        dec_ctx_result_valid,
-    input  dec_result_t dec_ctx_result
-);
+    output logic                       ctx_dec_cfg_valid,
+    output dec_cfg_t                   ctx_dec_cfg,
+    output logic                       ctx_dec_pending,
+    input  logic                       dec_ctx_commit,
+    input  logic                       dec_ctx_result_valid,
+    input  dec_result_t                dec_ctx_result,
+    output logic        [JobSlots-1:0] ctx_dec_abort,
 
-  // Refused heads that may wait for their completion at one time
-  localparam int unsigned ErrorSlots = 8;
-  localparam int unsigned ErrorCountW = $clog2(ErrorSlots + 1);
-  localparam int unsigned RetireDepth = JobSlots + ErrorSlots;
-  localparam int unsigned RetirePtrW = $clog2(RetireDepth) + 1;
+    // Encoder
+    output logic                       ctx_enc_job_valid,
+    input  logic                       enc_ctx_job_ready,
+    output enc_job_t                   ctx_enc_job,
+    input  logic                       enc_ctx_done_valid,
+    input  enc_result_t                enc_ctx_done,
+    output logic        [EncSlots-1:0] ctx_enc_abort
+);
 
   typedef enum logic [1:0] {
     SLOT_EMPTY,
@@ -81,16 +89,6 @@ module mct_desc_ctx
     SLOT_WAITING,
     SLOT_HELD
   } slot_state_e;
-
-  typedef struct packed {
-    logic                 decode;
-    logic [QueueIdW-1:0]  queue_index;
-    logic [RingSlotW-1:0] sq_index;
-    logic [15:0]          tag;
-    logic [KW-1:0]        k;
-    logic                 fetch_error;
-    logic [7:0]           reason;
-  } retire_entry_t;
 
   // Head prefetch
   logic        [NumQueues-1:0]               fetch_want;
@@ -112,7 +110,7 @@ module mct_desc_ctx
 
   for (genvar queue_index = 0; queue_index < NumQueues; queue_index++) begin : g_want
     assign fetch_want[queue_index] = regs_ctx_enable[queue_index] &&
-        (head_state_q[queue_index] == SLOT_EMPTY) &&
+        !regs_ctx_flush[queue_index] && (head_state_q[queue_index] == SLOT_EMPTY) &&
         (ctx_regs_sq_head[queue_index] != regs_ctx_sq_tail[queue_index]);
     assign index_mask[queue_index] =
         (RingIdxW'(2) << regs_ctx_sq_size_log2[queue_index]) - RingIdxW'(1);
@@ -176,48 +174,30 @@ module mct_desc_ctx
       .check_done_reason     (check_done_reason)
   );
 
-  // A refused head shows only once a retire entry is set aside for it, so a
-  // held head never has to be withdrawn when the retire queue fills up.
-  logic [ErrorCountW-1:0] error_count_q;
-  logic                   publish_valid;
-  logic [   QueueIdW-1:0] publish_queue;
-  logic                   error_retired;
-
-  always_comb begin
-    publish_valid = 1'b0;
-    publish_queue = '0;
-    for (int queue_index = NumQueues - 1; queue_index >= 0; queue_index--) begin
-      if (head_state_q[queue_index] == SLOT_WAITING) begin
-        publish_valid = (error_count_q < ErrorCountW'(ErrorSlots));
-        publish_queue = QueueIdW'(queue_index);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      error_count_q <= '0;
-    end else begin
-      error_count_q <= error_count_q + ErrorCountW'(publish_valid) - ErrorCountW'(error_retired);
-    end
-  end
+  // A refused head shows only once its queue has room to keep its
+  // completion, so a held head never has to be withdrawn.
+  logic        [NumQueues-1:0] error_room;
 
   // Head state per queue
-  logic                      accept;
-  logic      [ QueueIdW-1:0] accept_queue;
-  logic      [RingSlotW-1:0] accept_sq_index;
-  logic                      accept_decode;
-  ctx_desc_t                 accept_desc;
-  logic                      accept_fetch_error;
-  logic      [          7:0] accept_reason;
+  logic                        accept;
+  logic                        accept_flush;
+  logic        [ QueueIdW-1:0] accept_queue;
+  logic        [RingSlotW-1:0] accept_sq_index;
+  head_class_e                 accept_class;
+  logic                        accept_error_head;
+  ctx_desc_t                   accept_desc;
+  logic                        accept_fetch_error;
+  logic        [          7:0] accept_reason;
 
-  assign accept = regs_ctx_accept_valid;
+  assign accept = regs_ctx_accept_valid && !regs_ctx_accept_flush;
+  assign accept_flush = regs_ctx_accept_valid && regs_ctx_accept_flush;
   assign accept_queue = regs_ctx_accept_queue;
 
   always_comb begin
     logic [RingIdxW-1:0] slot_mask;
     slot_mask = '0;
-    accept_decode = 1'b0;
+    accept_class = HEAD_ERROR;
+    accept_error_head = 1'b0;
     accept_desc = '0;
     accept_fetch_error = 1'b0;
     accept_reason = '0;
@@ -226,7 +206,8 @@ module mct_desc_ctx
       if (accept_queue == QueueIdW'(queue_index)) begin
         slot_mask = (RingIdxW'(1) << regs_ctx_sq_size_log2[queue_index]) - RingIdxW'(1);
         accept_sq_index = RingSlotW'(ctx_regs_sq_head[queue_index] & slot_mask);
-        accept_decode = !head_error_q[queue_index];
+        accept_class = ctx_regs_head_class[queue_index];
+        accept_error_head = head_error_q[queue_index];
         accept_desc = head_desc_q[queue_index];
         accept_fetch_error = head_fetch_error_q[queue_index];
         accept_reason = head_reason_q[queue_index];
@@ -243,6 +224,8 @@ module mct_desc_ctx
       end
     end else begin
       for (int queue_index = 0; queue_index < NumQueues; queue_index++) begin
+        logic accepted;
+        accepted = regs_ctx_accept_valid && (accept_queue == QueueIdW'(queue_index));
         case (head_state_q[queue_index])
           SLOT_EMPTY: begin
             if (fetch_issue_valid && fetch_issue_queue == QueueIdW'(queue_index)) begin
@@ -257,17 +240,23 @@ module mct_desc_ctx
             end
           end
           SLOT_WAITING: begin
-            if (publish_valid && publish_queue == QueueIdW'(queue_index)) begin
+            // A flush drops a refused head that is not shown yet
+            if (regs_ctx_flush[queue_index]) begin
+              head_state_q[queue_index] <= SLOT_EMPTY;
+            end else if (error_room[queue_index]) begin
               head_state_q[queue_index] <= SLOT_HELD;
             end
           end
           default: begin
-            if (accept && accept_queue == QueueIdW'(queue_index)) begin
+            if (accepted) begin
               head_state_q[queue_index] <= SLOT_EMPTY;
-              ctx_regs_sq_head[queue_index] <= sq_head_next[queue_index];
             end
           end
         endcase
+        // A flush acceptance finds the head empty or held, never in flight
+        if (accepted) begin
+          ctx_regs_sq_head[queue_index] <= sq_head_next[queue_index];
+        end
         // Ring moves are accepted only while drained, so no head is held or in flight here
         if (regs_ctx_sq_clear[queue_index]) begin
           ctx_regs_sq_head[queue_index] <= '0;
@@ -295,9 +284,16 @@ module mct_desc_ctx
         (head_state_q[queue_index] == SLOT_WAITING);
   end
 
+  logic accept_decode;
+  logic accept_encode;
+
+  assign accept_decode = accept && !accept_error_head && (accept_class == HEAD_DECODE);
+  assign accept_encode = accept && !accept_error_head && (accept_class == HEAD_ENCODE);
+
   // Job table, setup and the decoder side
   logic                      jobs_room;
   logic                      jobs_empty;
+  logic       [JobSlotW-1:0] jobs_accept_slot;
   logic                      setup_start_valid;
   logic                      setup_start_ready;
   logic       [      KW-1:0] setup_k;
@@ -307,10 +303,10 @@ module mct_desc_ctx
   logic       [     RvW-1:0] setup_rv;
   logic                      setup_done_valid;
   ctx_setup_t                setup_result;
-  logic                      retire_valid;
-  logic       [QueueIdW-1:0] retire_queue;
-  cpl_t                      retire_cpl;
-  logic                      retire_take;
+  logic       [JobSlots-1:0] decode_ready;
+  logic       [JobSlotW-1:0] decode_read_slot;
+  cpl_t                      decode_read_cpl;
+  logic                      decode_taken;
 
   mct_desc_ctx_setup #(
       .NumSiso(NumSiso)
@@ -328,13 +324,17 @@ module mct_desc_ctx
       .setup_result     (setup_result)
   );
 
-  mct_desc_ctx_jobs u_jobs (
+  mct_desc_ctx_jobs #(
+      .NumQueues(NumQueues)
+  ) u_jobs (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .accept_valid        (accept && accept_decode),
+      .accept_valid        (accept_decode),
       .accept_queue        (accept_queue),
       .accept_sq_index     (accept_sq_index),
       .accept_desc         (accept_desc),
+      .accept_slot         (jobs_accept_slot),
+      .regs_ctx_abort      (regs_ctx_abort),
       .regs_ctx_crc_poly1  (regs_ctx_crc_poly1),
       .regs_ctx_crc_poly2  (regs_ctx_crc_poly2),
       .regs_ctx_colperm    (regs_ctx_colperm),
@@ -358,101 +358,112 @@ module mct_desc_ctx
       .ctx_rr_job          (ctx_rr_job),
       .rr_ctx_done_valid   (rr_ctx_done_valid),
       .rr_ctx_done         (rr_ctx_done),
+      .ctx_rr_abort        (ctx_rr_abort),
       .ctx_dec_cfg_valid   (ctx_dec_cfg_valid),
       .ctx_dec_cfg         (ctx_dec_cfg),
       .ctx_dec_pending     (ctx_dec_pending),
       .dec_ctx_commit      (dec_ctx_commit),
       .dec_ctx_result_valid(dec_ctx_result_valid),
       .dec_ctx_result      (dec_ctx_result),
-      .retire_valid        (retire_valid),
-      .retire_queue        (retire_queue),
-      .retire_cpl          (retire_cpl),
-      .retire_take         (retire_take)
+      .ctx_dec_abort       (ctx_dec_abort),
+      .cpl_ready           (decode_ready),
+      .cpl_read_slot       (decode_read_slot),
+      .cpl_read            (decode_read_cpl),
+      .cpl_taken           (decode_taken)
+  );
+
+  // Encoder table
+  logic                enc_room;
+  logic                enc_empty;
+  logic [EncSlotW-1:0] enc_accept_slot;
+  logic [EncSlots-1:0] encode_ready;
+  logic [EncSlotW-1:0] encode_read_slot;
+  cpl_t                encode_read_cpl;
+  logic                encode_taken;
+
+  mct_desc_ctx_enc #(
+      .NumQueues(NumQueues)
+  ) u_enc (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .accept_valid      (accept_encode),
+      .accept_queue      (accept_queue),
+      .accept_sq_index   (accept_sq_index),
+      .accept_desc       (accept_desc),
+      .accept_slot       (enc_accept_slot),
+      .regs_ctx_abort    (regs_ctx_abort),
+      .regs_ctx_colperm  (regs_ctx_colperm),
+      .enc_room          (enc_room),
+      .enc_empty         (enc_empty),
+      .ctx_enc_job_valid (ctx_enc_job_valid),
+      .enc_ctx_job_ready (enc_ctx_job_ready),
+      .ctx_enc_job       (ctx_enc_job),
+      .ctx_enc_abort     (ctx_enc_abort),
+      .enc_ctx_done_valid(enc_ctx_done_valid),
+      .enc_ctx_done      (enc_ctx_done),
+      .cpl_ready         (encode_ready),
+      .cpl_read_slot     (encode_read_slot),
+      .cpl_read          (encode_read_cpl),
+      .cpl_taken         (encode_taken)
   );
 
   assign ctx_regs_room_decode = jobs_room;
-  assign ctx_regs_room_encode = 1'b0;
+  assign ctx_regs_room_encode = enc_room;
 
-  // Retire queue in acceptance order
-  retire_entry_t                  retire_q        [RetireDepth];
-  logic          [RetirePtrW-1:0] retire_wr_q;
-  logic          [RetirePtrW-1:0] retire_rd_q;
-  retire_entry_t                  retire_head;
-  logic                           retire_nonempty;
-  logic                           cpl_load;
+  // Completion order per queue
+  order_entry_t accept_entry;
+  ctx_error_t   accept_error;
+  logic         retire_empty;
 
-  function automatic logic [RetirePtrW-1:0] retire_advance(logic [RetirePtrW-1:0] ptr);
-    logic [RetirePtrW-2:0] index;
-    index = ptr[RetirePtrW-2:0];
-    if (int'(index) == RetireDepth - 1) begin
-      return {~ptr[RetirePtrW-1], {(RetirePtrW - 1) {1'b0}}};
-    end
-    return ptr + 1'b1;
-  endfunction
-
-  assign retire_head = retire_q[retire_rd_q[RetirePtrW-2:0]];
-  assign retire_nonempty = (retire_wr_q != retire_rd_q);
-  assign cpl_load = retire_nonempty && (!retire_head.decode || retire_valid) &&
-      (!ctx_regs_cpl_valid || ctx_regs_cpl_ready);
-  assign retire_take = cpl_load && retire_head.decode;
-  assign error_retired = cpl_load && !retire_head.decode;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      retire_wr_q <= '0;
-      retire_rd_q <= '0;
+  always_comb begin
+    accept_entry = '0;
+    if (accept_decode) begin
+      accept_entry.kind  = ENTRY_DECODE;
+      accept_entry.index = jobs_accept_slot;
+    end else if (accept_encode) begin
+      accept_entry.kind  = ENTRY_ENCODE;
+      accept_entry.index = JobSlotW'(enc_accept_slot);
     end else begin
-      if (accept) begin
-        retire_wr_q <= retire_advance(retire_wr_q);
-      end
-      if (cpl_load) begin
-        retire_rd_q <= retire_advance(retire_rd_q);
-      end
+      accept_entry.kind = ENTRY_ERROR;
     end
+    accept_error = '{
+        fetch_error: accept_fetch_error,
+        encode: accept_desc.encode,
+        reason: accept_reason,
+        tag: accept_desc.tag,
+        sq_index: accept_sq_index,
+        k: accept_desc.k
+    };
   end
 
-  always_ff @(posedge clk) begin
-    if (accept) begin
-      retire_q[retire_wr_q[RetirePtrW-2:0]] <= '{
-          decode: accept_decode,
-          queue_index: accept_queue,
-          sq_index: accept_sq_index,
-          tag: accept_desc.tag,
-          k: accept_desc.k,
-          fetch_error: accept_fetch_error,
-          reason: accept_reason
-      };
-    end
-  end
+  mct_desc_ctx_retire #(
+      .NumQueues(NumQueues)
+  ) u_retire (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .accept_valid         (regs_ctx_accept_valid),
+      .accept_flush         (accept_flush),
+      .accept_queue         (accept_queue),
+      .accept_entry         (accept_entry),
+      .accept_error         (accept_error),
+      .accept_sq_index      (accept_sq_index),
+      .regs_ctx_sq_size_log2(regs_ctx_sq_size_log2),
+      .error_room           (error_room),
+      .retire_empty         (retire_empty),
+      .decode_ready         (decode_ready),
+      .decode_read_slot     (decode_read_slot),
+      .decode_read_cpl      (decode_read_cpl),
+      .decode_taken         (decode_taken),
+      .encode_ready         (encode_ready),
+      .encode_read_slot     (encode_read_slot),
+      .encode_read_cpl      (encode_read_cpl),
+      .encode_taken         (encode_taken),
+      .ctx_regs_cpl_valid   (ctx_regs_cpl_valid),
+      .ctx_regs_cpl_ready   (ctx_regs_cpl_ready),
+      .ctx_regs_cpl_queue   (ctx_regs_cpl_queue),
+      .ctx_regs_cpl         (ctx_regs_cpl)
+  );
 
-  // Completion towards the queue manager
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_regs_cpl_valid <= 1'b0;
-    end else if (cpl_load) begin
-      ctx_regs_cpl_valid <= 1'b1;
-    end else if (ctx_regs_cpl_ready) begin
-      ctx_regs_cpl_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cpl_load) begin
-      if (retire_head.decode) begin
-        ctx_regs_cpl_queue <= retire_queue;
-        ctx_regs_cpl <= retire_cpl;
-      end else begin
-        ctx_regs_cpl_queue <= retire_head.queue_index;
-        ctx_regs_cpl <= '0;
-        ctx_regs_cpl.status <= retire_head.fetch_error ? CPL_FETCH_ERR : CPL_INVALID;
-        ctx_regs_cpl.reason <= retire_head.reason;
-        ctx_regs_cpl.tag <= retire_head.tag;
-        ctx_regs_cpl.sq_index <= 16'(retire_head.sq_index);
-        ctx_regs_cpl.k <= retire_head.k;
-      end
-    end
-  end
-
-  assign ctx_regs_idle = !retire_nonempty && !ctx_regs_cpl_valid && jobs_empty;
+  assign ctx_regs_idle = retire_empty && jobs_empty && enc_empty;
 
 endmodule

@@ -27,8 +27,6 @@ module mct_desc_ctx_check
     output logic        [         7:0] check_done_reason
 );
 
-  // The encoder is not in the block yet, so a valid encode descriptor is refused as OP
-  localparam bit EncoderBuilt = 1'b0;
   localparam int unsigned Squarings = 4;
   localparam int unsigned WideW = KW + 2;
 
@@ -49,6 +47,7 @@ module mct_desc_ctx_check
   always_comb begin
     head_load_desc = '0;
     if (!fetched_error) begin
+      head_load_desc.encode = (fetched_desc.op == OP_ENCODE);
       head_load_desc.algo = fetched_desc.algo;
       head_load_desc.crc = fetched_desc.crc;
       head_load_desc.stop = fetched_desc.stop;
@@ -264,10 +263,6 @@ module mct_desc_ctx_check
     end else begin
       final_reason = late_q;
     end
-    if (final_reason == RSN_NONE && encode_q && !EncoderBuilt) begin
-      final_reason = RSN_OP;
-    end
-
     if (fetch_error_q || final_reason != RSN_NONE) begin
       final_class = HEAD_ERROR;
     end else if (encode_q) begin

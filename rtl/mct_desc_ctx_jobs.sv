@@ -1,13 +1,16 @@
 // Job table of accepted decode jobs and their path to the decoder.
-// Jobs move through the table strictly in acceptance order, so each stage
-// is a pointer: setup, region allocation with the hand-over to rate
-// recovery, the rate recovery report, the two shadow slots, the decoder
-// result and retirement. A job keeps its table entry until its completion
-// has been passed on.
+// Slots are taken and freed in acceptance order, and setup, region
+// allocation and the hand-over to rate recovery follow the same order as
+// pointers. Jobs that reached rate recovery keep that order through the
+// shadow slots and the decoder. Per-slot flags tell the completion side when
+// a job's record is final, which can be early for an aborted job, and a slot
+// is freed once its record is taken and no unit still works on the job.
 module mct_desc_ctx_jobs
   import mct_pkg::*;
   import mct_desc_ctx_pkg::*;
-(
+#(
+    parameter int unsigned NumQueues = 8
+) (
     input logic clk,
     input logic rst_n,
 
@@ -15,6 +18,8 @@ module mct_desc_ctx_jobs
     input  logic      [    QueueIdW-1:0]      accept_queue,
     input  logic      [   RingSlotW-1:0]      accept_sq_index,
     input  ctx_desc_t                         accept_desc,
+    output logic      [    JobSlotW-1:0]      accept_slot,
+    input  logic      [   NumQueues-1:0]      regs_ctx_abort,
     input  logic      [        CrcW-1:0]      regs_ctx_crc_poly1,
     input  logic      [        CrcW-1:0]      regs_ctx_crc_poly2,
     input  logic      [SubblockCols-1:0][4:0] regs_ctx_colperm,
@@ -31,27 +36,29 @@ module mct_desc_ctx_jobs
     input  logic                  setup_done_valid,
     input  ctx_setup_t            setup_result,
 
-    output logic                     ctx_cb_alloc_valid,
-    input  logic                     cb_ctx_alloc_ready,
-    output logic       [CbAddrW-1:0] ctx_cb_alloc_words,
-    input  logic       [CbAddrW-1:0] cb_ctx_alloc_base,
-    output logic                     ctx_rr_job_valid,
-    input  logic                     rr_ctx_job_ready,
-    output rr_job_t                  ctx_rr_job,
-    input  logic                     rr_ctx_done_valid,
-    input  rr_result_t               rr_ctx_done,
+    output logic                      ctx_cb_alloc_valid,
+    input  logic                      cb_ctx_alloc_ready,
+    output logic       [ CbAddrW-1:0] ctx_cb_alloc_words,
+    input  logic       [ CbAddrW-1:0] cb_ctx_alloc_base,
+    output logic                      ctx_rr_job_valid,
+    input  logic                      rr_ctx_job_ready,
+    output rr_job_t                   ctx_rr_job,
+    input  logic                      rr_ctx_done_valid,
+    input  rr_result_t                rr_ctx_done,
+    output logic       [JobSlots-1:0] ctx_rr_abort,
 
-    output logic        ctx_dec_cfg_valid,
-    output dec_cfg_t    ctx_dec_cfg,
-    output logic        ctx_dec_pending,
-    input  logic        dec_ctx_commit,
-    input  logic        dec_ctx_result_valid,
-    input  dec_result_t dec_ctx_result,
+    output logic                       ctx_dec_cfg_valid,
+    output dec_cfg_t                   ctx_dec_cfg,
+    output logic                       ctx_dec_pending,
+    input  logic                       dec_ctx_commit,
+    input  logic                       dec_ctx_result_valid,
+    input  dec_result_t                dec_ctx_result,
+    output logic        [JobSlots-1:0] ctx_dec_abort,
 
-    output logic                retire_valid,
-    output logic [QueueIdW-1:0] retire_queue,
-    output cpl_t                retire_cpl,
-    input  logic                retire_take
+    output logic [JobSlots-1:0] cpl_ready,
+    input  logic [JobSlotW-1:0] cpl_read_slot,
+    output cpl_t                cpl_read,
+    input  logic                cpl_taken
 );
 
   localparam int unsigned PtrW = JobSlotW + 1;
@@ -59,30 +66,23 @@ module mct_desc_ctx_jobs
 
   typedef logic [PtrW-1:0] job_ptr_t;
 
-  // Stage pointers, in the order a job passes them
+  // Pointers in acceptance order
   job_ptr_t accept_ptr_q;
   job_ptr_t setup_ptr_q;
   job_ptr_t hand_ptr_q;
-  job_ptr_t rr_done_ptr_q;
-  job_ptr_t shadow_ptr_q;
-  job_ptr_t commit_ptr_q;
-  job_ptr_t result_ptr_q;
-  job_ptr_t retire_ptr_q;
+  job_ptr_t free_ptr_q;
 
-  logic [JobSlotW-1:0] accept_slot;
   logic [JobSlotW-1:0] setup_slot;
   logic [JobSlotW-1:0] hand_slot;
-  logic [JobSlotW-1:0] shadow_slot;
-  logic [JobSlotW-1:0] retire_slot;
+  logic [JobSlotW-1:0] free_slot;
 
   assign accept_slot = accept_ptr_q[JobSlotW-1:0];
   assign setup_slot  = setup_ptr_q[JobSlotW-1:0];
   assign hand_slot   = hand_ptr_q[JobSlotW-1:0];
-  assign shadow_slot = shadow_ptr_q[JobSlotW-1:0];
-  assign retire_slot = retire_ptr_q[JobSlotW-1:0];
+  assign free_slot   = free_ptr_q[JobSlotW-1:0];
 
   job_ptr_t job_count;
-  assign job_count  = accept_ptr_q - retire_ptr_q;
+  assign job_count  = accept_ptr_q - free_ptr_q;
   assign jobs_room  = (job_count < PtrW'(JobSlots));
   assign jobs_empty = (job_count == '0);
 
@@ -117,11 +117,31 @@ module mct_desc_ctx_jobs
     end
   end
 
-  // Setup
+  // Progress of every slot
+  logic [QueueMax-1:0] queue_abort;
+
+  assign queue_abort = QueueMax'(regs_ctx_abort);
+
+  logic [JobSlots-1:0] busy_q;
+  logic [JobSlots-1:0] abort_q;
+  logic [JobSlots-1:0] sent_q;
+  logic [JobSlots-1:0] taken_q;
+  logic [JobSlots-1:0] rr_done_q;
+  logic [JobSlots-1:0] commit_q;
+  logic [JobSlots-1:0] result_q;
+  logic [JobSlots-1:0] early_q;
+  logic [JobSlots-1:0] early_rr_q;
+  logic [JobSlots-1:0] written_q;
+
+  // Setup, skipped for a job aborted before it starts
   logic setup_busy_q;
   logic setup_start;
+  logic setup_waiting;
+  logic setup_skip;
 
-  assign setup_start_valid = (setup_ptr_q != accept_ptr_q) && !setup_busy_q;
+  assign setup_waiting = (setup_ptr_q != accept_ptr_q) && !setup_busy_q;
+  assign setup_start_valid = setup_waiting && !abort_q[setup_slot];
+  assign setup_skip = setup_waiting && abort_q[setup_slot];
   assign setup_start = setup_start_valid && setup_start_ready;
   assign setup_k = job_desc_q[setup_slot].k;
   assign setup_f1 = job_desc_q[setup_slot].f1;
@@ -139,7 +159,7 @@ module mct_desc_ctx_jobs
       end else if (setup_done_valid) begin
         setup_busy_q <= 1'b0;
       end
-      if (setup_done_valid) begin
+      if (setup_done_valid || setup_skip) begin
         setup_ptr_q <= setup_ptr_q + 1'b1;
       end
     end
@@ -151,11 +171,17 @@ module mct_desc_ctx_jobs
     end
   end
 
-  // Region allocation and hand-over to rate recovery
+  // Region allocation and hand-over to rate recovery. A job aborted before
+  // it asks for a region is passed over. Once asked, the request has to
+  // complete, so the job runs on to rate recovery with its abort bit set.
+  logic hand_waiting;
+  logic hand_skip;
   logic alloc_take;
   logic rr_take;
 
-  assign ctx_cb_alloc_valid = (hand_ptr_q != setup_ptr_q) && !ctx_rr_job_valid;
+  assign hand_waiting = (hand_ptr_q != setup_ptr_q) && !ctx_rr_job_valid;
+  assign ctx_cb_alloc_valid = hand_waiting && (sent_q[hand_slot] || !abort_q[hand_slot]);
+  assign hand_skip = hand_waiting && !sent_q[hand_slot] && abort_q[hand_slot];
   assign ctx_cb_alloc_words = job_setup_q[hand_slot].cb_words;
   assign alloc_take = ctx_cb_alloc_valid && cb_ctx_alloc_ready;
   assign rr_take = ctx_rr_job_valid && rr_ctx_job_ready;
@@ -170,7 +196,7 @@ module mct_desc_ctx_jobs
       end else if (rr_take) begin
         ctx_rr_job_valid <= 1'b0;
       end
-      if (rr_take) begin
+      if (rr_take || hand_skip) begin
         hand_ptr_q <= hand_ptr_q + 1'b1;
       end
     end
@@ -199,17 +225,10 @@ module mct_desc_ctx_jobs
   end
 
   // Rate recovery reports
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rr_done_ptr_q <= '0;
-    end else if (rr_ctx_done_valid) begin
-      rr_done_ptr_q <= rr_done_ptr_q + 1'b1;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (rr_ctx_done_valid) begin
       job_rr_q[rr_ctx_done.slot] <= '{
+          aborted: rr_ctx_done.aborted,
           dma_error: rr_ctx_done.dma_error,
           dma_reason: rr_ctx_done.dma_reason,
           harq_partial: rr_ctx_done.harq_partial
@@ -217,48 +236,65 @@ module mct_desc_ctx_jobs
     end
   end
 
-  // Shadow slots, the first one offered to the decoder
-  dec_cfg_t       shadow_q       [ShadowSlots];
-  logic     [1:0] shadow_count_q;
-  logic           shadow_load;
-  dec_cfg_t       shadow_next;
+  // Jobs that went to rate recovery, in order, waiting for a shadow slot
+  logic     [JobSlotW-1:0] sent_head;
+  logic                    sent_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                    sent_full;
+  logic     [  JobSlotW:0] sent_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign shadow_load = (shadow_ptr_q != rr_done_ptr_q) && (shadow_count_q < 2'(ShadowSlots));
+  // Shadow slots, the first one offered to the decoder
+  dec_cfg_t                shadow_q       [ShadowSlots];
+  logic     [         1:0] shadow_count_q;
+  logic                    shadow_load;
+  dec_cfg_t                shadow_next;
+
+  assign shadow_load = !sent_empty && rr_done_q[sent_head] && (shadow_count_q < 2'(ShadowSlots));
+
+  mct_fifo #(
+      .Depth(JobSlots),
+      .Width(JobSlotW)
+  ) u_sent (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (rr_take),
+      .push_data(ctx_rr_job.slot),
+      .pop      (shadow_load),
+      .head_data(sent_head),
+      .empty    (sent_empty),
+      .full     (sent_full),
+      .count    (sent_count)
+  );
 
   always_comb begin
-    shadow_next.skip = job_rr_q[shadow_slot].dma_error;
-    shadow_next.slot = shadow_slot;
-    shadow_next.k = job_desc_q[shadow_slot].k;
-    shadow_next.p = job_setup_q[shadow_slot].p;
-    shadow_next.m = job_setup_q[shadow_slot].m;
-    shadow_next.windows = job_setup_q[shadow_slot].windows;
-    shadow_next.last_window_r4 = job_setup_q[shadow_slot].last_window_r4;
-    shadow_next.f1 = job_desc_q[shadow_slot].f1;
-    shadow_next.f2 = job_desc_q[shadow_slot].f2;
-    shadow_next.qpp = job_setup_q[shadow_slot].qpp;
-    shadow_next.algo = job_desc_q[shadow_slot].algo;
-    shadow_next.scale = job_desc_q[shadow_slot].scale;
-    shadow_next.it_min = job_desc_q[shadow_slot].it_min;
-    shadow_next.it_max = job_desc_q[shadow_slot].it_max;
-    shadow_next.stop = job_desc_q[shadow_slot].stop;
-    shadow_next.crc = job_desc_q[shadow_slot].crc;
-    shadow_next.crc_poly = job_poly_q[shadow_slot];
-    shadow_next.cb_base = job_cb_base_q[shadow_slot];
-    shadow_next.out_addr = job_desc_q[shadow_slot].out_addr;
+    shadow_next.skip = job_rr_q[sent_head].dma_error || job_rr_q[sent_head].aborted ||
+        abort_q[sent_head];
+    shadow_next.slot = sent_head;
+    shadow_next.k = job_desc_q[sent_head].k;
+    shadow_next.p = job_setup_q[sent_head].p;
+    shadow_next.m = job_setup_q[sent_head].m;
+    shadow_next.windows = job_setup_q[sent_head].windows;
+    shadow_next.last_window_r4 = job_setup_q[sent_head].last_window_r4;
+    shadow_next.f1 = job_desc_q[sent_head].f1;
+    shadow_next.f2 = job_desc_q[sent_head].f2;
+    shadow_next.qpp = job_setup_q[sent_head].qpp;
+    shadow_next.algo = job_desc_q[sent_head].algo;
+    shadow_next.scale = job_desc_q[sent_head].scale;
+    shadow_next.it_min = job_desc_q[sent_head].it_min;
+    shadow_next.it_max = job_desc_q[sent_head].it_max;
+    shadow_next.stop = job_desc_q[sent_head].stop;
+    shadow_next.crc = job_desc_q[sent_head].crc;
+    shadow_next.crc_poly = job_poly_q[sent_head];
+    shadow_next.cb_base = job_cb_base_q[sent_head];
+    shadow_next.out_addr = job_desc_q[sent_head].out_addr;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shadow_ptr_q   <= '0;
-      commit_ptr_q   <= '0;
       shadow_count_q <= '0;
     end else begin
-      if (shadow_load) begin
-        shadow_ptr_q <= shadow_ptr_q + 1'b1;
-      end
-      if (dec_ctx_commit) begin
-        commit_ptr_q <= commit_ptr_q + 1'b1;
-      end
       shadow_count_q <= shadow_count_q + 2'(shadow_load) - 2'(dec_ctx_commit);
     end
   end
@@ -280,23 +316,25 @@ module mct_desc_ctx_jobs
   assign ctx_dec_cfg_valid = (shadow_count_q != '0);
   assign ctx_dec_cfg = shadow_q[0];
 
-  // Jobs accepted and not yet offered
-  job_ptr_t uncommitted;
-  assign uncommitted = accept_ptr_q - commit_ptr_q;
-  assign ctx_dec_pending = (uncommitted > PtrW'(ctx_dec_cfg_valid));
+  // Jobs accepted and not yet offered, leaving out those passed over
+  job_ptr_t uncommitted_q;
 
-  // Decoder results
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      result_ptr_q <= '0;
-    end else if (dec_ctx_result_valid) begin
-      result_ptr_q <= result_ptr_q + 1'b1;
+      uncommitted_q <= '0;
+    end else begin
+      uncommitted_q <= uncommitted_q + PtrW'(accept_valid) - PtrW'(dec_ctx_commit) -
+          PtrW'(hand_skip);
     end
   end
 
+  assign ctx_dec_pending = (uncommitted_q > PtrW'(ctx_dec_cfg_valid));
+
+  // Decoder results
   always_ff @(posedge clk) begin
     if (dec_ctx_result_valid) begin
       job_dec_q[dec_ctx_result.slot] <= '{
+          aborted: dec_ctx_result.aborted,
           iterations: dec_ctx_result.iterations,
           crc_checked: dec_ctx_result.crc_checked,
           crc_pass: dec_ctx_result.crc_pass,
@@ -306,47 +344,137 @@ module mct_desc_ctx_jobs
     end
   end
 
-  // Completion of the oldest job
-  assign retire_valid = (retire_ptr_q != result_ptr_q);
-  assign retire_queue = job_queue_q[retire_slot];
+  // Slot flags. An aborted job's record is final at once while no unit
+  // holds it (before rate recovery takes it, or between its rate recovery
+  // report and its commit), and otherwise when rate recovery or the decoder
+  // reports it.
+  logic free_take;
 
-  always_comb begin
-    ctx_rr_report_t  rate_report;
-    ctx_dec_report_t decode_report;
-    rate_report = job_rr_q[retire_slot];
-    decode_report = job_dec_q[retire_slot];
-    retire_cpl = '0;
-    if (rate_report.dma_error) begin
-      retire_cpl.status = CPL_DMA_ERROR;
-      retire_cpl.reason = rate_report.dma_reason;
-    end else if (decode_report.dma_error) begin
-      retire_cpl.status = CPL_DMA_ERROR;
-      retire_cpl.reason = decode_report.dma_reason;
+  assign free_take = (free_ptr_q != hand_ptr_q) && written_q[free_slot] &&
+      (!sent_q[free_slot] || result_q[free_slot]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q     <= '0;
+      abort_q    <= '0;
+      sent_q     <= '0;
+      taken_q    <= '0;
+      rr_done_q  <= '0;
+      commit_q   <= '0;
+      result_q   <= '0;
+      early_q    <= '0;
+      early_rr_q <= '0;
+      written_q  <= '0;
     end else begin
-      retire_cpl.status = CPL_OK;
-      retire_cpl.reason = RSN_NONE;
+      for (int slot = 0; slot < JobSlots; slot++) begin
+        logic early_now;
+        early_now = abort_q[slot] && !commit_q[slot] && (!taken_q[slot] || rr_done_q[slot]);
+        if (busy_q[slot] && !written_q[slot] && queue_abort[job_queue_q[slot]]) begin
+          abort_q[slot] <= 1'b1;
+        end
+        if (early_now && !early_q[slot]) begin
+          early_q[slot] <= 1'b1;
+          early_rr_q[slot] <= taken_q[slot];
+        end
+      end
+
+      if (ctx_cb_alloc_valid) begin
+        sent_q[hand_slot] <= 1'b1;
+      end
+      if (rr_take) begin
+        taken_q[ctx_rr_job.slot] <= 1'b1;
+      end
+      if (rr_ctx_done_valid) begin
+        rr_done_q[rr_ctx_done.slot] <= 1'b1;
+      end
+      if (dec_ctx_commit) begin
+        commit_q[ctx_dec_cfg.slot] <= 1'b1;
+      end
+      if (dec_ctx_result_valid) begin
+        result_q[dec_ctx_result.slot] <= 1'b1;
+      end
+      if (cpl_taken) begin
+        written_q[cpl_read_slot] <= 1'b1;
+      end
+
+      if (free_take) begin
+        busy_q[free_slot]  <= 1'b0;
+        abort_q[free_slot] <= 1'b0;
+      end
+
+      // A new job clears every flag of its slot
+      if (accept_valid) begin
+        busy_q[accept_slot]     <= 1'b1;
+        abort_q[accept_slot]    <= queue_abort[accept_queue];
+        sent_q[accept_slot]     <= 1'b0;
+        taken_q[accept_slot]    <= 1'b0;
+        rr_done_q[accept_slot]  <= 1'b0;
+        commit_q[accept_slot]   <= 1'b0;
+        result_q[accept_slot]   <= 1'b0;
+        early_q[accept_slot]    <= 1'b0;
+        early_rr_q[accept_slot] <= 1'b0;
+        written_q[accept_slot]  <= 1'b0;
+      end
     end
-    retire_cpl.tag = job_desc_q[retire_slot].tag;
-    retire_cpl.sq_index = 16'(job_sq_index_q[retire_slot]);
-    retire_cpl.iterations = decode_report.iterations;
-    retire_cpl.crc_pass = decode_report.crc_pass;
-    retire_cpl.crc_checked = decode_report.crc_checked;
-    retire_cpl.harq_partial = rate_report.harq_partial;
-    retire_cpl.k = job_desc_q[retire_slot].k;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       accept_ptr_q <= '0;
-      retire_ptr_q <= '0;
+      free_ptr_q   <= '0;
     end else begin
       if (accept_valid) begin
         accept_ptr_q <= accept_ptr_q + 1'b1;
       end
-      if (retire_take) begin
-        retire_ptr_q <= retire_ptr_q + 1'b1;
+      if (free_take) begin
+        free_ptr_q <= free_ptr_q + 1'b1;
       end
     end
+  end
+
+  assign ctx_rr_abort  = abort_q;
+  assign ctx_dec_abort = abort_q;
+
+  for (genvar slot = 0; slot < JobSlots; slot++) begin : g_ready
+    assign cpl_ready[slot] = busy_q[slot] && !written_q[slot] && (early_q[slot] || result_q[slot]);
+  end
+
+  // Completion record of one slot
+  ctx_dec_report_t decode_report;
+
+  assign decode_report = job_dec_q[cpl_read_slot];
+
+  always_comb begin
+    logic rate_known;
+    logic early;
+    early = early_q[cpl_read_slot];
+    // A job aborted before rate recovery took it moved no data, whatever rate recovery says
+    rate_known = rr_done_q[cpl_read_slot] && (!early || early_rr_q[cpl_read_slot]);
+    cpl_read = '0;
+    if (rate_known && job_rr_q[cpl_read_slot].dma_error) begin
+      cpl_read.status = CPL_DMA_ERROR;
+      cpl_read.reason = job_rr_q[cpl_read_slot].dma_reason;
+    end else if (early) begin
+      cpl_read.status = CPL_ABORTED;
+    end else if (decode_report.dma_error) begin
+      cpl_read.status = CPL_DMA_ERROR;
+      cpl_read.reason = decode_report.dma_reason;
+    end else if (decode_report.aborted) begin
+      cpl_read.status = CPL_ABORTED;
+    end else begin
+      cpl_read.status = CPL_OK;
+    end
+    if (!early && !decode_report.aborted) begin
+      cpl_read.iterations = decode_report.iterations;
+      cpl_read.crc_pass = decode_report.crc_pass;
+      cpl_read.crc_checked = decode_report.crc_checked;
+    end
+    cpl_read.early_stop = (cpl_read.status == CPL_OK) &&
+        (decode_report.iterations < job_desc_q[cpl_read_slot].it_max);
+    cpl_read.harq_partial = rate_known && job_rr_q[cpl_read_slot].harq_partial;
+    cpl_read.tag = job_desc_q[cpl_read_slot].tag;
+    cpl_read.sq_index = 16'(job_sq_index_q[cpl_read_slot]);
+    cpl_read.k = job_desc_q[cpl_read_slot].k;
   end
 
 endmodule

@@ -7,8 +7,15 @@ package mct_desc_ctx_pkg;
   localparam int unsigned RingSlotW = RingIdxW - 1;
   localparam int unsigned CbWordsW = CbAddrW;
 
+  // Refused heads of one queue that may wait for their completion at one time
+  localparam int unsigned ErrorPerQueue = 2;
+
+  // Completions one queue can owe: every job table and encoder slot plus its refused heads
+  localparam int unsigned OrderDepth = JobSlots + EncSlots + ErrorPerQueue;
+
   // Descriptor fields that outlive validation
   typedef struct packed {
+    logic encode;
     logic algo;
     logic [1:0] crc;
     logic [1:0] stop;
@@ -43,14 +50,38 @@ package mct_desc_ctx_pkg;
     logic [CbWordsW-1:0] cb_words;
   } ctx_setup_t;
 
+  // What a queue's next completion belongs to
+  typedef enum logic [1:0] {
+    ENTRY_DECODE,
+    ENTRY_ENCODE,
+    ENTRY_ERROR
+  } entry_kind_e;
+
+  typedef struct packed {
+    entry_kind_e kind;
+    logic [JobSlotW-1:0] index;
+  } order_entry_t;
+
+  // Completion of a refused or unreadable head
+  typedef struct packed {
+    logic fetch_error;
+    logic encode;
+    logic [7:0] reason;
+    logic [15:0] tag;
+    logic [RingSlotW-1:0] sq_index;
+    logic [KW-1:0] k;
+  } ctx_error_t;
+
   // Reports of rate recovery and the decoder, as the completion needs them
   typedef struct packed {
+    logic aborted;
     logic dma_error;
     logic [7:0] dma_reason;
     logic harq_partial;
   } ctx_rr_report_t;
 
   typedef struct packed {
+    logic aborted;
     logic [IterW-1:0] iterations;
     logic crc_checked;
     logic crc_pass;

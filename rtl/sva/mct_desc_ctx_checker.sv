@@ -3,18 +3,19 @@ module mct_desc_ctx_checker
   import mct_pkg::*;
   import mct_desc_ctx_pkg::*;
 #(
-    parameter int unsigned NumSiso     = 16,
-    parameter int unsigned NumQueues   = 8,
-    parameter int unsigned RetireDepth = 16,
-    parameter int unsigned ErrorSlots  = 8
+    parameter int unsigned NumSiso   = 16,
+    parameter int unsigned NumQueues = 8
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic                        regs_ctx_accept_valid,
     input logic        [ QueueIdW-1:0] regs_ctx_accept_queue,
+    input logic                        regs_ctx_accept_flush,
+    input logic        [NumQueues-1:0] regs_ctx_flush,
     input logic        [NumQueues-1:0] ctx_regs_head_valid,
     input head_class_e [NumQueues-1:0] ctx_regs_head_class,
+    input logic        [NumQueues-1:0] ctx_regs_fetch_busy,
     input logic                        ctx_regs_room_decode,
     input logic                        ctx_regs_room_encode,
     input logic        [RingSlotW-1:0] accept_sq_index,
@@ -36,12 +37,33 @@ module mct_desc_ctx_checker
     input rr_job_t                ctx_rr_job,
     input logic                   rr_ctx_done_valid,
     input logic    [JobSlotW-1:0] rr_done_slot,
+    input logic    [JobSlots-1:0] ctx_rr_abort,
 
     input logic                    ctx_dec_cfg_valid,
     input dec_cfg_t                ctx_dec_cfg,
     input logic                    dec_ctx_commit,
     input logic                    dec_ctx_result_valid,
     input logic     [JobSlotW-1:0] result_slot,
+    input logic     [JobSlots-1:0] ctx_dec_abort,
+
+    input logic                    ctx_enc_job_valid,
+    input logic                    enc_ctx_job_ready,
+    input enc_job_t                ctx_enc_job,
+    input logic                    enc_ctx_done_valid,
+    input logic     [EncSlotW-1:0] enc_done_slot,
+    input logic     [EncSlots-1:0] ctx_enc_abort,
+
+    input logic                               accept_decode,
+    input logic                               accept_encode,
+    input logic [ JobSlotW-1:0]               jobs_accept_slot,
+    input logic [ EncSlotW-1:0]               enc_accept_slot,
+    input logic                               decode_taken,
+    input logic [ JobSlotW-1:0]               decode_read_slot,
+    input logic                               encode_taken,
+    input logic [ EncSlotW-1:0]               encode_read_slot,
+    input logic [ JobSlots-1:0]               jobs_busy,
+    input logic [ EncSlots-1:0]               enc_busy,
+    input logic [NumQueues-1:0][RingIdxW-1:0] flush_count,
 
     input logic                  setup_done_valid,
     input logic [LaneCountW-1:0] setup_p,
@@ -50,11 +72,12 @@ module mct_desc_ctx_checker
     input logic [           4:0] setup_last_window_r4,
     input logic [   CbAddrW-1:0] setup_cb_words,
     input logic [        KW-1:0] setup_k,
-    input logic [           1:0] shadow_count,
-    input logic [           3:0] error_count_q
+    input logic [           1:0] shadow_count
 );
 
-  localparam int unsigned CountW = 16;
+  // Outstanding completions a queue can owe, flushed descriptors included
+  localparam int unsigned ModelW = RingIdxW;
+  localparam int unsigned ModelDepth = 1 << ModelW;
 
   logic checks_on;
 
@@ -67,32 +90,71 @@ module mct_desc_ctx_checker
   end
 
   // Acceptance rules of the queue manager
-  head_class_e accept_class;
-  logic        accept_held;
+  head_class_e                 accept_class;
+  logic                        accept_held;
+  logic                        accept_fetch_busy;
+  logic                        accept_flushing;
+  logic                        accept_flushing_before;
+  logic                        accept_behind_flushed;
+  logic                        accept_normal;
+  logic                        accept_flush;
+  logic        [NumQueues-1:0] flush_before_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_before_q <= '0;
+    end else begin
+      flush_before_q <= regs_ctx_flush;
+    end
+  end
+
+  assign accept_normal = regs_ctx_accept_valid && !regs_ctx_accept_flush;
+  assign accept_flush  = regs_ctx_accept_valid && regs_ctx_accept_flush;
 
   always_comb begin
     accept_class = HEAD_ERROR;
-    accept_held  = 1'b0;
+    accept_held = 1'b0;
+    accept_fetch_busy = 1'b0;
+    accept_flushing = 1'b0;
+    accept_flushing_before = 1'b0;
+    accept_behind_flushed = 1'b0;
     for (int queue_index = 0; queue_index < NumQueues; queue_index++) begin
       if (regs_ctx_accept_queue == QueueIdW'(queue_index)) begin
         accept_class = ctx_regs_head_class[queue_index];
-        accept_held  = ctx_regs_head_valid[queue_index];
+        accept_held = ctx_regs_head_valid[queue_index];
+        accept_fetch_busy = ctx_regs_fetch_busy[queue_index];
+        accept_flushing = regs_ctx_flush[queue_index];
+        accept_flushing_before = flush_before_q[queue_index];
+        accept_behind_flushed = (flush_count[queue_index] != '0);
       end
     end
   end
 
   accept_of_held_head :
   assert property (@(posedge clk) disable iff (!checks_on)
-      regs_ctx_accept_valid |-> accept_held && (int'(regs_ctx_accept_queue) < NumQueues));
+      accept_normal |-> accept_held && (int'(regs_ctx_accept_queue) < NumQueues));
 
   accept_with_room :
   assert property (@(posedge clk) disable iff (!checks_on)
-      regs_ctx_accept_valid |-> (accept_class != HEAD_DECODE || ctx_regs_room_decode) &&
+      accept_normal |-> (accept_class != HEAD_DECODE || ctx_regs_room_decode) &&
       (accept_class != HEAD_ENCODE || ctx_regs_room_encode));
+
+  flush_accept_after_fetch :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      accept_flush |-> (int'(regs_ctx_accept_queue) < NumQueues) && !accept_fetch_busy &&
+      accept_flushing && accept_flushing_before);
+
+  accept_not_behind_flushed :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      accept_normal |-> !accept_behind_flushed);
 
   room_stable_until_accept :
   assert property (@(posedge clk) disable iff (!checks_on)
-      ctx_regs_room_decode && !regs_ctx_accept_valid |=> ctx_regs_room_decode);
+      ctx_regs_room_decode && !accept_normal |=> ctx_regs_room_decode);
+
+  encode_room_stable_until_accept :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      ctx_regs_room_encode && !accept_normal |=> ctx_regs_room_encode);
 
   for (genvar queue_index = 0; queue_index < NumQueues; queue_index++) begin : g_head
     head_stable_until_accept :
@@ -134,21 +196,24 @@ module mct_desc_ctx_checker
       ctx_rr_job
   ));
 
+  enc_job_held :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      ctx_enc_job_valid && !enc_ctx_job_ready |=> ctx_enc_job_valid && $stable(
+      ctx_enc_job
+  ));
+
   cfg_held :
   assert property (@(posedge clk) disable iff (!checks_on)
       ctx_dec_cfg_valid && !dec_ctx_commit |=> ctx_dec_cfg_valid && $stable(
       ctx_dec_cfg
   ));
 
-  // Shadow slots and the retire queue
+  // Shadow slots
   commit_of_offered_slot :
   assert property (@(posedge clk) disable iff (!checks_on) dec_ctx_commit |-> ctx_dec_cfg_valid);
 
   shadow_within_two :
   assert property (@(posedge clk) disable iff (!checks_on) shadow_count <= 2'd2);
-
-  error_heads_within_slots :
-  assert property (@(posedge clk) disable iff (!checks_on) int'(error_count_q) <= ErrorSlots);
 
   // Setup values in range
   logic [CbAddrW+1:0] setup_region_words;
@@ -173,61 +238,134 @@ module mct_desc_ctx_checker
       NumSiso
   ) && setup_region_words == (CbAddrW + 2)'(setup_cb_words));
 
-  // Decode jobs keep their slot order on every interface
-  logic [JobSlotW-1:0] rr_job_slot_q;
-  logic [JobSlotW-1:0] rr_done_slot_q;
-  logic [JobSlotW-1:0] commit_slot_q;
-  logic [JobSlotW-1:0] result_slot_q;
+  // Jobs that reach rate recovery keep one order through rate recovery and the decoder
+  localparam int unsigned SentPtrW = JobSlotW + 1;
+
+  logic [JobSlotW-1:0] sent_slot_q[2*JobSlots];
+  logic [SentPtrW-1:0] sent_ptr_q;
+  logic [SentPtrW-1:0] rr_done_ptr_q;
+  logic [SentPtrW-1:0] commit_ptr_q;
+  logic [SentPtrW-1:0] result_ptr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rr_job_slot_q  <= '0;
-      rr_done_slot_q <= '0;
-      commit_slot_q  <= '0;
-      result_slot_q  <= '0;
+      sent_ptr_q    <= '0;
+      rr_done_ptr_q <= '0;
+      commit_ptr_q  <= '0;
+      result_ptr_q  <= '0;
     end else begin
-      if (ctx_rr_job_valid && rr_ctx_job_ready) rr_job_slot_q <= rr_job_slot_q + 1'b1;
-      if (rr_ctx_done_valid) rr_done_slot_q <= rr_done_slot_q + 1'b1;
-      if (dec_ctx_commit) commit_slot_q <= commit_slot_q + 1'b1;
-      if (dec_ctx_result_valid) result_slot_q <= result_slot_q + 1'b1;
+      if (ctx_rr_job_valid && rr_ctx_job_ready) begin
+        sent_slot_q[sent_ptr_q] <= ctx_rr_job.slot;
+        sent_ptr_q <= sent_ptr_q + 1'b1;
+      end
+      if (rr_ctx_done_valid) rr_done_ptr_q <= rr_done_ptr_q + 1'b1;
+      if (dec_ctx_commit) commit_ptr_q <= commit_ptr_q + 1'b1;
+      if (dec_ctx_result_valid) result_ptr_q <= result_ptr_q + 1'b1;
     end
   end
 
-  rr_job_in_order :
-  assert property (@(posedge clk) disable iff (!checks_on)
-      ctx_rr_job_valid |-> ctx_rr_job.slot == rr_job_slot_q);
-
   rr_done_in_order :
   assert property (@(posedge clk) disable iff (!checks_on)
-      rr_ctx_done_valid |-> rr_done_slot == rr_done_slot_q);
+      rr_ctx_done_valid |-> rr_done_ptr_q != sent_ptr_q &&
+      rr_done_slot == sent_slot_q[rr_done_ptr_q]);
 
   commit_in_order :
   assert property (@(posedge clk) disable iff (!checks_on)
-      dec_ctx_commit |-> ctx_dec_cfg.slot == commit_slot_q);
+      dec_ctx_commit |-> commit_ptr_q != rr_done_ptr_q &&
+      ctx_dec_cfg.slot == sent_slot_q[commit_ptr_q]);
 
   result_in_order :
   assert property (@(posedge clk) disable iff (!checks_on)
-      dec_ctx_result_valid |-> result_slot == result_slot_q);
+      dec_ctx_result_valid |-> result_ptr_q != commit_ptr_q &&
+      result_slot == sent_slot_q[result_ptr_q]);
 
-  // One completion per accepted job, in acceptance order within a queue
-  logic [RingSlotW-1:0] order_q[NumQueues][RetireDepth];
-  logic [CountW-1:0] order_head_q[NumQueues];
-  logic [CountW-1:0] order_tail_q[NumQueues];
-  logic [CountW-1:0] in_flight_q;
-  logic cpl_take;
-  logic cpl_expected;
-  logic cpl_index_matches;
+  // Encode jobs come back in the order the encoder took them
+  logic [EncSlotW-1:0] enc_slot_q      [2*EncSlots];
+  logic [  EncSlotW:0] enc_taken_ptr_q;
+  logic [  EncSlotW:0] enc_done_ptr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enc_taken_ptr_q <= '0;
+      enc_done_ptr_q  <= '0;
+    end else begin
+      if (ctx_enc_job_valid && enc_ctx_job_ready) begin
+        enc_slot_q[enc_taken_ptr_q] <= ctx_enc_job.slot;
+        enc_taken_ptr_q <= enc_taken_ptr_q + 1'b1;
+      end
+      if (enc_ctx_done_valid) enc_done_ptr_q <= enc_done_ptr_q + 1'b1;
+    end
+  end
+
+  enc_done_in_order :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      enc_ctx_done_valid |-> enc_done_ptr_q != enc_taken_ptr_q &&
+      enc_done_slot == enc_slot_q[enc_done_ptr_q]);
+
+  // Abort bits only on slots that hold a job
+  abort_on_busy_job_slot :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      ((ctx_rr_abort | ctx_dec_abort) & ~jobs_busy) == '0);
+
+  abort_on_busy_enc_slot :
+  assert property (@(posedge clk) disable iff (!checks_on) (ctx_enc_abort & ~enc_busy) == '0);
+
+  // Every slot owes exactly one completion per job
+  logic [JobSlots-1:0] decode_owed_q;
+  logic [EncSlots-1:0] encode_owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_owed_q <= '0;
+      encode_owed_q <= '0;
+    end else begin
+      if (decode_taken) decode_owed_q[decode_read_slot] <= 1'b0;
+      if (encode_taken) encode_owed_q[encode_read_slot] <= 1'b0;
+      if (accept_decode) decode_owed_q[jobs_accept_slot] <= 1'b1;
+      if (accept_encode) encode_owed_q[enc_accept_slot] <= 1'b1;
+    end
+  end
+
+  decode_completion_once :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      decode_taken |-> decode_owed_q[decode_read_slot]);
+
+  encode_completion_once :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      encode_taken |-> encode_owed_q[encode_read_slot]);
+
+  decode_slot_reused_after_completion :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      accept_decode |-> !decode_owed_q[jobs_accept_slot]);
+
+  encode_slot_reused_after_completion :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      accept_encode |-> !encode_owed_q[enc_accept_slot]);
+
+  // One completion per acceptance, in acceptance order within a queue
+  typedef struct packed {
+    logic                 flushed;
+    logic [RingSlotW-1:0] sq_index;
+  } expected_t;
+
+  expected_t                 order_q      [NumQueues] [ModelDepth];
+  logic      [   ModelW-1:0] order_head_q [NumQueues];
+  logic      [   ModelW-1:0] order_tail_q [NumQueues];
+  logic                      cpl_take;
+  logic                      cpl_expected;
+  expected_t                 cpl_model;
+  logic      [NumQueues-1:0] queue_idle;
 
   assign cpl_take = ctx_regs_cpl_valid && ctx_regs_cpl_ready;
 
   always_comb begin
     cpl_expected = 1'b0;
-    cpl_index_matches = 1'b0;
+    cpl_model = '0;
     for (int queue_index = 0; queue_index < NumQueues; queue_index++) begin
+      queue_idle[queue_index] = (order_head_q[queue_index] == order_tail_q[queue_index]);
       if (ctx_regs_cpl_queue == QueueIdW'(queue_index)) begin
-        cpl_expected = (order_head_q[queue_index] != order_tail_q[queue_index]);
-        cpl_index_matches = (16'(order_q[queue_index][
-            int'(order_head_q[queue_index]) % RetireDepth]) == ctx_regs_cpl.sq_index);
+        cpl_expected = !queue_idle[queue_index];
+        cpl_model = order_q[queue_index][order_head_q[queue_index]];
       end
     end
   end
@@ -238,18 +376,19 @@ module mct_desc_ctx_checker
         order_head_q[queue_index] <= '0;
         order_tail_q[queue_index] <= '0;
       end
-      in_flight_q <= '0;
     end else begin
       for (int queue_index = 0; queue_index < NumQueues; queue_index++) begin
         if (regs_ctx_accept_valid && regs_ctx_accept_queue == QueueIdW'(queue_index)) begin
-          order_q[queue_index][int'(order_tail_q[queue_index])%RetireDepth] <= accept_sq_index;
+          order_q[queue_index][order_tail_q[queue_index]] <= '{
+              flushed: regs_ctx_accept_flush,
+              sq_index: accept_sq_index
+          };
           order_tail_q[queue_index] <= order_tail_q[queue_index] + 1'b1;
         end
         if (cpl_take && ctx_regs_cpl_queue == QueueIdW'(queue_index)) begin
           order_head_q[queue_index] <= order_head_q[queue_index] + 1'b1;
         end
       end
-      in_flight_q <= in_flight_q + CountW'(regs_ctx_accept_valid) - CountW'(cpl_take);
     end
   end
 
@@ -257,26 +396,39 @@ module mct_desc_ctx_checker
   assert property (@(posedge clk) disable iff (!checks_on) cpl_take |-> cpl_expected);
 
   completion_in_queue_order :
-  assert property (@(posedge clk) disable iff (!checks_on) cpl_take |-> cpl_index_matches);
+  assert property (@(posedge clk) disable iff (!checks_on)
+      cpl_take |-> ctx_regs_cpl.sq_index == 16'(cpl_model.sq_index) &&
+      (ctx_regs_cpl.status == CPL_FLUSHED) == cpl_model.flushed);
 
-  // The retire queue plus the completion register
-  jobs_within_retire_queue :
-  assert property (@(posedge clk) disable iff (!checks_on) int'(in_flight_q) <= RetireDepth + 1);
+  // Record fields that a status rules out
+  aborted_record_fields :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      ctx_regs_cpl_valid && ctx_regs_cpl.status == CPL_ABORTED |->
+      ctx_regs_cpl.iterations == '0 && !ctx_regs_cpl.crc_pass && !ctx_regs_cpl.crc_checked &&
+      !ctx_regs_cpl.early_stop);
+
+  flushed_record_fields :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      ctx_regs_cpl_valid && ctx_regs_cpl.status == CPL_FLUSHED |->
+      ctx_regs_cpl.tag == '0 && ctx_regs_cpl.k == '0 && ctx_regs_cpl.reason == '0 &&
+      ctx_regs_cpl.iterations == '0 && !ctx_regs_cpl.harq_partial && !ctx_regs_cpl.encode);
 
   idle_means_no_job :
   assert property (@(posedge clk) disable iff (!checks_on)
-      ctx_regs_idle |-> in_flight_q == '0 && !ctx_regs_cpl_valid);
+      ctx_regs_idle |-> (&queue_idle) && !ctx_regs_cpl_valid);
 
 endmodule
 
 bind mct_desc_ctx mct_desc_ctx_checker #(
-    .NumSiso    (NumSiso),
-    .NumQueues  (NumQueues),
-    .RetireDepth(RetireDepth),
-    .ErrorSlots (ErrorSlots)
+    .NumSiso  (NumSiso),
+    .NumQueues(NumQueues)
 ) u_desc_ctx_checker (
     .rr_done_slot        (rr_ctx_done.slot),
     .result_slot         (dec_ctx_result.slot),
+    .enc_done_slot       (enc_ctx_done.slot),
+    .jobs_busy           (u_jobs.busy_q),
+    .enc_busy            (u_enc.busy_q),
+    .flush_count         (u_retire.flush_count_q),
     .setup_p             (setup_result.p),
     .setup_m             (setup_result.m),
     .setup_windows       (setup_result.windows),

@@ -7,9 +7,9 @@ RTL := $(REPO)/rtl
 BENCH := $(REPO)/dv/unit/ctx
 BUILD := $(REPO)/build/ctx
 
-CTX_RTL := $(addprefix $(RTL)/,mct_pkg.sv mct_desc_ctx_pkg.sv mct_desc_ctx_fetch.sv \
-	mct_desc_ctx_check.sv mct_desc_ctx_setup.sv mct_desc_ctx_jobs.sv mct_desc_ctx.sv \
-	sva/mct_desc_ctx_checker.sv)
+CTX_RTL := $(addprefix $(RTL)/,mct_pkg.sv mct_desc_ctx_pkg.sv mct_fifo.sv mct_desc_ctx_fetch.sv \
+	mct_desc_ctx_check.sv mct_desc_ctx_setup.sv mct_desc_ctx_jobs.sv mct_desc_ctx_enc.sv \
+	mct_desc_ctx_retire.sv mct_desc_ctx.sv sva/mct_desc_ctx_checker.sv)
 
 VERILATOR_FLAGS := --cc --exe --build -j 2 --threads 1 --assert -Wno-fatal \
 	--x-initial unique --x-assign unique -CFLAGS "-O1 -std=c++17 -I$(BENCH)"

@@ -5,6 +5,7 @@
 #include <cstdlib>
 #include <deque>
 #include <functional>
+#include <limits>
 #include <map>
 #include <memory>
 #include <random>
@@ -97,24 +98,55 @@ const Layout kDecCfg({{"skip", 1}, {"slot", 3}, {"k", 13}, {"p", 5}, {"m", 13}, 
                       {"second_r", 13}, {"algo", 1}, {"scale", 5}, {"it_min", 4},
                       {"it_max", 4}, {"stop", 2}, {"crc", 2}, {"crc_poly", 24},
                       {"cb_base", 11}, {"out_addr", 40}});
+const Layout kRrResult({{"slot", 3}, {"aborted", 1}, {"dma_error", 1}, {"dma_reason", 8},
+                        {"harq_partial", 1}});
+const Layout kDecResult({{"slot", 3}, {"aborted", 1}, {"iterations", 4}, {"crc_checked", 1},
+                         {"crc_pass", 1}, {"dma_error", 1}, {"dma_reason", 8}});
+const Layout kEncJob({{"slot", 1}, {"k", 13}, {"filler", 13}, {"f1", 13}, {"f2", 13},
+                      {"e", 20}, {"rv", 2}, {"ncb", 15}, {"colperm", 160}, {"in_addr", 40},
+                      {"out_addr", 40}});
+const Layout kEncResult({{"slot", 1}, {"aborted", 1}, {"dma_error", 1}, {"dma_reason", 8}});
 const Layout kRrJob({{"slot", 3}, {"k", 13}, {"filler", 13}, {"e", 20}, {"rv", 2},
                      {"rows", 8}, {"ncb", 15}, {"k0", 15}, {"harq", 2}, {"colperm", 160},
                      {"p", 5}, {"m", 13}, {"cb_base", 11}, {"llr_addr", 40},
                      {"harq_in_addr", 40}, {"harq_out_addr", 40}});
+
+constexpr uint64_t kNever = std::numeric_limits<uint64_t>::max();
+
+enum JobClass { kDecodeJob, kEncodeJob, kErrorHead, kFlushedHead };
 
 struct Job {
   unsigned queue = 0, sq_index = 0;
   ctx_ref::Descriptor desc;
   bool fetch_error = false;
   unsigned reason = 0;
+  JobClass cls = kErrorHead;
   // Filled when the job is accepted and as it moves on
   uint32_t poly = 0;
   std::array<unsigned, 32> colperm{};
-  unsigned cb_base = 0;
+  unsigned cb_base = 0, slot = 0;
+  uint64_t accept_cycle = kNever, abort_cycle = kNever, take_cycle = kNever;
+  uint64_t commit_cycle = kNever;
+  bool asked = false;  // asked for a region, or offered to the encoder
   bool rr_error = false, dec_error = false, harq_partial = false;
-  unsigned rr_reason = 0, dec_reason = 0, iterations = 0;
+  bool rr_aborted = false, dec_aborted = false, enc_aborted = false, enc_error = false;
+  unsigned rr_reason = 0, dec_reason = 0, enc_reason = 0, iterations = 0;
   bool crc_pass = false, crc_checked = false;
 };
+using JobPtr = std::shared_ptr<Job>;
+
+// Where an aborted job was when its abort arrived
+enum AbortStage {
+  kStageWaiting,
+  kStageRr,
+  kStageShadow,
+  kStageDecoder,
+  kStageRetiring,
+  kStageEncode,
+  kStages
+};
+const char* const kStageNames[kStages] = {"waiting", "rate recovery", "shadow",
+                                          "active",  "retiring",      "encode"};
 
 struct Stats {
   int passed = 0, failed = 0;
@@ -137,6 +169,11 @@ class Bench {
   int alloc_ready_percent = 80;
   int cpl_ready_percent = 70;
   int commit_percent = 50;
+  int enc_ready_percent = 60;
+  unsigned rr_latency = 40, dec_latency = 60, enc_latency = 40;
+  unsigned accept_block = 0;  // queues the queue manager does not accept from
+  bool dec_hold = false;      // decoder keeps its results back
+  bool enc_hold = false;      // encoder takes no job
   bool change_tables = false;
 
   void reset() {
@@ -155,6 +192,9 @@ class Bench {
     }
     dut_->regs_ctx_enable = (1u << kQueues) - 1;
     dut_->regs_ctx_sq_clear = 0;
+    dut_->regs_ctx_abort = 0;
+    dut_->regs_ctx_flush = 0;
+    dut_->regs_ctx_accept_flush = 0;
     drive_tables();
   }
 
@@ -168,14 +208,15 @@ class Bench {
     const unsigned size = 1u << ring_log2_[q];
     const unsigned used = (tail_[q] - head_seen_[q]) & (2 * size - 1);
     if (used >= size) return false;
-    Job job;
-    job.queue = q;
-    job.sq_index = tail_[q] & (size - 1);
-    job.desc = desc;
-    job.fetch_error = fetch_error;
+    auto job = std::make_shared<Job>();
+    job->queue = q;
+    job->sq_index = tail_[q] & (size - 1);
+    job->desc = desc;
+    job->fetch_error = fetch_error;
     const auto words = desc.pack();
-    job.reason = fetch_error ? 0 : ctx_ref::validate(words);
-    const uint64_t addr = ring_base(q) + 64ull * job.sq_index;
+    job->reason = fetch_error ? 0 : ctx_ref::validate(words);
+    job->cls = fetch_error || job->reason ? kErrorHead : desc.op == 1 ? kEncodeJob : kDecodeJob;
+    const uint64_t addr = ring_base(q) + 64ull * job->sq_index;
     memory_[addr] = words;
     if (fetch_error)
       error_addr_.insert(addr);
@@ -187,11 +228,29 @@ class Bench {
     return true;
   }
 
+  // Abort pulse for queue q in the next cycle
+  void abort(unsigned q) { abort_next_ |= 1u << q; }
+
+  // Flush of queue q: abort, then flush acceptances for every descriptor in the ring
+  void start_flush(unsigned q) {
+    abort(q);
+    flushing_ |= 1u << q;
+  }
+  void end_flush(unsigned q) { flushing_ &= ~(1u << q); }
+  bool queue_drained(unsigned q) const { return submitted_[q].empty() && accepted_[q].empty(); }
+
   unsigned outstanding() const {
     unsigned total = 0;
     for (unsigned q = 0; q < kQueues; q++) total += submitted_[q].size() + accepted_[q].size();
     return total;
   }
+  unsigned outstanding(unsigned q) const { return submitted_[q].size() + accepted_[q].size(); }
+  unsigned completed(unsigned q) const { return completed_per_queue_[q]; }
+  bool head_valid(unsigned q) const { return get_bits(dut_->ctx_regs_head_valid, q, 1); }
+  unsigned abort_stage_count(AbortStage stage) const { return stage_count_[stage]; }
+  unsigned early_stops() const { return early_stops_; }
+  unsigned full_runs() const { return full_runs_; }
+  unsigned status_count(unsigned status) const { return status_count_[status & 7]; }
 
   // Runs until every submitted job completed or the watchdog fires
   bool run_until_drained(uint64_t limit) {
@@ -199,8 +258,27 @@ class Bench {
     while (outstanding() && cycle_ - start < limit) step();
     for (int i = 0; i < 20; i++) step();
     if (outstanding()) fail("watchdog: " + std::to_string(outstanding()) + " jobs left");
-    if (!dut_->ctx_regs_idle) fail("idle low after the last completion");
+    // Aborted jobs can complete before the decoder has released them
+    for (int i = 0; i < 2000 && !dut_->ctx_regs_idle; i++) step();
+    if (!dut_->ctx_regs_idle) fail("idle low 2000 cycles after the last completion");
     return outstanding() == 0;
+  }
+
+  // Runs until the condition holds, failing with the message after the limit
+  bool run_until(const std::function<bool()>& done, uint64_t limit, const std::string& what) {
+    const uint64_t start = cycle_;
+    while (!done()) {
+      if (cycle_ - start >= limit) {
+        fail("timeout: " + what);
+        return false;
+      }
+      step();
+    }
+    return true;
+  }
+
+  void run(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles; i++) step();
   }
 
   void step() {
@@ -219,14 +297,17 @@ class Bench {
   }
 
   void fail(const std::string& message) {
-    if (failures_ < print_limit) std::printf("  cycle %llu: %s\n", (unsigned long long)cycle_, message.c_str());
+    if (failures_ < print_limit)
+      std::printf("  cycle %llu: %s\n", (unsigned long long)cycle_, message.c_str());
     failures_++;
   }
   int failures() const { return failures_; }
   unsigned completed() const { return completed_; }
+  uint64_t cycle() const { return cycle_; }
 
   std::function<void(Job&)> on_rr_job;   // decide rr errors for a job
   std::function<void(Job&)> on_dec_job;  // decide the decoder report for a job
+  std::function<void(Job&)> on_enc_job;  // decide encoder errors for a job
 
  private:
   static std::array<unsigned, 32> lte_colperm() {
@@ -250,16 +331,31 @@ class Bench {
       drive_tables();
     }
 
-    // Queue manager: accept one eligible head, round-robin
+    // Abort pulses and flush levels
+    dut_->regs_ctx_abort = abort_next_;
+    abort_next_ = 0;
+    flush_before_ = dut_->regs_ctx_flush;
+    dut_->regs_ctx_flush = flushing_;
+
+    // Queue manager: a flush acceptance, or one eligible head, round-robin
     dut_->regs_ctx_accept_valid = 0;
+    dut_->regs_ctx_accept_flush = 0;
     for (unsigned offset = 0; offset < kQueues; offset++) {
       const unsigned q = (rr_queue_ + offset) % kQueues;
-      if (!get_bits(dut_->ctx_regs_head_valid, q, 1)) continue;
-      const unsigned cls = get_bits(dut_->ctx_regs_head_class, 2 * q, 2);
-      if (cls == 0 && !dut_->ctx_regs_room_decode) continue;
-      if (cls == 1) continue;
-      if (rng_() % 4 == 0) continue;
-      dut_->regs_ctx_accept_valid = 1;
+      const unsigned bit = 1u << q;
+      if (flushing_ & bit) {
+        if (!(flush_before_ & bit) || get_bits(dut_->ctx_regs_fetch_busy, q, 1)) continue;
+        if (submitted_[q].empty() || rng_() % 3 == 0) continue;
+        dut_->regs_ctx_accept_valid = 1;
+        dut_->regs_ctx_accept_flush = 1;
+      } else {
+        if ((accept_block & bit) || !get_bits(dut_->ctx_regs_head_valid, q, 1)) continue;
+        const unsigned cls = get_bits(dut_->ctx_regs_head_class, 2 * q, 2);
+        if (cls == 0 && !dut_->ctx_regs_room_decode) continue;
+        if (cls == 1 && !dut_->ctx_regs_room_encode) continue;
+        if (rng_() % 4 == 0) continue;
+        dut_->regs_ctx_accept_valid = 1;
+      }
       dut_->regs_ctx_accept_queue = q;
       rr_queue_ = (q + 1) % kQueues;
       break;
@@ -278,64 +374,135 @@ class Bench {
       dut_->dma_ctx_desc_resp = beat.resp;
     }
 
-    // Region allocation and rate recovery
+    // Region allocation and rate recovery, one job at a time
     dut_->cb_ctx_alloc_ready = percent(alloc_ready_percent);
     dut_->cb_ctx_alloc_base = cb_next_;
     dut_->rr_ctx_job_ready = percent(rr_ready_percent);
     dut_->rr_ctx_done_valid = 0;
-    if (!rr_busy_.empty() && rr_busy_.front().second <= cycle_) {
-      Job& job = *rr_busy_.front().first;
-      dut_->rr_ctx_done_valid = 1;
-      uint32_t done = 0;
-      set_bits(done, 10, 3, rr_slot_.front());
-      set_bits(done, 9, 1, job.rr_error);
-      set_bits(done, 1, 8, job.rr_reason);
-      set_bits(done, 0, 1, job.harq_partial);
-      dut_->rr_ctx_done = done;
+    if (!rr_busy_.empty()) {
+      Job& job = *rr_busy_.front().job;
+      // Rate recovery stops an aborted job at its next burst boundary
+      if (get_bits(dut_->ctx_rr_abort, job.slot, 1) && !job.rr_aborted) {
+        job.rr_aborted = true;
+        if (job.abort_cycle >= job.take_cycle) job.harq_partial = job.desc.harq && rng_() % 2;
+        rr_busy_.front().due = std::min(rr_busy_.front().due, cycle_ + 1 + rng_() % 4);
+      }
+      if (rr_busy_.front().due <= cycle_) {
+        dut_->rr_ctx_done_valid = 1;
+        uint32_t done = 0;
+        set_bits(done, kRrResult.lsb("slot"), 3, job.slot);
+        set_bits(done, kRrResult.lsb("aborted"), 1, job.rr_aborted);
+        set_bits(done, kRrResult.lsb("dma_error"), 1, job.rr_error);
+        set_bits(done, kRrResult.lsb("dma_reason"), 8, job.rr_reason);
+        set_bits(done, kRrResult.lsb("harq_partial"), 1, job.harq_partial);
+        dut_->rr_ctx_done = done;
+      }
     }
 
-    // Decoder
+    // Decoder: the front block retires, the one behind it is active
     dut_->dec_ctx_commit = 0;
     if (dut_->ctx_dec_cfg_valid && dec_busy_.size() < 2 && percent(commit_percent)) {
       dut_->dec_ctx_commit = 1;
     }
+    for (auto& busy : dec_busy_) {
+      Job& job = *busy.job;
+      // An abort in the last cycles of a block finds it retiring, and it completes normally
+      const bool retiring = busy.due <= cycle_ + kRetireCycles;
+      if (get_bits(dut_->ctx_dec_abort, job.slot, 1) && !job.dec_aborted && !retiring) {
+        job.dec_aborted = true;
+        job.iterations = 0;
+        job.crc_pass = job.crc_checked = false;
+        job.dec_error = false;
+        busy.due = cycle_ + 1 + rng_() % 4;
+      }
+    }
+    for (size_t i = 1; i < dec_busy_.size(); i++) {
+      dec_busy_[i].due = std::max(dec_busy_[i].due, dec_busy_[i - 1].due);
+    }
     dut_->dec_ctx_result_valid = 0;
-    if (!dec_busy_.empty() && dec_busy_.front().due <= cycle_) {
+    if (!dec_hold && !dec_busy_.empty() && dec_busy_.front().due <= cycle_) {
       const Job& job = *dec_busy_.front().job;
       dut_->dec_ctx_result_valid = 1;
       uint32_t result = 0;
-      set_bits(result, 15, 3, dec_busy_.front().slot);
-      set_bits(result, 11, 4, job.iterations);
-      set_bits(result, 10, 1, job.crc_checked);
-      set_bits(result, 9, 1, job.crc_pass);
-      set_bits(result, 8, 1, job.dec_error);
-      set_bits(result, 0, 8, job.dec_reason);
+      set_bits(result, kDecResult.lsb("slot"), 3, job.slot);
+      set_bits(result, kDecResult.lsb("aborted"), 1, job.dec_aborted);
+      set_bits(result, kDecResult.lsb("iterations"), 4, job.iterations);
+      set_bits(result, kDecResult.lsb("crc_checked"), 1, job.crc_checked);
+      set_bits(result, kDecResult.lsb("crc_pass"), 1, job.crc_pass);
+      set_bits(result, kDecResult.lsb("dma_error"), 1, job.dec_error);
+      set_bits(result, kDecResult.lsb("dma_reason"), 8, job.dec_reason);
       dut_->dec_ctx_result = result;
+    }
+
+    // Encoder, one job at a time
+    dut_->enc_ctx_job_ready = !enc_hold && enc_busy_.empty() && percent(enc_ready_percent);
+    dut_->enc_ctx_done_valid = 0;
+    if (!enc_busy_.empty()) {
+      Job& job = *enc_busy_.front().job;
+      if (get_bits(dut_->ctx_enc_abort, job.slot, 1) && !job.enc_aborted &&
+          enc_busy_.front().due > cycle_ + kRetireCycles) {
+        job.enc_aborted = true;
+        job.enc_error = false;
+        enc_busy_.front().due = cycle_ + 1 + rng_() % 4;
+      }
+      if (enc_busy_.front().due <= cycle_) {
+        dut_->enc_ctx_done_valid = 1;
+        uint32_t done = 0;
+        set_bits(done, kEncResult.lsb("slot"), 1, job.slot);
+        set_bits(done, kEncResult.lsb("aborted"), 1, job.enc_aborted);
+        set_bits(done, kEncResult.lsb("dma_error"), 1, job.enc_error);
+        set_bits(done, kEncResult.lsb("dma_reason"), 8, job.enc_reason);
+        dut_->enc_ctx_done = done;
+      }
     }
 
     dut_->ctx_regs_cpl_ready = percent(cpl_ready_percent);
   }
 
   void observe() {
+    // Idle reflects the state before this cycle's handshakes
+    if (dut_->ctx_regs_idle && (!rr_busy_.empty() || !dec_busy_.empty() || !enc_busy_.empty() ||
+                                !commit_wait_.empty() || !rr_wait_.empty() || outstanding_jobs())) {
+      fail("idle while a job is in the block");
+    }
+
     // Acceptance
     if (dut_->regs_ctx_accept_valid) {
       const unsigned q = dut_->regs_ctx_accept_queue;
       const unsigned cls = get_bits(dut_->ctx_regs_head_class, 2 * q, 2);
       if (submitted_[q].empty()) {
-        fail("head held on queue " + std::to_string(q) + " without a descriptor");
+        fail("acceptance on queue " + std::to_string(q) + " without a descriptor");
       } else {
-        Job job = submitted_[q].front();
+        JobPtr job = submitted_[q].front();
         submitted_[q].pop_front();
-        const bool expect_decode = !job.fetch_error && job.reason == 0 && job.desc.op == 0;
-        if ((cls == 0) != expect_decode || (cls != 0 && cls != 2)) {
-          fail("queue " + std::to_string(q) + " head class " + std::to_string(cls) +
-               ", reason " + std::to_string(job.reason));
+        if (dut_->regs_ctx_accept_flush) {
+          job->cls = kFlushedHead;
+        } else {
+          const unsigned expect = job->cls == kDecodeJob ? 0 : job->cls == kEncodeJob ? 1 : 2;
+          if (cls != expect) {
+            fail("queue " + std::to_string(q) + " head class " + std::to_string(cls) +
+                 ", expected " + std::to_string(expect) + ", reason " +
+                 std::to_string(job->reason));
+          }
         }
-        job.poly = job.desc.crc == 1 ? poly1_ : job.desc.crc == 2 ? poly2_ : 0;
-        job.colperm = colperm_;
+        job->poly = job->desc.crc == 1 ? poly1_ : job->desc.crc == 2 ? poly2_ : 0;
+        job->colperm = colperm_;
+        job->accept_cycle = cycle_;
         accepted_[q].push_back(job);
         head_seen_[q] = (head_seen_[q] + 1) & ((2u << ring_log2_[q]) - 1);
-        if (cls == 0) decode_order_.push_back(&accepted_[q].back());
+        if (job->cls == kDecodeJob) hand_.push_back(job);
+        if (job->cls == kEncodeJob) enc_hand_.push_back(job);
+      }
+    }
+
+    // An abort reaches every decode and encode job of the queue accepted so far
+    for (unsigned q = 0; q < kQueues; q++) {
+      if (!get_bits(dut_->regs_ctx_abort, q, 1)) continue;
+      for (auto& job : accepted_[q]) {
+        if (job->cls != kDecodeJob && job->cls != kEncodeJob) continue;
+        if (job->abort_cycle != kNever) continue;
+        job->abort_cycle = cycle_;
+        count_stage(*job);
       }
     }
 
@@ -347,6 +514,17 @@ class Bench {
              ", expected " + std::to_string(head_seen_[q]));
       }
     }
+
+    // No descriptor read starts for a flushing queue
+    if (dut_->ctx_dma_desc_req_valid && !desc_request_seen_) {
+      const uint64_t addr = dut_->ctx_dma_desc_req_addr;
+      for (unsigned q = 0; q < kQueues; q++) {
+        if (addr >= ring_base(q) && addr < ring_base(q + 1) && (flush_before_ & (1u << q))) {
+          fail("descriptor read of flushing queue " + std::to_string(q));
+        }
+      }
+    }
+    desc_request_seen_ = dut_->ctx_dma_desc_req_valid && !dut_->dma_ctx_desc_req_ready;
 
     // Descriptor requests and beats
     if (dut_->ctx_dma_desc_req_valid && dut_->dma_ctx_desc_req_ready) {
@@ -371,59 +549,97 @@ class Bench {
     }
     if (dut_->dma_ctx_desc_valid && dut_->ctx_dma_desc_ready) beats_.pop_front();
 
-    // Region allocation
-    if (dut_->ctx_cb_alloc_valid && dut_->cb_ctx_alloc_ready) {
-      if (decode_order_.size() <= alloc_count_) {
+    // A decode job aborted before it asks for a region never asks
+    while (!hand_.empty() && !hand_.front()->asked && hand_.front()->abort_cycle < cycle_) {
+      hand_.pop_front();
+    }
+    if (dut_->ctx_cb_alloc_valid) {
+      if (hand_.empty()) {
         fail("allocation without a decode job");
       } else {
-        Job& job = *decode_order_[alloc_count_];
-        const auto d = derive(job);
-        if (dut_->ctx_cb_alloc_words != d.cb_words) {
-          fail("alloc words " + std::to_string(dut_->ctx_cb_alloc_words) + ", expected " +
-               std::to_string(d.cb_words) + " for K=" + std::to_string(job.desc.k));
-        }
-        job.cb_base = cb_next_;
-        cb_next_ = (cb_next_ + 37) % pool_words();
-        alloc_count_++;
+        hand_.front()->asked = true;
       }
+    }
+    if (dut_->ctx_cb_alloc_valid && dut_->cb_ctx_alloc_ready && !hand_.empty()) {
+      Job& job = *hand_.front();
+      const auto d = derive(job);
+      if (dut_->ctx_cb_alloc_words != d.cb_words) {
+        fail("alloc words " + std::to_string(dut_->ctx_cb_alloc_words) + ", expected " +
+             std::to_string(d.cb_words) + " for K=" + std::to_string(job.desc.k));
+      }
+      job.cb_base = cb_next_;
+      cb_next_ = (cb_next_ + 37) % pool_words();
+      rr_wait_.push_back(hand_.front());
+      hand_.pop_front();
     }
 
     // Rate recovery hand-over
     if (dut_->ctx_rr_job_valid && dut_->rr_ctx_job_ready) {
-      if (decode_order_.size() <= rr_count_) {
-        fail("rate recovery job without a decode job");
+      if (rr_wait_.empty()) {
+        fail("rate recovery job without an allocation");
       } else {
-        Job& job = *decode_order_[rr_count_];
-        check_rr_job(job);
-        if (on_rr_job) on_rr_job(job);
-        rr_slot_.push_back(get_bits(dut_->ctx_rr_job, kRrJob.lsb("slot"), 3));
-        rr_busy_.push_back({&job, std::max(cycle_ + 3 + rng_() % 40, rr_last_due_)});
-        rr_last_due_ = rr_busy_.back().second;
-        rr_count_++;
+        JobPtr job = rr_wait_.front();
+        rr_wait_.pop_front();
+        check_rr_job(*job);
+        job->slot = get_bits(dut_->ctx_rr_job, kRrJob.lsb("slot"), 3);
+        job->take_cycle = cycle_;
+        if (on_rr_job) on_rr_job(*job);
+        const uint64_t due = std::max(cycle_ + 3 + rng_() % rr_latency, rr_last_due_);
+        rr_last_due_ = due;
+        rr_busy_.push_back({job, due});
+        commit_wait_.push_back(job);
       }
     }
-    if (dut_->rr_ctx_done_valid) {
-      rr_busy_.pop_front();
-      rr_slot_.pop_front();
-    }
+    if (dut_->rr_ctx_done_valid) rr_busy_.pop_front();
 
     // Decoder commit and results
     if (dut_->dec_ctx_commit) {
-      if (decode_order_.size() <= commit_count_) {
+      if (commit_wait_.empty()) {
         fail("commit without a decode job");
       } else {
-        Job& job = *decode_order_[commit_count_];
-        check_dec_cfg(job);
-        if (on_dec_job) on_dec_job(job);
-        const uint64_t due = std::max(cycle_ + 2 + rng_() % 60, dec_last_due_);
+        JobPtr job = commit_wait_.front();
+        commit_wait_.pop_front();
+        check_dec_cfg(*job);
+        job->commit_cycle = cycle_;
+        if (on_dec_job) on_dec_job(*job);
+        if (get_bits(dut_->ctx_dec_abort, job->slot, 1) || job->rr_error || job->rr_aborted) {
+          // Skipped: released and reported at once
+          job->dec_aborted = get_bits(dut_->ctx_dec_abort, job->slot, 1);
+          job->iterations = 0;
+          job->crc_pass = job->crc_checked = false;
+          job->dec_error = false;
+        }
+        const uint64_t due = std::max(cycle_ + 2 + rng_() % dec_latency, dec_last_due_);
         dec_last_due_ = due;
-        dec_busy_.push_back({&job, static_cast<unsigned>(get_bits(dut_->ctx_dec_cfg,
-                                                                   kDecCfg.lsb("slot"), 3)),
-                             due});
-        commit_count_++;
+        dec_busy_.push_back({job, due});
       }
     }
     if (dut_->dec_ctx_result_valid) dec_busy_.pop_front();
+
+    // Encoder hand-over
+    while (!enc_hand_.empty() && !enc_hand_.front()->asked &&
+           aborted_before(*enc_hand_.front(), cycle_ - 1) && !dut_->ctx_enc_job_valid) {
+      enc_hand_.pop_front();
+    }
+    if (dut_->ctx_enc_job_valid) {
+      if (enc_hand_.empty()) {
+        fail("encode job offered without an accepted encode job");
+      } else if (!enc_hand_.front()->asked) {
+        Job& job = *enc_hand_.front();
+        job.asked = true;
+        if (aborted_before(job, cycle_ - 1)) fail("encode job offered after its abort");
+      }
+    }
+    if (dut_->ctx_enc_job_valid && dut_->enc_ctx_job_ready && !enc_hand_.empty()) {
+      JobPtr job = enc_hand_.front();
+      enc_hand_.pop_front();
+      check_enc_job(*job);
+      job->slot = get_bits(dut_->ctx_enc_job, kEncJob.lsb("slot"), 1);
+      job->take_cycle = cycle_;
+      if (on_enc_job) on_enc_job(*job);
+      enc_busy_.push_back({job, cycle_ + 3 + rng_() % enc_latency});
+    }
+    if (dut_->enc_ctx_done_valid) enc_busy_.pop_front();
 
     // Completions
     if (dut_->ctx_regs_cpl_valid && dut_->ctx_regs_cpl_ready) {
@@ -431,23 +647,40 @@ class Bench {
       if (q >= kQueues || accepted_[q].empty()) {
         fail("completion for queue " + std::to_string(q) + " with nothing accepted");
       } else {
-        check_completion(accepted_[q].front());
-        // Keep pointers into accepted_ valid: decode_order_ entries are retired first
-        retire(q);
+        check_completion(*accepted_[q].front());
+        accepted_[q].pop_front();
+        completed_++;
+        completed_per_queue_[q]++;
       }
     }
   }
 
-  void retire(unsigned q) {
-    Job* job = &accepted_[q].front();
-    if (!decode_order_.empty() && decode_order_.front() == job) {
-      decode_order_.pop_front();
-      alloc_count_--;
-      rr_count_--;
-      commit_count_--;
+  bool outstanding_jobs() const {
+    for (unsigned q = 0; q < kQueues; q++) {
+      if (!accepted_[q].empty()) return true;
     }
-    accepted_[q].pop_front();
-    completed_++;
+    return false;
+  }
+
+  static bool aborted_before(const Job& job, uint64_t cycle) {
+    return job.abort_cycle != kNever && job.abort_cycle < cycle;
+  }
+
+  void count_stage(const Job& job) {
+    if (job.cls == kEncodeJob) {
+      stage_count_[kStageEncode]++;
+    } else if (job.take_cycle == kNever) {
+      stage_count_[kStageWaiting]++;
+    } else if (job.commit_cycle == kNever) {
+      bool in_rr = false;
+      for (const auto& busy : rr_busy_) in_rr |= busy.job.get() == &job;
+      stage_count_[in_rr ? kStageRr : kStageShadow]++;
+    } else {
+      for (const auto& busy : dec_busy_) {
+        if (busy.job.get() != &job) continue;
+        stage_count_[busy.due <= cycle_ + kRetireCycles ? kStageRetiring : kStageDecoder]++;
+      }
+    }
   }
 
   ctx_ref::Derived derive(const Job& job) const {
@@ -458,8 +691,8 @@ class Bench {
   void expect_field(const char* what, uint64_t seen, uint64_t expected, const Job& job) {
     if (seen == expected) return;
     fail(std::string(what) + " " + std::to_string(seen) + ", expected " +
-         std::to_string(expected) + " (K=" + std::to_string(job.desc.k) + " f1=" +
-         std::to_string(job.desc.f1) + " f2=" + std::to_string(job.desc.f2) + ")");
+         std::to_string(expected) + " (queue " + std::to_string(job.queue) + " slot " +
+         std::to_string(job.sq_index) + " K=" + std::to_string(job.desc.k) + ")");
   }
 
   void check_rr_job(const Job& job) {
@@ -488,13 +721,37 @@ class Bench {
     expect_field("rr harq_out_addr", field("harq_out_addr", 40), job.desc.harq_out, job);
   }
 
+  void check_enc_job(const Job& job) {
+    const auto& v = dut_->ctx_enc_job;
+    auto field = [&](const char* name, unsigned width) {
+      return get_bits(v, kEncJob.lsb(name), width);
+    };
+    expect_field("enc k", field("k", 13), job.desc.k, job);
+    expect_field("enc filler", field("filler", 13), job.desc.filler, job);
+    expect_field("enc f1", field("f1", 13), job.desc.f1, job);
+    expect_field("enc f2", field("f2", 13), job.desc.f2, job);
+    expect_field("enc e", field("e", 20), job.desc.e, job);
+    expect_field("enc rv", field("rv", 2), job.desc.rv, job);
+    expect_field("enc ncb", field("ncb", 15), job.desc.ncb, job);
+    for (unsigned c = 0; c < 32; c++) {
+      expect_field("enc colperm", get_bits(v, kEncJob.lsb("colperm") + 5 * c, 5),
+                   job.colperm[c], job);
+    }
+    expect_field("enc in_addr", field("in_addr", 40), job.desc.in, job);
+    expect_field("enc out_addr", field("out_addr", 40), job.desc.out, job);
+  }
+
   void check_dec_cfg(const Job& job) {
     const auto& v = dut_->ctx_dec_cfg;
     const auto d = derive(job);
     auto field = [&](const char* name, unsigned width) {
       return get_bits(v, kDecCfg.lsb(name), width);
     };
-    expect_field("cfg skip", field("skip", 1), job.rr_error, job);
+    // An abort between the shadow load and the commit may leave skip clear
+    const bool must_skip = job.rr_error || job.rr_aborted;
+    const bool may_skip = must_skip || job.abort_cycle < cycle_;
+    const unsigned skip = field("skip", 1);
+    if ((must_skip && !skip) || (!may_skip && skip)) expect_field("cfg skip", skip, must_skip, job);
     expect_field("cfg k", field("k", 13), job.desc.k, job);
     expect_field("cfg p", field("p", 5), d.p, job);
     expect_field("cfg m", field("m", 13), d.m, job);
@@ -523,29 +780,62 @@ class Bench {
     expect_field("cfg out_addr", field("out_addr", 40), job.desc.out, job);
   }
 
+  // Completion record from the rules of the completion record and of abort and flush
   void check_completion(const Job& job) {
     const auto& v = dut_->ctx_regs_cpl;
-    unsigned status, reason, tag = job.desc.tag, k = job.desc.k;
+    unsigned status = 0, reason = 0, tag = job.desc.tag, k = job.desc.k;
     unsigned iterations = 0, crc_pass = 0, crc_checked = 0, harq_partial = 0;
-    if (job.fetch_error) {
+    unsigned early_stop = 0, encode = 0;
+    if (job.cls == kFlushedHead) {
+      status = 3;
+      tag = 0;
+      k = 0;
+    } else if (job.fetch_error) {
       status = 5;
-      reason = 0;
       tag = 0;
       k = 0;
     } else if (job.reason) {
       status = 1;
       reason = job.reason;
-    } else if (job.desc.op == 1) {
-      status = 1;
-      reason = ctx_ref::kOp;
-    } else {
-      status = (job.rr_error || job.dec_error) ? 4 : 0;
-      reason = job.rr_error ? job.rr_reason : job.dec_error ? job.dec_reason : 0;
-      iterations = job.iterations;
-      crc_pass = job.crc_pass;
-      crc_checked = job.crc_checked;
+      encode = job.desc.op == 1;
+    } else if (job.cls == kEncodeJob) {
+      encode = 1;
+      if (job.abort_cycle < job.take_cycle) {
+        status = 2;
+      } else if (job.enc_error) {
+        status = 4;
+        reason = job.enc_reason;
+      } else {
+        status = job.enc_aborted ? 2 : 0;
+      }
+    } else if (job.abort_cycle < job.take_cycle) {
+      // Aborted before rate recovery took it, so it moved no data
+      status = 2;
+    } else if (job.abort_cycle < job.commit_cycle) {
+      // Aborted in rate recovery or in a shadow slot: rate recovery's report decides
+      status = job.rr_error ? 4 : 2;
+      reason = job.rr_error ? job.rr_reason : 0;
       harq_partial = job.harq_partial;
+    } else {
+      harq_partial = job.harq_partial;
+      if (job.rr_error) {
+        status = 4;
+        reason = job.rr_reason;
+      } else if (job.dec_error) {
+        status = 4;
+        reason = job.dec_reason;
+      } else {
+        status = job.dec_aborted ? 2 : 0;
+      }
+      if (!job.dec_aborted) {
+        iterations = job.iterations;
+        crc_pass = job.crc_pass;
+        crc_checked = job.crc_checked;
+      }
+      early_stop = status == 0 && job.iterations < job.desc.it_max;
     }
+    status_count_[status & 7]++;
+    if (status == 0 && job.cls == kDecodeJob) (early_stop ? early_stops_ : full_runs_)++;
     expect_field("cpl status", get_bits(v, 0, 8), status, job);
     expect_field("cpl reason", get_bits(v, 8, 8), reason, job);
     expect_field("cpl tag", get_bits(v, 16, 16), tag, job);
@@ -554,7 +844,9 @@ class Bench {
     expect_field("cpl crc_pass", get_bits(v, 52, 1), crc_pass, job);
     expect_field("cpl crc_checked", get_bits(v, 53, 1), crc_checked, job);
     expect_field("cpl harq_partial", get_bits(v, 54, 1), harq_partial, job);
-    expect_field("cpl reserved 1", get_bits(v, 55, 9), 0, job);
+    expect_field("cpl early_stop", get_bits(v, 55, 1), early_stop, job);
+    expect_field("cpl encode", get_bits(v, 56, 1), encode, job);
+    expect_field("cpl reserved 1", get_bits(v, 57, 7), 0, job);
     expect_field("cpl k", get_bits(v, 64, 13), k, job);
     expect_field("cpl reserved 2", get_bits(v, 77, 51), 0, job);
   }
@@ -572,11 +864,11 @@ class Bench {
     unsigned resp = 0;
     uint64_t due = 0;
   };
-  struct DecodeBusy {
-    Job* job;
-    unsigned slot;
+  struct Busy {
+    JobPtr job;
     uint64_t due;
   };
+  static constexpr uint64_t kRetireCycles = 6;
 
   std::mt19937_64 rng_;
   std::unique_ptr<Vmct_desc_ctx> dut_;
@@ -584,20 +876,23 @@ class Bench {
   int failures_ = 0;
   int assertion_errors_ = 0;
   unsigned completed_ = 0;
+  unsigned completed_per_queue_[8] = {};
+  unsigned stage_count_[kStages] = {};
+  unsigned status_count_[8] = {};
+  unsigned early_stops_ = 0, full_runs_ = 0;
   unsigned ring_log2_[8] = {4, 4, 4, 4, 4, 4, 4, 4};
   unsigned tail_[8] = {}, head_seen_[8] = {};
   unsigned rr_queue_ = 0;
-  std::deque<Job> submitted_[8], accepted_[8];
-  std::deque<Job*> decode_order_;
-  size_t alloc_count_ = 0, rr_count_ = 0, commit_count_ = 0;
+  unsigned abort_next_ = 0, flushing_ = 0, flush_before_ = 0;
+  bool desc_request_seen_ = false;
+  std::deque<JobPtr> submitted_[8], accepted_[8];
+  std::deque<JobPtr> hand_, rr_wait_, commit_wait_, enc_hand_;
   std::map<uint64_t, ctx_ref::Words> memory_;
   std::set<uint64_t> error_addr_;
   std::deque<Beat> beats_;
   uint64_t last_due_ = 0, rr_last_due_ = 0, dec_last_due_ = 0;
   unsigned cb_next_ = 0;
-  std::deque<std::pair<Job*, uint64_t>> rr_busy_;
-  std::deque<unsigned> rr_slot_;
-  std::deque<DecodeBusy> dec_busy_;
+  std::deque<Busy> rr_busy_, dec_busy_, enc_busy_;
   uint32_t poly1_, poly2_;
   std::array<unsigned, 32> colperm_;
 };
@@ -806,7 +1101,7 @@ void test_dma_errors(Bench& bench, std::mt19937_64& rng) {
     }
   };
   bench.on_dec_job = [&](Job& job) {
-    job.iterations = 1 + rng() % 15;
+    job.iterations = 1 + rng() % job.desc.it_max;
     job.crc_checked = job.desc.crc != 0;
     job.crc_pass = job.crc_checked && rng() % 2;
     if (rng() % 4 == 0) {
@@ -830,7 +1125,7 @@ void test_mixed_backpressure(Bench& bench, std::mt19937_64& rng) {
   bench.cpl_ready_percent = 15;
   bench.commit_percent = 10;
   bench.alloc_ready_percent = 30;
-  bench.on_dec_job = [&](Job& job) { job.iterations = 1 + rng() % 8; };
+  bench.on_dec_job = [&](Job& job) { job.iterations = 1 + rng() % job.desc.it_max; };
   for (unsigned q = 0; q < kQueues; q++) bench.set_ring_log2(q, q % 3);
   fill(
       bench, rng, 300,
@@ -841,12 +1136,195 @@ void test_mixed_backpressure(Bench& bench, std::mt19937_64& rng) {
       [&](unsigned) { return rng() % 10 == 0; });
 }
 
-void test_encode_refused(Bench& bench, std::mt19937_64& rng) {
-  fill(bench, rng, 40, [&](unsigned i) {
-    ctx_ref::Descriptor d = valid_decode(rng, random_k(rng), 0x5000 + i);
-    d.op = 1;
-    return d;
+template <typename Rng>
+ctx_ref::Descriptor valid_encode(Rng& rng, unsigned k, unsigned tag) {
+  ctx_ref::Descriptor d = valid_decode(rng, k, tag);
+  d.op = 1;
+  // Fields that only a decode job uses are not checked for encode jobs
+  d.it_max = rng() % 16;
+  d.it_min = rng() % 16;
+  d.scale = rng() % 32;
+  d.harq_in |= rng() % 64;
+  d.harq_out |= rng() % 64;
+  return d;
+}
+
+// Decode results with iterations up to it_max, so both early stops and full runs occur
+void decode_reports(Bench& bench, std::mt19937_64& rng) {
+  bench.on_dec_job = [&](Job& job) {
+    job.iterations = 1 + rng() % job.desc.it_max;
+    job.crc_checked = job.desc.crc != 0;
+    job.crc_pass = job.crc_checked && rng() % 2;
+  };
+}
+
+void test_encode_jobs(Bench& bench, std::mt19937_64& rng) {
+  bench.change_tables = true;
+  bench.on_enc_job = [&](Job& job) {
+    if (rng() % 5 == 0) {
+      job.enc_error = true;
+      job.enc_reason = (5 + rng() % 2) | (rng() % 2 ? 128 : 0);
+    }
+  };
+  decode_reports(bench, rng);
+  fill(bench, rng, 200, [&](unsigned i) {
+    if (rng() % 8 == 0) {
+      ctx_ref::Descriptor d = invalid_for(rng, 1 + rng() % 10, 0x5000 + i);
+      if (d.op == 0) d.op = 1;
+      return d;
+    }
+    return rng() % 2 ? valid_encode(rng, random_k(rng), 0x5000 + i)
+                     : valid_decode(rng, random_k(rng), 0x5000 + i);
   });
+  if (bench.status_count(4) == 0) bench.fail("no encode DMA error was reported");
+}
+
+// An encode head waiting for the encoder holds back only its own queue
+void test_encode_beside_decode(Bench& bench, std::mt19937_64& rng) {
+  decode_reports(bench, rng);
+  bench.enc_hold = true;
+  for (unsigned i = 0; i < 3; i++) bench.submit(0, valid_encode(rng, random_k(rng), 0x5800 + i));
+  for (unsigned i = 0; i < 4; i++) bench.submit(1, valid_decode(rng, random_k(rng), 0x5900 + i));
+  bench.run_until([&] { return bench.completed(1) == 4; }, 20000,
+                  "decodes of queue 1 behind a held encoder");
+  if (bench.completed(0) != 0) bench.fail("encode job completed while the encoder held it");
+  bench.enc_hold = false;
+  bench.run_until_drained(20000);
+}
+
+// A refused and an unreadable head of queue 1 complete while queue 0 still decodes
+void test_error_beside_decode(Bench& bench, std::mt19937_64& rng) {
+  decode_reports(bench, rng);
+  bench.dec_hold = true;
+  bench.submit(0, valid_decode(rng, random_k(rng), 0x6100));
+  bench.run(400);
+  bench.submit(1, invalid_for(rng, ctx_ref::kKRange, 0x6101));
+  bench.submit(1, valid_decode(rng, random_k(rng), 0x6102), true);
+  bench.run_until([&] { return bench.completed(1) == 2; }, 500,
+                  "queue 1 completions while queue 0 decodes");
+  if (bench.outstanding(0) == 0) bench.fail("queue 0 finished before the test could hold it");
+  bench.dec_hold = false;
+  bench.run_until_drained(20000);
+}
+
+// Jobs aborted while waiting for rate recovery complete at once
+void test_abort_waiting(Bench& bench, std::mt19937_64& rng) {
+  decode_reports(bench, rng);
+  bench.rr_ready_percent = 0;
+  bench.submit(0, valid_decode(rng, random_k(rng), 0x6200));
+  bench.run(300);
+  for (unsigned i = 0; i < 3; i++) bench.submit(1, valid_decode(rng, random_k(rng), 0x6210 + i));
+  bench.run(300);
+  bench.abort(1);
+  bench.run_until([&] { return bench.completed(1) == 3; }, 60, "aborted waiting jobs");
+  if (bench.status_count(2) != 3) bench.fail("waiting jobs did not complete ABORTED");
+  if (bench.outstanding(0) == 0) bench.fail("queue 0 finished before the abort");
+  bench.rr_ready_percent = 60;
+  bench.run_until_drained(20000);
+}
+
+// Encode jobs aborted while the encoder takes nothing complete at once
+void test_abort_encode(Bench& bench, std::mt19937_64& rng) {
+  bench.enc_hold = true;
+  for (unsigned i = 0; i < 2; i++) bench.submit(1, valid_encode(rng, random_k(rng), 0x6280 + i));
+  bench.run(300);
+  bench.abort(1);
+  bench.run_until([&] { return bench.completed(1) == 2; }, 60, "aborted encode jobs");
+  if (bench.status_count(2) != 2) bench.fail("encode jobs did not complete ABORTED");
+  bench.enc_hold = false;
+  for (unsigned i = 0; i < 2; i++) bench.submit(1, valid_encode(rng, random_k(rng), 0x6290 + i));
+  bench.run_until_drained(20000);
+  if (bench.status_count(0) != 2) bench.fail("encode jobs after the abort did not complete OK");
+}
+
+// Jobs aborted in the shadow slots complete while the decoder commits nothing
+void test_abort_shadow(Bench& bench, std::mt19937_64& rng) {
+  decode_reports(bench, rng);
+  bench.commit_percent = 0;
+  bench.rr_latency = 4;
+  for (unsigned i = 0; i < 2; i++) bench.submit(2, valid_decode(rng, random_k(rng), 0x6300 + i));
+  bench.run(1500);
+  bench.abort(2);
+  bench.run_until([&] { return bench.completed(2) == 2; }, 60, "aborted shadow jobs");
+  if (bench.abort_stage_count(kStageShadow) != 2) bench.fail("jobs were not in the shadow slots");
+  bench.commit_percent = 50;
+  bench.run_until_drained(20000);
+}
+
+// Random aborts over every stage of decode and encode jobs
+void test_abort_stages(Bench& bench, std::mt19937_64& rng) {
+  decode_reports(bench, rng);
+  bench.rr_latency = 150;
+  bench.dec_latency = 150;
+  bench.enc_latency = 150;
+  bench.on_rr_job = [&](Job& job) {
+    if (rng() % 8 == 0) {
+      job.rr_error = true;
+      job.rr_reason = 1 + rng() % 3;
+      job.harq_partial = rng() % 2;
+    }
+  };
+  unsigned sent = 0;
+  while (sent < 600) {
+    const unsigned q = rng() % kQueues;
+    const unsigned tag = 0x7000 + sent;
+    if (bench.submit(q, rng() % 4 ? valid_decode(rng, random_k(rng), tag)
+                                  : valid_encode(rng, random_k(rng), tag))) {
+      sent++;
+    }
+    if (rng() % 40 == 0) bench.abort(rng() % kQueues);
+    bench.step();
+  }
+  bench.run_until_drained(400000);
+  for (unsigned stage = 0; stage < kStages; stage++) {
+    if (bench.abort_stage_count(AbortStage(stage)) == 0) {
+      bench.fail(std::string("no abort landed in stage ") + kStageNames[stage]);
+    }
+  }
+}
+
+// Flush of a queue with accepted jobs, a held head and a read in flight
+void test_flush(Bench& bench, std::mt19937_64& rng) {
+  decode_reports(bench, rng);
+  bench.dec_latency = 300;
+  for (unsigned i = 0; i < 2; i++) bench.submit(2, valid_decode(rng, random_k(rng), 0x6400 + i));
+  bench.run_until([&] { return bench.outstanding(2) == 2 && !bench.head_valid(2); }, 3000,
+                  "acceptance of the first jobs");
+  bench.run(200);
+  bench.accept_block = 1u << 2;
+  for (unsigned i = 0; i < 4; i++) {
+    bench.submit(2, i == 1 ? invalid_for(rng, 1 + rng() % 13, 0x6410 + i)
+                           : valid_decode(rng, random_k(rng), 0x6410 + i));
+  }
+  bench.run_until([&] { return bench.head_valid(2); }, 3000, "held head of queue 2");
+  bench.start_flush(2);
+  bench.run(20);
+  bench.submit(2, valid_decode(rng, random_k(rng), 0x6420));
+  bench.run_until([&] { return bench.queue_drained(2); }, 20000, "flush of queue 2");
+  bench.end_flush(2);
+  if (bench.status_count(3) != 5) bench.fail("flush did not complete five descriptors FLUSHED");
+
+  // A flush that starts while the head read is in flight
+  bench.accept_block = 0;
+  bench.submit(3 % kQueues, valid_decode(rng, random_k(rng), 0x6430));
+  bench.submit(3 % kQueues, invalid_for(rng, 1 + rng() % 13, 0x6431), true);
+  bench.step();
+  bench.step();
+  bench.start_flush(3 % kQueues);
+  bench.run_until([&] { return bench.queue_drained(3 % kQueues); }, 20000, "flush of queue 3");
+  bench.end_flush(3 % kQueues);
+
+  // The queue runs again after its flush
+  for (unsigned i = 0; i < 3; i++) bench.submit(2, valid_decode(rng, random_k(rng), 0x6440 + i));
+  bench.run_until_drained(20000);
+}
+
+void test_early_stop(Bench& bench, std::mt19937_64& rng) {
+  decode_reports(bench, rng);
+  fill(bench, rng, 120, [&](unsigned i) { return valid_decode(rng, random_k(rng), 0x6500 + i); });
+  if (bench.early_stops() == 0 || bench.full_runs() == 0) {
+    bench.fail("no mix of early stops and full runs");
+  }
 }
 
 }  // namespace
@@ -864,7 +1342,15 @@ int main(int argc, char** argv) {
       {"dma_errors", test_dma_errors},
       {"tables", test_tables},
       {"mixed_backpressure", test_mixed_backpressure},
-      {"encode_refused", test_encode_refused},
+      {"encode_jobs", test_encode_jobs},
+      {"encode_beside_decode", test_encode_beside_decode},
+      {"error_beside_decode", test_error_beside_decode},
+      {"abort_waiting", test_abort_waiting},
+      {"abort_encode", test_abort_encode},
+      {"abort_shadow", test_abort_shadow},
+      {"abort_stages", test_abort_stages},
+      {"flush", test_flush},
+      {"early_stop", test_early_stop},
   };
   if (!every_k(false).empty()) tests.push_back({"every_k_beyond_pool", test_every_k_beyond_pool});
   const char* only = argc > 1 && argv[argc - 1][0] != '+' ? argv[argc - 1] : nullptr;
