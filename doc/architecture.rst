@@ -415,7 +415,8 @@ regs_ctx_accept_queue           to ctx     queue index (QueueIdW bits)
 ctx_regs_cpl_valid/ready        to regs    completion handshake
 ctx_regs_cpl_queue              to regs    queue of the completion
 ctx_regs_cpl                    to regs    ``cpl_t`` record
-ctx_regs_idle                   to regs    no job in the context unit, rate recovery or decoder
+ctx_regs_idle                   to regs    no job in the context unit, rate recovery, decoder or
+                                           encoder
 ==============================  =========  ============================================================
 
 Abort, flush and encode add these signals:
@@ -455,19 +456,33 @@ order when the decoder pulses ``dec_cb_release_valid`` with
 
 **Aborts downstream.** The context unit keeps one abort bit per job table
 slot and per encoder slot, set by ``regs_ctx_abort`` for every job of the
-queue, and cleared when the slot is taken by a new job. It drives them as
-levels: ``ctx_rr_abort[JobSlots]``, ``ctx_dec_abort[JobSlots]`` and
-``ctx_enc_abort[EncSlots]``. Each unit looks at the bit of the job it works
-on and stops that job at its defined point (interface specification, Abort
-and flush). Rate recovery lets the read bursts it issued finish, drops their
-data, waits for the B responses of HARQ-out writes already issued, and
-reports the job in order with ``aborted`` set in ``rr_result_t``. The decoder
-treats a committed block whose bit is set as skipped, stops an active block at
-its next half-iteration boundary, and reports either in order with
-``aborted`` set in ``dec_result_t``. A block already in the retiring context
-completes normally. A job that is aborted before it reaches rate recovery is
-never handed over, and its region is never allocated, so it needs nothing
-downstream.
+queue whose completion is not yet written, and cleared when the slot is
+freed. It drives them as levels: ``ctx_rr_abort[JobSlots]``,
+``ctx_dec_abort[JobSlots]`` and ``ctx_enc_abort[EncSlots]``. Each unit looks
+at the bit of the job it works on and stops that job at its defined point
+(interface specification, Abort and flush). Rate recovery lets the read
+bursts it issued finish, drops their data, waits for the B responses of
+HARQ-out writes already issued, and reports the job in order with
+``aborted`` set in ``rr_result_t``. The decoder treats a committed block
+whose bit is set as skipped, stops an active block at its next
+half-iteration boundary, and reports either in order with ``aborted`` set in
+``dec_result_t``. A block already in the retiring context completes
+normally. The encoder behaves like rate recovery and reports with
+``aborted`` set in ``enc_result_t``.
+
+The context unit writes an aborted job's completion without waiting for a
+unit that has not started on it. A decode job aborted before it asks for a
+code block region is never allocated one, never handed over and needs
+nothing downstream. Because a request that is up cannot be withdrawn, a job
+aborted after asking for a region, or while it waits in ``ctx_rr_job``,
+still goes to rate recovery and through the decoder as a skipped block, with
+its bit set from the start. Rate recovery and the decoder must then move no
+data for it. The ABORTED record of such a job, and of a job aborted after its
+rate recovery report but before its commit, is written at once, and the
+table slot and region are freed in order when the decoder reports the block.
+Encode jobs follow the same rule: a job not yet offered on
+``ctx_enc_job_valid`` is dropped, and one offered but not yet taken
+completes at once and reaches the encoder with its bit set.
 
 **Context unit and encoder.** Encode jobs go to the encoder in acceptance
 order as ``ctx_enc_job_valid/ready`` with ``ctx_enc_job`` (``enc_job_t``),

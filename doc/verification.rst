@@ -49,7 +49,9 @@ dma                ``mct_axi_dma``                             data integrity, o
 regs               ``mct_regs_queues``                         directed register, doorbell and arbitration
                                                                tests
 ctx                ``mct_desc_ctx``                            every validation reason, QPP pairs, derived
-                                                               values for every K, error paths, table capture
+                                                               values for every K, error paths, table capture,
+                                                               per-queue completion order, abort in every
+                                                               stage, flush, encode hand-over, early_stop
 decoder_large,     ``mct_decoder`` with ``mct_cb_buffer``      every half-iteration's extrinsics, output
 decoder_small                                                  bytes, iteration counts and CRC flags against
                                                                the model, P from 1 to S, fences, stops
