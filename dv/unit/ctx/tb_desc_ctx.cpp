@@ -1223,6 +1223,22 @@ void test_abort_waiting(Bench& bench, std::mt19937_64& rng) {
   bench.run_until_drained(20000);
 }
 
+// A job aborted in rate recovery completes with the rate recovery report, before any commit
+void test_abort_in_rr(Bench& bench, std::mt19937_64& rng) {
+  decode_reports(bench, rng);
+  bench.commit_percent = 0;
+  bench.rr_latency = 400;
+  bench.rr_ready_percent = 100;
+  for (unsigned i = 0; i < 2; i++) bench.submit(1, valid_decode(rng, random_k(rng), 0x6240 + i));
+  bench.run(200);
+  bench.abort(1);
+  bench.run_until([&] { return bench.completed(1) == 2; }, 100, "jobs aborted in rate recovery");
+  if (bench.abort_stage_count(kStageRr) == 0) bench.fail("no job was in rate recovery");
+  if (bench.status_count(2) != 2) bench.fail("jobs in rate recovery did not complete ABORTED");
+  bench.commit_percent = 50;
+  bench.run_until_drained(20000);
+}
+
 // Encode jobs aborted while the encoder takes nothing complete at once
 void test_abort_encode(Bench& bench, std::mt19937_64& rng) {
   bench.enc_hold = true;
@@ -1346,6 +1362,7 @@ int main(int argc, char** argv) {
       {"encode_beside_decode", test_encode_beside_decode},
       {"error_beside_decode", test_error_beside_decode},
       {"abort_waiting", test_abort_waiting},
+      {"abort_in_rr", test_abort_in_rr},
       {"abort_encode", test_abort_encode},
       {"abort_shadow", test_abort_shadow},
       {"abort_stages", test_abort_stages},
