@@ -1335,6 +1335,53 @@ void test_flush(Bench& bench, std::mt19937_64& rng) {
   bench.run_until_drained(20000);
 }
 
+// Flushes of random queues while every other queue keeps running
+void test_flush_random(Bench& bench, std::mt19937_64& rng) {
+  decode_reports(bench, rng);
+  bench.rr_latency = 100;
+  bench.dec_latency = 100;
+  unsigned flushing = 0, flushes = 0, sent = 0;
+  while (sent < 600) {
+    const unsigned q = rng() % kQueues;
+    const unsigned tag = 0x7800 + sent;
+    const bool skip = (flushing >> q) & 1 && rng() % 2;
+    if (!skip) {
+      ctx_ref::Descriptor d = rng() % 4 ? valid_decode(rng, random_k(rng), tag)
+                                        : valid_encode(rng, random_k(rng), tag);
+      if (rng() % 8 == 0) d = invalid_for(rng, 1 + rng() % 13, tag);
+      if (bench.submit(q, d, rng() % 16 == 0)) sent++;
+    }
+    if (rng() % 150 == 0) {
+      const unsigned target = rng() % kQueues;
+      if (!((flushing >> target) & 1)) {
+        bench.start_flush(target);
+        flushing |= 1u << target;
+        flushes++;
+      }
+    }
+    bench.step();
+    for (unsigned queue = 0; queue < kQueues; queue++) {
+      if ((flushing >> queue) & 1 && bench.queue_drained(queue)) {
+        bench.end_flush(queue);
+        flushing &= ~(1u << queue);
+      }
+    }
+  }
+  bench.run_until(
+      [&] {
+        for (unsigned queue = 0; queue < kQueues; queue++) {
+          if ((flushing >> queue) & 1 && bench.queue_drained(queue)) {
+            bench.end_flush(queue);
+            flushing &= ~(1u << queue);
+          }
+        }
+        return flushing == 0;
+      },
+      100000, "the last flushes");
+  bench.run_until_drained(100000);
+  if (flushes < 3 || bench.status_count(3) == 0) bench.fail("too few flushes ran");
+}
+
 void test_early_stop(Bench& bench, std::mt19937_64& rng) {
   decode_reports(bench, rng);
   fill(bench, rng, 120, [&](unsigned i) { return valid_decode(rng, random_k(rng), 0x6500 + i); });
@@ -1367,6 +1414,7 @@ int main(int argc, char** argv) {
       {"abort_shadow", test_abort_shadow},
       {"abort_stages", test_abort_stages},
       {"flush", test_flush},
+      {"flush_random", test_flush_random},
       {"early_stop", test_early_stop},
   };
   if (!every_k(false).empty()) tests.push_back({"every_k_beyond_pool", test_every_k_beyond_pool});
