@@ -485,7 +485,7 @@ Encode jobs follow the same rule: a job not yet offered on
 completes at once and reaches the encoder with its bit set.
 
 **Context unit and encoder.** Encode jobs go to the encoder in acceptance
-order as ``ctx_enc_job_valid/ready`` with ``ctx_enc_job`` (``enc_job_t``),
+order as ``ctx_enc_job_valid`` and ``enc_ctx_job_ready`` with ``ctx_enc_job`` (``enc_job_t``),
 and the encoder answers each in order with ``enc_ctx_done_valid`` and
 ``enc_ctx_done`` (``enc_result_t``) after the B responses of its output
 writes. The encoder has two slots, so ``ctx_regs_room_encode`` is high while

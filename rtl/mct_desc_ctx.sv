@@ -76,7 +76,7 @@ module mct_desc_ctx
 
     // Encoder
     output logic                       ctx_enc_job_valid,
-    input  logic                       ctx_enc_job_ready,
+    input  logic                       enc_ctx_job_ready,
     output enc_job_t                   ctx_enc_job,
     input  logic                       enc_ctx_done_valid,
     input  enc_result_t                enc_ctx_done,
@@ -396,7 +396,7 @@ module mct_desc_ctx
       .enc_room          (enc_room),
       .enc_empty         (enc_empty),
       .ctx_enc_job_valid (ctx_enc_job_valid),
-      .ctx_enc_job_ready (ctx_enc_job_ready),
+      .enc_ctx_job_ready (enc_ctx_job_ready),
       .ctx_enc_job       (ctx_enc_job),
       .ctx_enc_abort     (ctx_enc_abort),
       .enc_ctx_done_valid(enc_ctx_done_valid),

@@ -23,7 +23,7 @@ module mct_desc_ctx_enc
     output logic                              enc_empty,
 
     output logic                       ctx_enc_job_valid,
-    input  logic                       ctx_enc_job_ready,
+    input  logic                       enc_ctx_job_ready,
     output enc_job_t                   ctx_enc_job,
     output logic        [EncSlots-1:0] ctx_enc_abort,
     input  logic                       enc_ctx_done_valid,
@@ -96,7 +96,7 @@ module mct_desc_ctx_enc
   assign hand_waiting = (hand_ptr_q != accept_ptr_q) && !ctx_enc_job_valid;
   assign hand_load = hand_waiting && !abort_q[hand_slot];
   assign hand_skip = hand_waiting && abort_q[hand_slot];
-  assign job_take = ctx_enc_job_valid && ctx_enc_job_ready;
+  assign job_take = ctx_enc_job_valid && enc_ctx_job_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -91,6 +91,9 @@ module mct_top
   logic ctx_regs_room_encode;
   logic regs_ctx_accept_valid;
   logic [QueueIdW-1:0] regs_ctx_accept_queue;
+  logic regs_ctx_accept_flush;
+  logic [NumQueues-1:0] regs_ctx_abort;
+  logic [NumQueues-1:0] regs_ctx_flush;
   logic ctx_regs_cpl_valid;
   logic ctx_regs_cpl_ready;
   logic [QueueIdW-1:0] ctx_regs_cpl_queue;
@@ -127,6 +130,16 @@ module mct_top
   dec_result_t dec_ctx_result;
   logic dec_cb_release_valid;
   logic [CbAddrW-1:0] dec_cb_release_words;
+  logic [JobSlots-1:0] ctx_rr_abort;
+  logic [JobSlots-1:0] ctx_dec_abort;
+
+  // Context unit and encoder
+  logic ctx_enc_job_valid;
+  logic enc_ctx_job_ready;
+  enc_job_t ctx_enc_job;
+  logic enc_ctx_done_valid;
+  enc_result_t enc_ctx_done;
+  logic [EncSlots-1:0] ctx_enc_abort;
 
   // Code block buffer ports
   logic [Streams-1:0][Halves-1:0][NumSiso-1:0] rr_cb_wr_en;
@@ -203,6 +216,9 @@ module mct_top
       .ctx_regs_room_encode        (ctx_regs_room_encode),
       .regs_ctx_accept_valid       (regs_ctx_accept_valid),
       .regs_ctx_accept_queue       (regs_ctx_accept_queue),
+      .regs_ctx_accept_flush       (regs_ctx_accept_flush),
+      .regs_ctx_abort              (regs_ctx_abort),
+      .regs_ctx_flush              (regs_ctx_flush),
       .ctx_regs_cpl_valid          (ctx_regs_cpl_valid),
       .ctx_regs_cpl_ready          (ctx_regs_cpl_ready),
       .ctx_regs_cpl_queue          (ctx_regs_cpl_queue),
@@ -253,6 +269,9 @@ module mct_top
       .ctx_regs_room_encode  (ctx_regs_room_encode),
       .regs_ctx_accept_valid (regs_ctx_accept_valid),
       .regs_ctx_accept_queue (regs_ctx_accept_queue),
+      .regs_ctx_accept_flush (regs_ctx_accept_flush),
+      .regs_ctx_abort        (regs_ctx_abort),
+      .regs_ctx_flush        (regs_ctx_flush),
       .ctx_regs_cpl_valid    (ctx_regs_cpl_valid),
       .ctx_regs_cpl_ready    (ctx_regs_cpl_ready),
       .ctx_regs_cpl_queue    (ctx_regs_cpl_queue),
@@ -284,7 +303,15 @@ module mct_top
       .ctx_dec_pending       (ctx_dec_pending),
       .dec_ctx_commit        (dec_ctx_commit),
       .dec_ctx_result_valid  (dec_ctx_result_valid),
-      .dec_ctx_result        (dec_ctx_result)
+      .dec_ctx_result        (dec_ctx_result),
+      .ctx_rr_abort          (ctx_rr_abort),
+      .ctx_dec_abort         (ctx_dec_abort),
+      .ctx_enc_job_valid     (ctx_enc_job_valid),
+      .enc_ctx_job_ready     (enc_ctx_job_ready),
+      .ctx_enc_job           (ctx_enc_job),
+      .enc_ctx_done_valid    (enc_ctx_done_valid),
+      .enc_ctx_done          (enc_ctx_done),
+      .ctx_enc_abort         (ctx_enc_abort)
   );
 
   // AXI4 DMA master
@@ -359,6 +386,7 @@ module mct_top
       .ctx_rr_job_valid     (ctx_rr_job_valid),
       .rr_ctx_job_ready     (rr_ctx_job_ready),
       .ctx_rr_job           (ctx_rr_job),
+      .ctx_rr_abort         (ctx_rr_abort),
       .rr_ctx_done_valid    (rr_ctx_done_valid),
       .rr_ctx_done          (rr_ctx_done),
       .rr_dma_llr_req_valid (clients_dma_rd_req_valid[RdClientLlr]),
@@ -463,6 +491,9 @@ module mct_top
   );
 
   // Encoder clients, idle until the encoder is built
+  assign enc_ctx_job_ready = 1'b0;
+  assign enc_ctx_done_valid = 1'b0;
+  assign enc_ctx_done = '0;
   assign clients_dma_rd_req_valid[RdClientEncIn] = 1'b0;
   assign clients_dma_rd_req_addr[RdClientEncIn] = '0;
   assign clients_dma_rd_req_beats[RdClientEncIn] = '0;

@@ -47,7 +47,7 @@ module mct_desc_ctx_checker
     input logic     [JobSlots-1:0] ctx_dec_abort,
 
     input logic                    ctx_enc_job_valid,
-    input logic                    ctx_enc_job_ready,
+    input logic                    enc_ctx_job_ready,
     input enc_job_t                ctx_enc_job,
     input logic                    enc_ctx_done_valid,
     input logic     [EncSlotW-1:0] enc_done_slot,
@@ -198,7 +198,7 @@ module mct_desc_ctx_checker
 
   enc_job_held :
   assert property (@(posedge clk) disable iff (!checks_on)
-      ctx_enc_job_valid && !ctx_enc_job_ready |=> ctx_enc_job_valid && $stable(
+      ctx_enc_job_valid && !enc_ctx_job_ready |=> ctx_enc_job_valid && $stable(
       ctx_enc_job
   ));
 
@@ -289,7 +289,7 @@ module mct_desc_ctx_checker
       enc_taken_ptr_q <= '0;
       enc_done_ptr_q  <= '0;
     end else begin
-      if (ctx_enc_job_valid && ctx_enc_job_ready) begin
+      if (ctx_enc_job_valid && enc_ctx_job_ready) begin
         enc_slot_q[enc_taken_ptr_q] <= ctx_enc_job.slot;
         enc_taken_ptr_q <= enc_taken_ptr_q + 1'b1;
       end

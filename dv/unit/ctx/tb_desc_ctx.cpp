@@ -435,7 +435,7 @@ class Bench {
     }
 
     // Encoder, one job at a time
-    dut_->ctx_enc_job_ready = !enc_hold && enc_busy_.empty() && percent(enc_ready_percent);
+    dut_->enc_ctx_job_ready = !enc_hold && enc_busy_.empty() && percent(enc_ready_percent);
     dut_->enc_ctx_done_valid = 0;
     if (!enc_busy_.empty()) {
       Job& job = *enc_busy_.front().job;
@@ -630,7 +630,7 @@ class Bench {
         if (aborted_before(job, cycle_ - 1)) fail("encode job offered after its abort");
       }
     }
-    if (dut_->ctx_enc_job_valid && dut_->ctx_enc_job_ready && !enc_hand_.empty()) {
+    if (dut_->ctx_enc_job_valid && dut_->enc_ctx_job_ready && !enc_hand_.empty()) {
       JobPtr job = enc_hand_.front();
       enc_hand_.pop_front();
       check_enc_job(*job);
