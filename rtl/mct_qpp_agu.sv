@@ -5,14 +5,22 @@
 // step of the pair sits in registers of its own, stepped in parallel with the
 // even step, so every output comes straight from a flop. To keep one modular
 // add per register per cycle we also hold the increments of steps t-2 to t+2.
+//
+// In encoder mode the unit also walks eight consecutive positions pi(8j) to
+// pi(8j+7), loaded by cmd_init and moved by eight per cmd_forward, and
+// offers them on state. The lane-parallel part then runs in natural order
+// on the configuration the encoder gives it (P = 1, M = K) and goes unused.
 module mct_qpp_agu
   import mct_pkg::*;
 #(
-    parameter int unsigned Lanes = SisoMax
+    parameter int unsigned Lanes = SisoMax,
+    parameter bit EncoderMode = 1'b0,
+    parameter int unsigned EncLanes = 8,
+    parameter type state_t = qpp_state_t
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,
-    // K only feeds the bound checker, because P and M carry everything we need
+    // Without encoder mode K only feeds the bound checker
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic       [        KW-1:0]              cfg_k,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -25,7 +33,13 @@ module mct_qpp_agu
     input  qpp_state_t                               load_state,
     input  logic                                     cmd_forward,
     input  logic                                     cmd_backward,
-    output qpp_state_t                               state,
+    // Encoder seeds: pi(0..7), their steps of eight and 128·f2 mod K
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic       [  EncLanes-1:0][     KW-1:0] enc_pos0 = '0,
+    input  logic       [  EncLanes-1:0][     KW-1:0] enc_step0 = '0,
+    input  logic       [        KW-1:0]              enc_grow = '0,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output state_t                                   state,
     output logic       [      RowW-1:0]              row_even,
     output logic       [      RowW-1:0]              row_odd,
     output logic       [     Lanes-1:0][SisoIdW-1:0] sub_even,
@@ -412,7 +426,41 @@ module mct_qpp_agu
     odd_sub_q <= odd_sub_d;
   end
 
-  assign state    = state_q;
+  // Encoder walk, one modular add per register per cycle
+  if (EncoderMode) begin : g_encoder
+    logic [EncLanes-1:0][KW-1:0] enc_pos_q;
+    logic [EncLanes-1:0][KW-1:0] enc_step_q;
+    logic [KW-1:0] enc_grow_q;
+
+    function automatic logic [KW-1:0] add_mod_k(input logic [KW-1:0] a, input logic [KW-1:0] b,
+                                                input logic [KW-1:0] k);
+      logic [KW:0] sum;
+      sum = {1'b0, a} + {1'b0, b};
+      return (sum >= {1'b0, k}) ? KW'(sum - {1'b0, k}) : KW'(sum);
+    endfunction
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        enc_pos_q  <= '0;
+        enc_step_q <= '0;
+        enc_grow_q <= '0;
+      end else if (cmd_init) begin
+        enc_pos_q  <= enc_pos0;
+        enc_step_q <= enc_step0;
+        enc_grow_q <= enc_grow;
+      end else if (cmd_forward) begin
+        for (int lane = 0; lane < EncLanes; lane++) begin
+          enc_pos_q[lane]  <= add_mod_k(enc_pos_q[lane], enc_step_q[lane], cfg_k);
+          enc_step_q[lane] <= add_mod_k(enc_step_q[lane], enc_grow_q, cfg_k);
+        end
+      end
+    end
+
+    assign state = enc_pos_q;
+  end else begin : g_decoder
+    assign state = state_q;
+  end
+
   assign row_even = RowW'(state_q.rem >> 1);
   assign row_odd  = RowW'(odd_rem_q >> 1);
   assign sub_even = state_q.lane_q[Lanes-1:0];
