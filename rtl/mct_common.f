@@ -2,6 +2,7 @@ rtl/mct_pkg.sv
 rtl/mct_desc_ctx_pkg.sv
 rtl/mct_iter_pkg.sv
 rtl/mct_rr_pkg.sv
+rtl/mct_enc_pkg.sv
 rtl/mct_axi_dma.sv
 rtl/mct_bmu.sv
 rtl/mct_bnd_store.sv
@@ -18,6 +19,13 @@ rtl/mct_dma_rr_arb.sv
 rtl/mct_dma_slice.sv
 rtl/mct_dma_splitter.sv
 rtl/mct_dma_write.sv
+rtl/mct_enc_input.sv
+rtl/mct_enc_matrix.sv
+rtl/mct_enc_output.sv
+rtl/mct_enc_select.sv
+rtl/mct_enc_setup.sv
+rtl/mct_enc_trellis.sv
+rtl/mct_encoder.sv
 rtl/mct_ext_mem.sv
 rtl/mct_fifo.sv
 rtl/mct_iter_crc.sv

@@ -1,0 +1,444 @@
+// Turbo encoder and rate matcher
+//
+// Jobs move in order through four stages: input read into the bit store,
+// encoding into the interleaver matrices, bit selection into the output
+// buffer, and output writes. The store and the matrices are single, so the
+// next job reads its input while the previous one selects and writes, and
+// encodes once the matrices are free. A job stopped during its input read
+// skips the later stages. Results go back in job order once every write
+// response of the job is in.
+module mct_encoder
+  import mct_pkg::*;
+  import mct_enc_pkg::*;
+#(
+    parameter int unsigned AxiDataW = 256
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         ctx_enc_job_valid,
+    output logic                         enc_ctx_job_ready,
+    input  enc_job_t                     ctx_enc_job,
+    output logic                         enc_ctx_done_valid,
+    output enc_result_t                  enc_ctx_done,
+    input  logic        [  EncSlots-1:0] ctx_enc_abort,
+    output logic                         enc_dma_in_req_valid,
+    input  logic                         dma_enc_in_req_ready,
+    output logic        [     AddrW-1:0] enc_dma_in_req_addr,
+    output logic        [ DmaBeatsW-1:0] enc_dma_in_req_beats,
+    input  logic                         dma_enc_in_valid,
+    output logic                         enc_dma_in_ready,
+    input  logic        [  AxiDataW-1:0] dma_enc_in_data,
+    input  logic                         dma_enc_in_last,
+    input  logic        [           1:0] dma_enc_in_resp,
+    output logic                         enc_dma_out_req_valid,
+    input  logic                         dma_enc_out_req_ready,
+    output logic        [     AddrW-1:0] enc_dma_out_req_addr,
+    output logic        [ DmaBeatsW-1:0] enc_dma_out_req_beats,
+    output logic                         enc_dma_out_valid,
+    input  logic                         dma_enc_out_ready,
+    output logic        [  AxiDataW-1:0] enc_dma_out_data,
+    output logic        [AxiDataW/8-1:0] enc_dma_out_strb,
+    output logic                         enc_dma_out_last,
+    input  logic                         dma_enc_out_rsp_valid,
+    input  logic        [           1:0] dma_enc_out_rsp_resp
+);
+
+  localparam int unsigned Entries = 2;
+  localparam int unsigned BeatShift = $clog2(AxiDataW);
+  localparam int unsigned PendingW = 10;
+  localparam logic [1:0] RespDecErr = 2'b11;
+
+  typedef logic [Entries-1:0] entry_flags_t;
+
+  // Job table, two entries used in order
+  enc_job_t job_q[Entries];
+  enc_setup_t setup_q[Entries];
+  entry_flags_t valid_q;
+  entry_flags_t setup_done_q;
+  entry_flags_t in_done_q;
+  entry_flags_t skip_q;
+  entry_flags_t enc_done_q;
+  entry_flags_t sel_done_q;
+  entry_flags_t wr_done_q;
+  entry_flags_t cut_q;
+  entry_flags_t error_q;
+  logic [Entries-1:0][7:0] reason_q;
+  logic [Entries-1:0][PendingW-1:0] pending_q;
+
+  logic tail_q;
+  logic head_q;
+  logic in_ptr_q;
+  logic enc_ptr_q;
+  logic sel_ptr_q;
+  logic wr_ptr_q;
+  logic setup_ptr_q;
+  logic store_busy_q;
+  logic matrix_busy_q;
+
+  // Acceptance and setup
+  logic accept;
+  logic setup_busy;
+  logic setup_done;
+  enc_setup_t setup_result;
+
+  assign enc_ctx_job_ready = !valid_q[tail_q] && !setup_busy;
+  assign accept = ctx_enc_job_valid && enc_ctx_job_ready;
+
+  mct_enc_setup u_setup (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (accept),
+      .start_k  (ctx_enc_job.k),
+      .start_f1 (ctx_enc_job.f1),
+      .start_f2 (ctx_enc_job.f2),
+      .start_ncb(ctx_enc_job.ncb),
+      .start_rv (ctx_enc_job.rv),
+      .busy     (setup_busy),
+      .done     (setup_done),
+      .result   (setup_result)
+  );
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      job_q[tail_q] <= ctx_enc_job;
+    end
+    if (setup_done) begin
+      setup_q[setup_ptr_q] <= setup_result;
+    end
+  end
+
+  // Input stage
+  logic in_busy;
+  logic in_start;
+  logic in_done;
+  logic in_cut;
+  logic in_error;
+  logic [1:0] in_resp;
+  // Each stage reads only its own fields of the entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  enc_job_t in_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign in_job   = job_q[in_ptr_q];
+  assign in_start = valid_q[in_ptr_q] && !in_done_q[in_ptr_q] && !in_busy && !store_busy_q;
+
+  // Encoder and matrices
+  logic [StoreWordW-1:0] nat_word;
+  logic [7:0] nat_byte;
+  logic [EncLanes-1:0][StoreWordW-1:0] bank_word;
+  logic [EncLanes-1:0] bank_bit;
+
+  mct_enc_input #(
+      .AxiDataW(AxiDataW)
+  ) u_input (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .start               (in_start),
+      .start_addr          (in_job.in_addr),
+      .start_k             (in_job.k),
+      .job_abort           (ctx_enc_abort[in_job.slot]),
+      .busy                (in_busy),
+      .done                (in_done),
+      .done_cut            (in_cut),
+      .done_error          (in_error),
+      .done_resp           (in_resp),
+      .enc_dma_in_req_valid(enc_dma_in_req_valid),
+      .dma_enc_in_req_ready(dma_enc_in_req_ready),
+      .enc_dma_in_req_addr (enc_dma_in_req_addr),
+      .enc_dma_in_req_beats(enc_dma_in_req_beats),
+      .dma_enc_in_valid    (dma_enc_in_valid),
+      .enc_dma_in_ready    (enc_dma_in_ready),
+      .dma_enc_in_data     (dma_enc_in_data),
+      .dma_enc_in_last     (dma_enc_in_last),
+      .dma_enc_in_resp     (dma_enc_in_resp),
+      .nat_word            (nat_word),
+      .nat_byte            (nat_byte),
+      .bank_word           (bank_word),
+      .bank_bit            (bank_bit)
+  );
+
+  logic enc_busy;
+  logic enc_ready;
+  logic enc_start;
+  logic enc_skip;
+  logic enc_done;
+  logic store_free;
+  enc_mat_wr_t mat_wr;
+  // Each stage reads only its own fields of the entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  enc_job_t enc_job;
+  enc_setup_t enc_setup;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign enc_job = job_q[enc_ptr_q];
+  assign enc_setup = setup_q[enc_ptr_q];
+  assign enc_ready = valid_q[enc_ptr_q] && in_done_q[enc_ptr_q] && setup_done_q[enc_ptr_q] &&
+      !enc_done_q[enc_ptr_q] && !enc_busy;
+  assign enc_skip = enc_ready && skip_q[enc_ptr_q];
+  assign enc_start = enc_ready && !skip_q[enc_ptr_q] && !matrix_busy_q;
+
+  mct_enc_trellis u_trellis (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (enc_start),
+      .cfg_k       (enc_job.k),
+      .cfg_filler  (enc_job.filler),
+      .cfg_nd      (enc_setup.nd),
+      .cfg_rows    (enc_setup.rows),
+      .cfg_qpp_pos (enc_setup.qpp_pos),
+      .cfg_qpp_step(enc_setup.qpp_step),
+      .cfg_qpp_grow(enc_setup.qpp_grow),
+      .busy        (enc_busy),
+      .store_free  (store_free),
+      .done        (enc_done),
+      .nat_word    (nat_word),
+      .nat_byte    (nat_byte),
+      .bank_word   (bank_word),
+      .bank_bit    (bank_bit),
+      .mat_wr      (mat_wr)
+  );
+
+  logic [ColW-1:0] mat_rd_col;
+  logic [2:0][RowsMax-1:0] mat_rd_data;
+
+  mct_enc_matrix u_matrix (
+      .clk    (clk),
+      .mat_wr (mat_wr),
+      .rd_col (mat_rd_col),
+      .rd_data(mat_rd_data)
+  );
+
+  // Bit selection
+  logic sel_busy;
+  logic sel_ready;
+  logic sel_start;
+  logic sel_skip;
+  logic sel_done;
+  logic sel_flush;
+  logic push_valid;
+  logic [AxiDataW-1:0] push_data;
+  logic [AxiDataW/8-1:0] push_strb;
+  logic push_last;
+  logic push_ready;
+  // Each stage reads only its own fields of the entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  enc_job_t sel_job;
+  enc_setup_t sel_setup;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic wr_stopping;
+
+  assign sel_job = job_q[sel_ptr_q];
+  assign sel_setup = setup_q[sel_ptr_q];
+  assign sel_ready = valid_q[sel_ptr_q] && enc_done_q[sel_ptr_q] && !sel_done_q[sel_ptr_q] &&
+      !sel_busy;
+  assign sel_skip = sel_ready && skip_q[sel_ptr_q];
+  assign sel_start = sel_ready && !skip_q[sel_ptr_q];
+  assign sel_flush = wr_stopping && (wr_ptr_q == sel_ptr_q);
+
+  mct_enc_select #(
+      .AxiDataW(AxiDataW)
+  ) u_select (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (sel_start),
+      .cfg_rows   (sel_setup.rows),
+      .cfg_kpi    (sel_setup.kpi),
+      .cfg_nd     (sel_setup.nd),
+      .cfg_filler (sel_job.filler),
+      .cfg_ncb    (sel_setup.ncb),
+      .cfg_e      (sel_job.e),
+      .cfg_walk   (sel_setup.walk),
+      .cfg_colperm(sel_job.colperm),
+      .flush      (sel_flush),
+      .busy       (sel_busy),
+      .done       (sel_done),
+      .rd_col     (mat_rd_col),
+      .rd_data    (mat_rd_data),
+      .push_ready (push_ready),
+      .push_valid (push_valid),
+      .push_data  (push_data),
+      .push_strb  (push_strb),
+      .push_last  (push_last)
+  );
+
+  // Output writes
+  logic wr_busy;
+  logic wr_ready;
+  logic wr_start;
+  logic wr_skip;
+  logic wr_done;
+  logic wr_stopped;
+  logic wr_job_stop;
+  logic rsp_entry;
+  // Each stage reads only its own fields of the entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  enc_job_t wr_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign wr_job = job_q[wr_ptr_q];
+  assign wr_ready = valid_q[wr_ptr_q] && in_done_q[wr_ptr_q] && !wr_done_q[wr_ptr_q] && !wr_busy;
+  assign wr_skip = wr_ready && skip_q[wr_ptr_q];
+  assign wr_start = wr_ready && !skip_q[wr_ptr_q];
+  assign wr_job_stop = ctx_enc_abort[wr_job.slot] || error_q[wr_ptr_q];
+
+  mct_enc_output #(
+      .AxiDataW(AxiDataW)
+  ) u_output (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .push_valid           (push_valid),
+      .push_data            (push_data),
+      .push_strb            (push_strb),
+      .push_last            (push_last),
+      .push_ready           (push_ready),
+      .start                (wr_start),
+      .start_addr           (wr_job.out_addr),
+      .start_beats          (DmaBeatsW'((EW'(wr_job.e) + EW'(AxiDataW - 1)) >> BeatShift)),
+      .job_stop             (wr_job_stop),
+      .busy                 (wr_busy),
+      .stopping             (wr_stopping),
+      .done                 (wr_done),
+      .done_stopped         (wr_stopped),
+      .enc_dma_out_req_valid(enc_dma_out_req_valid),
+      .dma_enc_out_req_ready(dma_enc_out_req_ready),
+      .enc_dma_out_req_addr (enc_dma_out_req_addr),
+      .enc_dma_out_req_beats(enc_dma_out_req_beats),
+      .enc_dma_out_valid    (enc_dma_out_valid),
+      .dma_enc_out_ready    (dma_enc_out_ready),
+      .enc_dma_out_data     (enc_dma_out_data),
+      .enc_dma_out_strb     (enc_dma_out_strb),
+      .enc_dma_out_last     (enc_dma_out_last)
+  );
+
+  // Responses belong to the oldest job with writes in flight
+  assign rsp_entry = (pending_q[head_q] != '0) ? head_q : !head_q;
+
+  // Reports
+  logic report;
+
+  assign report = valid_q[head_q] && enc_done_q[head_q] && sel_done_q[head_q] &&
+      wr_done_q[head_q] && (pending_q[head_q] == '0) && !enc_ctx_done_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enc_ctx_done_valid <= 1'b0;
+      enc_ctx_done <= '0;
+    end else begin
+      enc_ctx_done_valid <= report;
+      if (report) begin
+        enc_ctx_done.slot <= job_q[head_q].slot;
+        enc_ctx_done.dma_error <= error_q[head_q];
+        enc_ctx_done.aborted <= cut_q[head_q] && !error_q[head_q];
+        enc_ctx_done.dma_reason <= error_q[head_q] ? reason_q[head_q] : '0;
+      end
+    end
+  end
+
+  // Table flags and stage pointers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      setup_done_q <= '0;
+      in_done_q <= '0;
+      skip_q <= '0;
+      enc_done_q <= '0;
+      sel_done_q <= '0;
+      wr_done_q <= '0;
+      cut_q <= '0;
+      error_q <= '0;
+      reason_q <= '0;
+      pending_q <= '0;
+      tail_q <= 1'b0;
+      head_q <= 1'b0;
+      in_ptr_q <= 1'b0;
+      enc_ptr_q <= 1'b0;
+      sel_ptr_q <= 1'b0;
+      wr_ptr_q <= 1'b0;
+      setup_ptr_q <= 1'b0;
+      store_busy_q <= 1'b0;
+      matrix_busy_q <= 1'b0;
+    end else begin
+      if (accept) begin
+        valid_q[tail_q] <= 1'b1;
+        setup_done_q[tail_q] <= 1'b0;
+        in_done_q[tail_q] <= 1'b0;
+        skip_q[tail_q] <= 1'b0;
+        enc_done_q[tail_q] <= 1'b0;
+        sel_done_q[tail_q] <= 1'b0;
+        wr_done_q[tail_q] <= 1'b0;
+        cut_q[tail_q] <= 1'b0;
+        error_q[tail_q] <= 1'b0;
+        reason_q[tail_q] <= '0;
+        setup_ptr_q <= tail_q;
+        tail_q <= !tail_q;
+      end
+      if (setup_done) begin
+        setup_done_q[setup_ptr_q] <= 1'b1;
+      end
+
+      // Input
+      if (in_start) begin
+        store_busy_q <= 1'b1;
+      end
+      if (in_done) begin
+        in_done_q[in_ptr_q] <= 1'b1;
+        in_ptr_q <= !in_ptr_q;
+        if (in_cut || in_error) begin
+          skip_q[in_ptr_q] <= 1'b1;
+          cut_q[in_ptr_q]  <= 1'b1;
+          store_busy_q     <= 1'b0;
+        end
+        if (in_error) begin
+          error_q[in_ptr_q]  <= 1'b1;
+          reason_q[in_ptr_q] <= {in_resp == RespDecErr, DMA_CH_ENC_IN};
+        end
+      end
+
+      // Encoding
+      if (enc_start) begin
+        matrix_busy_q <= 1'b1;
+      end
+      if (store_free) begin
+        store_busy_q <= 1'b0;
+      end
+      if (enc_skip || enc_done) begin
+        enc_done_q[enc_ptr_q] <= 1'b1;
+        enc_ptr_q <= !enc_ptr_q;
+      end
+
+      // Selection
+      if (sel_skip || sel_done) begin
+        sel_done_q[sel_ptr_q] <= 1'b1;
+        sel_ptr_q <= !sel_ptr_q;
+      end
+      if (sel_done) begin
+        matrix_busy_q <= 1'b0;
+      end
+
+      // Writes and their responses
+      if (wr_skip || wr_done) begin
+        wr_done_q[wr_ptr_q] <= 1'b1;
+        wr_ptr_q <= !wr_ptr_q;
+      end
+      if (wr_done && wr_stopped) begin
+        cut_q[wr_ptr_q] <= 1'b1;
+      end
+      for (int entry = 0; entry < Entries; entry++) begin
+        pending_q[entry] <= pending_q[entry] +
+            PendingW'(enc_dma_out_req_valid && dma_enc_out_req_ready && wr_ptr_q == 1'(entry)) -
+            PendingW'(dma_enc_out_rsp_valid && rsp_entry == 1'(entry));
+      end
+      if (dma_enc_out_rsp_valid && dma_enc_out_rsp_resp != 2'b00 && !error_q[rsp_entry]) begin
+        error_q[rsp_entry]  <= 1'b1;
+        reason_q[rsp_entry] <= {dma_enc_out_rsp_resp == RespDecErr, DMA_CH_ENC_OUT};
+      end
+
+      // Report
+      if (report) begin
+        valid_q[head_q] <= 1'b0;
+        head_q <= !head_q;
+      end
+    end
+  end
+
+endmodule
