@@ -2,11 +2,14 @@
 package mct_enc_pkg;
   import mct_pkg::*;
 
+  // The package is read by every build, with or without the encoder in it
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned EncLanes = 8;
   localparam int unsigned StoreBytes = KMax / 8;
   localparam int unsigned StoreWordW = $clog2(StoreBytes);
   localparam int unsigned NdW = 5;
   localparam int unsigned ColW = 5;
+  /* verilator lint_on UNUSEDPARAM */
 
   typedef logic [EncLanes-1:0][KW-1:0] enc_lanes_t;
 

@@ -108,6 +108,8 @@ module mct_encoder
   end
 
   // Input stage
+  // Every stage's done pulse comes with its busy flag already low, so each
+  // start condition also waits out that pulse.
   logic in_busy;
   logic in_start;
   logic in_done;
@@ -119,8 +121,8 @@ module mct_encoder
   enc_job_t in_job;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign in_job   = job_q[in_ptr_q];
-  assign in_start = valid_q[in_ptr_q] && !in_done_q[in_ptr_q] && !in_busy && !store_busy_q;
+  assign in_job = job_q[in_ptr_q];
+  assign in_start = valid_q[in_ptr_q] && !in_done_q[in_ptr_q] && !in_busy && !in_done && !store_busy_q;
 
   // Encoder and matrices
   logic [StoreWordW-1:0] nat_word;
@@ -173,7 +175,7 @@ module mct_encoder
   assign enc_job = job_q[enc_ptr_q];
   assign enc_setup = setup_q[enc_ptr_q];
   assign enc_ready = valid_q[enc_ptr_q] && in_done_q[enc_ptr_q] && setup_done_q[enc_ptr_q] &&
-      !enc_done_q[enc_ptr_q] && !enc_busy;
+      !enc_done_q[enc_ptr_q] && !enc_busy && !enc_done;
   assign enc_skip = enc_ready && skip_q[enc_ptr_q];
   assign enc_start = enc_ready && !skip_q[enc_ptr_q] && !matrix_busy_q;
 
@@ -230,7 +232,7 @@ module mct_encoder
   assign sel_job = job_q[sel_ptr_q];
   assign sel_setup = setup_q[sel_ptr_q];
   assign sel_ready = valid_q[sel_ptr_q] && enc_done_q[sel_ptr_q] && !sel_done_q[sel_ptr_q] &&
-      !sel_busy;
+      !sel_busy && !sel_done;
   assign sel_skip = sel_ready && skip_q[sel_ptr_q];
   assign sel_start = sel_ready && !skip_q[sel_ptr_q];
   assign sel_flush = wr_stopping && (wr_ptr_q == sel_ptr_q);
@@ -276,7 +278,8 @@ module mct_encoder
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign wr_job = job_q[wr_ptr_q];
-  assign wr_ready = valid_q[wr_ptr_q] && in_done_q[wr_ptr_q] && !wr_done_q[wr_ptr_q] && !wr_busy;
+  assign wr_ready = valid_q[wr_ptr_q] && in_done_q[wr_ptr_q] && !wr_done_q[wr_ptr_q] && !wr_busy &&
+      !wr_done;
   assign wr_skip = wr_ready && skip_q[wr_ptr_q];
   assign wr_start = wr_ready && !skip_q[wr_ptr_q];
   assign wr_job_stop = ctx_enc_abort[wr_job.slot] || error_q[wr_ptr_q];

@@ -1,0 +1,194 @@
+// Protocol, bank and order checks of the encoder
+module mct_encoder_checker
+  import mct_pkg::*;
+  import mct_enc_pkg::*;
+#(
+    parameter int unsigned AxiDataW = 256
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              ctx_enc_job_valid,
+    input logic                              enc_ctx_job_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the slot fields are checked, the structs come whole through the bind
+    input enc_job_t                          ctx_enc_job,
+    input enc_result_t                       enc_ctx_done,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                              enc_ctx_done_valid,
+    input logic                              enc_dma_in_req_valid,
+    input logic                              dma_enc_in_req_ready,
+    input logic        [     AddrW-1:0]      enc_dma_in_req_addr,
+    input logic        [ DmaBeatsW-1:0]      enc_dma_in_req_beats,
+    input logic                              dma_enc_in_valid,
+    input logic                              enc_dma_in_ready,
+    input logic                              enc_dma_out_req_valid,
+    input logic                              dma_enc_out_req_ready,
+    input logic        [     AddrW-1:0]      enc_dma_out_req_addr,
+    input logic        [ DmaBeatsW-1:0]      enc_dma_out_req_beats,
+    input logic                              enc_dma_out_valid,
+    input logic                              dma_enc_out_ready,
+    input logic        [  AxiDataW-1:0]      enc_dma_out_data,
+    input logic        [AxiDataW/8-1:0]      enc_dma_out_strb,
+    input logic                              enc_dma_out_last,
+    input logic                              dma_enc_out_rsp_valid,
+    input logic                              store_issue,
+    input logic        [  EncLanes-1:0][2:0] store_lane_bank,
+    input logic        [           1:0]      entry_valid,
+    input logic                              entry_head,
+    input logic                              entry_writing,
+    input logic                              writer_busy,
+    input logic        [           1:0][9:0] entry_pending
+);
+
+  localparam int unsigned ByteShift = $clog2(AxiDataW / 8);
+  localparam int unsigned ReadShare = 16;
+  localparam int unsigned CountW = 16;
+
+  logic checks_on_q;
+  logic job_accept;
+  logic [1:0] open_q;
+  logic [1:0][EncSlotW-1:0] open_slot_q;
+  logic [CountW-1:0] read_owed_q;
+  logic [CountW-1:0] write_owed_q;
+  logic [CountW-1:0] write_rsp_owed_q;
+  logic in_req_fire;
+  logic out_req_fire;
+  logic out_beat_fire;
+
+  assign job_accept = ctx_enc_job_valid && enc_ctx_job_ready;
+  assign in_req_fire = enc_dma_in_req_valid && dma_enc_in_req_ready;
+  assign out_req_fire = enc_dma_out_req_valid && dma_enc_out_req_ready;
+  assign out_beat_fire = enc_dma_out_valid && dma_enc_out_ready;
+
+  // Open jobs, oldest in entry 0, and beats owed on both clients
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_on_q <= 1'b0;
+      open_q <= '0;
+      open_slot_q <= '0;
+      read_owed_q <= '0;
+      write_owed_q <= '0;
+      write_rsp_owed_q <= '0;
+    end else begin
+      checks_on_q <= 1'b1;
+      open_q <= open_q + 2'(job_accept) - 2'(enc_ctx_done_valid);
+      if (enc_ctx_done_valid) begin
+        open_slot_q[0] <= open_slot_q[1];
+      end
+      if (job_accept) begin
+        open_slot_q[(open_q-2'(enc_ctx_done_valid)==2'd0)?0 : 1] <= ctx_enc_job.slot;
+      end
+      read_owed_q <= read_owed_q + (in_req_fire ? CountW'(enc_dma_in_req_beats) : '0) -
+          CountW'(dma_enc_in_valid && enc_dma_in_ready);
+      write_owed_q <= write_owed_q + (out_req_fire ? CountW'(enc_dma_out_req_beats) : '0) -
+          CountW'(out_beat_fire);
+      write_rsp_owed_q <= write_rsp_owed_q + CountW'(out_req_fire) - CountW'(dma_enc_out_rsp_valid);
+    end
+  end
+
+  // Jobs and reports
+  a_done_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      enc_ctx_done_valid |-> (open_q != '0) && (enc_ctx_done.slot == open_slot_q[0]));
+
+  a_two_jobs_at_most :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) enc_ctx_job_ready |-> (open_q < 2'd2) || enc_ctx_done_valid);
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      enc_ctx_done_valid |=> !enc_ctx_done_valid);
+
+  a_done_one_reason :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      enc_ctx_done_valid |-> !(enc_ctx_done.aborted && enc_ctx_done.dma_error));
+
+  // A report leaves nothing of its job on the write client
+  a_no_write_after_report :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      enc_ctx_done_valid |=> !(writer_busy && entry_writing == !entry_head) &&
+      (entry_pending[!entry_head] == '0));
+
+  a_write_for_open_job :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      (enc_dma_out_req_valid || enc_dma_out_valid) |-> entry_valid[entry_writing]);
+
+  // The eight store reads of a cycle hit eight banks
+  logic [EncLanes-1:0] banks_hit;
+
+  always_comb begin
+    banks_hit = '0;
+    for (int lane = 0; lane < EncLanes; lane++) begin
+      banks_hit[store_lane_bank[lane]] = 1'b1;
+    end
+  end
+
+  a_store_banks_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) store_issue |-> &banks_hit);
+
+  // Read client
+  a_in_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      enc_dma_in_req_valid && !dma_enc_in_req_ready |=> enc_dma_in_req_valid &&
+      $stable(
+      enc_dma_in_req_addr
+  ) && $stable(
+      enc_dma_in_req_beats
+  ));
+
+  a_in_share :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) read_owed_q <= CountW'(ReadShare));
+
+  a_in_beat_expected :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      dma_enc_in_valid |-> read_owed_q != '0);
+
+  // Write client
+  a_out_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      enc_dma_out_req_valid && !dma_enc_out_req_ready |=> enc_dma_out_req_valid &&
+      $stable(
+      enc_dma_out_req_addr
+  ) && $stable(
+      enc_dma_out_req_beats
+  ));
+
+  a_out_data_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      enc_dma_out_valid && !dma_enc_out_ready |=> enc_dma_out_valid &&
+      $stable(
+      enc_dma_out_data
+  ) && $stable(
+      enc_dma_out_strb
+  ) && $stable(
+      enc_dma_out_last
+  ));
+
+  a_out_beat_requested :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      enc_dma_out_valid |-> write_owed_q != '0);
+
+  a_out_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      dma_enc_out_rsp_valid |-> write_rsp_owed_q != '0);
+
+  a_req_shape :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+      (enc_dma_in_req_valid |-> enc_dma_in_req_beats != '0 &&
+          enc_dma_in_req_addr[ByteShift-1:0] == '0) and
+      (enc_dma_out_req_valid |-> enc_dma_out_req_beats != '0 &&
+          enc_dma_out_req_addr[ByteShift-1:0] == '0));
+
+endmodule
+
+bind mct_encoder mct_encoder_checker #(
+    .AxiDataW(AxiDataW)
+) u_encoder_checker (
+    .*,
+    .store_issue    (u_trellis.issue),
+    .store_lane_bank(u_trellis.lane_bank),
+    .entry_valid    (valid_q),
+    .entry_head     (head_q),
+    .entry_writing  (wr_ptr_q),
+    .writer_busy    (wr_busy),
+    .entry_pending  (pending_q)
+);
