@@ -385,6 +385,130 @@ clients and 96 beats each to the LLR and HARQ-in streams, which is what the
 two streams need to run at full rate behind a memory with 100 cycles of mean
 latency.
 
+Turbo encoder
+-------------
+
+``mct_encoder`` takes encode jobs from the context unit and moves each one
+through four stages in job order. The input stage reads the K information
+bits into the bit store. The trellis stage runs both constituent encoders at
+eight bits a cycle and writes d0, d1 and d2 into the sub-block interleaver
+matrices. Bit selection walks the circular buffer from k0 and packs E bits
+into output beats, and the output stage writes them. The bit store and the
+matrices are single, so while one job selects and writes, the next one reads
+its input, and it starts encoding as soon as the matrices are free. Two jobs
+can be in the unit at once (EncSlots).
+
+=======================  ==========  ==========================================================
+port                     direction   meaning
+=======================  ==========  ==========================================================
+ctx_enc_job_valid/ready  in/out      job handshake, ``ctx_enc_job`` (``enc_job_t``)
+enc_ctx_done_valid       out         pulse: the oldest job is finished, ``enc_ctx_done``
+                                     (``enc_result_t``)
+ctx_enc_abort[EncSlots]  in          abort level per encoder slot
+enc_dma_in_*             out/in      read client (request, data, last, resp)
+enc_dma_out_*            out/in      write client (request, data, strobes, last, response)
+=======================  ==========  ==========================================================
+
+The parameter ``AxiDataW`` is the data bus width (256 in the large build and
+128 in the small one).
+
+**Setup.** When a job is accepted a small sequencer derives its values in
+about 25 cycles, without a divider. R = (K + 35)/32 is a shift, Kπ = 32R,
+ND = Kπ - K - 4, Kw = 96R, and Ncb is the descriptor value or Kw. The factor
+ceil(Ncb/8R) is counted by adding 8R until the sum reaches Ncb, which takes at
+most 12 steps. k0 = R·(2·ceil(Ncb/8R)·rv + 2) is then one small product, and
+one subtraction of Ncb brings it below Ncb. A five-step restoring division by
+R turns k0 into the column slot and row where the walk starts. For the QPP
+we step π(x + 1) = π(x) + δ(x) with δ(x + 1) = δ(x) + 2·f2, all modulo K,
+for sixteen cycles. That gives π(0) to π(7) and the steps of eight
+δ8(t) = π(t + 8) - π(t). In the same cycles 2·f2 is doubled six times to
+128·f2 mod K, the amount by which every δ8 grows per step of eight.
+
+**Input and bit store.** The input is K/8 bytes, read in requests of eight
+beats with at most 16 beats outstanding, which is the client's share of the
+DMA read buffer. Byte j goes to word j of a flop store of 768 bytes, so bank t
+of the store (bit t of every word) holds the bits x with x mod 8 = t. Beats
+past K/8 bytes land in unused words. The filler is applied when the store is
+read, so the first F bits enter the encoder as 0 whatever memory holds.
+
+**Encoding.** Every cycle the trellis stage reads word j for constituent 1
+and the eight bits at π(8j) to π(8j+7) for constituent 2. Because f1 is odd,
+f2 is even and 8 divides K, π(8j + t) mod 8 does not depend on j, and the
+eight lanes use eight distinct banks in every cycle of a job. The
+interleaved positions come from ``mct_qpp_agu`` in encoder mode (parameter
+``EncoderMode``). There ``cmd_init`` loads π(0..7), δ8(0..7) and 128·f2 mod K,
+each ``cmd_forward`` adds δ8 to every position and 128·f2 to every δ8, one
+modular add per register, and ``state`` carries the eight positions. The
+decoder part of the unit runs beside it in natural order with P = 1 and
+M = K and is not used. The next cycle applies eight steps of both trellises
+(the chain is eight XOR stages deep) and writes eight values of each stream.
+One more write after the last word places the twelve tail bits at k = K to
+K+3 as in the placement table. A K = 6,144 block takes 768 cycles plus about
+five of pipeline.
+
+**Interleaver matrices.** Each stream has a flop matrix of RowsMax rows of 32
+columns, 18,528 flops in all. Value d(k) of streams 0 and 1 is written at
+position k + ND, row (k + ND)/32 and column (k + ND) mod 32, from a base
+position that moves by eight per cycle and may run into the next row. Stream
+2 is written one position lower, at (k + ND - 1) mod Kπ, so that column C of
+its matrix holds exactly the values that v2 takes with the one-position
+offset. With ND = 0 its first value lands in the last position of the matrix.
+Nulls are never stored. Bit selection recognises them from the position
+alone: in streams 0 and 1 a position below ND + F is null, and in stream 2 a
+position below ND - 1, or the last position when ND is not 0.
+
+**Bit selection.** The walk moves in runs down one column slot at a time. In
+the v0 part of the circular buffer a run covers up to 32 rows of the column
+C(slot) of stream 0. In the interleaved v1 and v2 part it covers up to 16 rows
+of streams 1 and 2, which is 32 positions. A run never passes the end of a
+column or Ncb. At Ncb the walk wraps to position 0, and a run that starts at
+an odd position of the v1 and v2 part skips its first value. Each run gives
+32 slots with a keep mask that drops nulls and positions outside the run. The
+next stage compacts the kept values, each slot counting the kept slots below
+it on its own. The packer appends the values to the beat under construction,
+pushes a beat into the output buffer whenever it is full, and stops after
+exactly E values. The last beat is padded with zero bits, and its strobes
+cover ceil(E/8) bytes of the output in total. Every stage holds while the
+output buffer is full. For K = 6,144 a pass over the whole buffer of 18,528
+positions takes 640 cycles, less than the encoding, because R = 193 gives
+seven runs per column of v0 and thirteen per column of v1 and v2.
+
+**Output writes.** The output buffer is a ``mct_ram_1r1w`` of 32 beats with a
+three-entry prefetch queue in front of the write client. A request of up to
+16 beats is issued only when all its beats are in the buffer and the data of
+the previous request has gone, so that every request boundary is a point
+where the job can stop. The write response of each request is counted
+against its job, and the job is reported once all of them are in.
+
+**Abort and errors.** An abort during the input read stops the issue of
+requests, takes and drops the beats already requested, and the job skips the
+later stages. An abort seen at a request boundary of the output stops the
+writes. The output stage then drops the job's remaining beats, and bit
+selection ends the job at once with one last beat so that the dropped beats
+end where the job does. A job whose last request was issued completes
+normally. An error response on the input read stops the job like an abort and
+reports reason 5, and one on an output write stops its further writes and
+reports reason 6, both plus 128 for DECERR. A job reports either aborted or
+dma_error, never both.
+
+**Throughput.** On the unit bench, with a memory of 100 cycles of latency
+and no backpressure, a K = 6,144, E = 18,444 job takes 1,751 cycles from
+acceptance to its report in the large build and 1,877 in the small one, and
+a stream of such jobs completes one every 1,417 cycles in both builds. That
+is about the encoding (768 cycles) plus bit selection (640 cycles), because
+the next job's encoding waits for the matrices. Small blocks select fewer
+values a cycle, because a run stops at the end of its column. R = 2 (K = 40)
+gives only three positions a cycle, and below R = 48 the rate stays under 24
+values a cycle. A full pass over the buffer of a K = 40 job takes 64 cycles.
+
+======================================  =====================================
+storage                                 implementation
+======================================  =====================================
+bit store, 6,144 bits                   flops, one word and eight bank reads
+interleaver matrices, 3 × 193 × 32      flops, one column of each a cycle
+output buffer, 32 beats                 ``mct_ram_1r1w`` and a prefetch queue
+======================================  =====================================
+
 Unit interfaces
 ---------------
 

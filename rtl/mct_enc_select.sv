@@ -222,20 +222,23 @@ module mct_enc_select
   end
 
   // Compaction stage
+  // Each slot counts the kept slots below it on its own, so the place of a
+  // value never waits on a chain of 32 additions.
   logic [Slots-1:0] packed_bits;
   logic [SlotW-1:0] packed_count;
+  logic [Slots-1:0][SlotW-1:0] place;
 
   always_comb begin
-    logic [SlotW-1:0] kept;
-    kept = '0;
-    packed_bits = '0;
     for (int i = 0; i < Slots; i++) begin
-      if (s1_keep_q[i]) begin
-        packed_bits[kept[SlotW-2:0]] = s1_data_q[i];
-      end
-      kept = kept + SlotW'(s1_keep_q[i]);
+      place[i] = SlotW'($countones(s1_keep_q & ((Slots'(1) << i) - Slots'(1))));
     end
-    packed_count = kept;
+    for (int j = 0; j < Slots; j++) begin
+      packed_bits[j] = 1'b0;
+      for (int i = j; i < Slots; i++) begin
+        packed_bits[j] = packed_bits[j] | (s1_keep_q[i] && s1_data_q[i] && place[i] == SlotW'(j));
+      end
+    end
+    packed_count = SlotW'($countones(s1_keep_q));
   end
 
   logic s2_valid_q;

@@ -88,28 +88,28 @@ module mct_encoder_checker
 
   // Jobs and reports
   a_done_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+  assert property (@(posedge clk) disable iff (!checks_on_q)
       enc_ctx_done_valid |-> (open_q != '0) && (enc_ctx_done.slot == open_slot_q[0]));
 
   a_two_jobs_at_most :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) enc_ctx_job_ready |-> (open_q < 2'd2) || enc_ctx_done_valid);
+  assert property (@(posedge clk) disable iff (!checks_on_q) enc_ctx_job_ready |-> (open_q < 2'd2) || enc_ctx_done_valid);
 
   a_done_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+  assert property (@(posedge clk) disable iff (!checks_on_q)
       enc_ctx_done_valid |=> !enc_ctx_done_valid);
 
   a_done_one_reason :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+  assert property (@(posedge clk) disable iff (!checks_on_q)
       enc_ctx_done_valid |-> !(enc_ctx_done.aborted && enc_ctx_done.dma_error));
 
   // A report leaves nothing of its job on the write client
   a_no_write_after_report :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+  assert property (@(posedge clk) disable iff (!checks_on_q)
       enc_ctx_done_valid |=> !(writer_busy && entry_writing == !entry_head) &&
       (entry_pending[!entry_head] == '0));
 
   a_write_for_open_job :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+  assert property (@(posedge clk) disable iff (!checks_on_q)
       (enc_dma_out_req_valid || enc_dma_out_valid) |-> entry_valid[entry_writing]);
 
   // The eight store reads of a cycle hit eight banks
@@ -123,11 +123,11 @@ module mct_encoder_checker
   end
 
   a_store_banks_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) store_issue |-> &banks_hit);
+  assert property (@(posedge clk) disable iff (!checks_on_q) store_issue |-> &banks_hit);
 
   // Read client
   a_in_req_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+  assert property (@(posedge clk) disable iff (!checks_on_q)
       enc_dma_in_req_valid && !dma_enc_in_req_ready |=> enc_dma_in_req_valid &&
       $stable(
       enc_dma_in_req_addr
@@ -136,15 +136,15 @@ module mct_encoder_checker
   ));
 
   a_in_share :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q) read_owed_q <= CountW'(ReadShare));
+  assert property (@(posedge clk) disable iff (!checks_on_q) read_owed_q <= CountW'(ReadShare));
 
   a_in_beat_expected :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+  assert property (@(posedge clk) disable iff (!checks_on_q)
       dma_enc_in_valid |-> read_owed_q != '0);
 
   // Write client
   a_out_req_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+  assert property (@(posedge clk) disable iff (!checks_on_q)
       enc_dma_out_req_valid && !dma_enc_out_req_ready |=> enc_dma_out_req_valid &&
       $stable(
       enc_dma_out_req_addr
@@ -153,7 +153,7 @@ module mct_encoder_checker
   ));
 
   a_out_data_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+  assert property (@(posedge clk) disable iff (!checks_on_q)
       enc_dma_out_valid && !dma_enc_out_ready |=> enc_dma_out_valid &&
       $stable(
       enc_dma_out_data
@@ -164,15 +164,15 @@ module mct_encoder_checker
   ));
 
   a_out_beat_requested :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+  assert property (@(posedge clk) disable iff (!checks_on_q)
       enc_dma_out_valid |-> write_owed_q != '0);
 
   a_out_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+  assert property (@(posedge clk) disable iff (!checks_on_q)
       dma_enc_out_rsp_valid |-> write_rsp_owed_q != '0);
 
   a_req_shape :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on_q)
+  assert property (@(posedge clk) disable iff (!checks_on_q)
       (enc_dma_in_req_valid |-> enc_dma_in_req_beats != '0 &&
           enc_dma_in_req_addr[ByteShift-1:0] == '0) and
       (enc_dma_out_req_valid |-> enc_dma_out_req_beats != '0 &&
