@@ -36,10 +36,10 @@ module mct_enc_matrix
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (mat_wr.valid) begin
-      for (int stream = 0; stream < 3; stream++) begin
-        for (int r = 0; r < RowsMax; r++) begin
+  for (genvar stream = 0; stream < 3; stream++) begin : g_stream
+    for (genvar r = 0; r < RowsMax; r++) begin : g_row
+      always_ff @(posedge clk) begin
+        if (mat_wr.valid) begin
           for (int c = 0; c < SubblockCols; c++) begin
             if (row[stream] == RowsW'(r) && window_en[stream][c]) begin
               y_q[stream][r][c] <= window_data[stream][c];
