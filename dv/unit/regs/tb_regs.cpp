@@ -1,6 +1,7 @@
 // Directed register and queue manager tests
 #include <verilated.h>
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <deque>
@@ -27,12 +28,18 @@ constexpr uint32_t kId = 0x000, kVersion = 0x004, kBuild = 0x008, kStatus = 0x00
                    kIrqStatus = 0x014, kIrqEnable = 0x018, kCrcPoly1 = 0x020, kCrcPoly2 = 0x024,
                    kApply = 0x028, kColPerm = 0x040, kLiveCrcPoly1 = 0x060, kLiveCrcPoly2 = 0x064,
                    kLiveColPerm = 0x080, kFenceSet = 0x0A0, kFenceClear = 0x0A4, kFenceMask = 0x0A8,
-                   kPerfCtrl = 0x0C0, kPerfCycles = 0x0C4, kPerfBusy = 0x0C8, kPerfBlocks = 0x0CC;
+                   kPerfCtrl = 0x0C0, kPerfCycles = 0x0C4, kPerfBusy = 0x0C8, kPerfBlocks = 0x0CC,
+                   kPerfIdleReady = 0x0D0, kPerfIdleNotReady = 0x0D4, kPerfIdleMax = 0x0D8;
 constexpr uint32_t kQCtrl = 0x00, kQCmd = 0x04, kQStatus = 0x08, kSqBaseLo = 0x0C, kSqBaseHi = 0x10,
                    kSqSize = 0x14, kSqTail = 0x18, kSqHead = 0x1C, kCqBaseLo = 0x20, kCqBaseHi = 0x24,
                    kCqSize = 0x28, kCqTail = 0x2C, kCqHead = 0x30, kIrqCoalesce = 0x34,
                    kStatDone = 0x38, kStatError = 0x3C;
 constexpr uint32_t queue_reg(int queue, uint32_t offset) { return 0x100 + 0x40 * queue + offset; }
+constexpr uint32_t kQStatCtrl = 0x00, kQStatOk = 0x04, kQStatCrcFail = 0x08, kQStatInvalid = 0x0C,
+                   kQStatFetchError = 0x10, kQStatDmaError = 0x14, kQStatAborted = 0x18,
+                   kQStatFlushed = 0x1C, kQStatBitsLo = 0x20, kQStatBitsHi = 0x24,
+                   kQStatIterations = 0x28, kQStatEarlyStop = 0x2C;
+constexpr uint32_t stat_reg(int queue, uint32_t offset) { return 0x400 + 0x40 * queue + offset; }
 
 const uint8_t kLteColPerm[32] = {0, 16, 8,  24, 4, 20, 12, 28, 2, 18, 10, 26, 6, 22, 14, 30,
                                  1, 17, 9,  25, 5, 21, 13, 29, 3, 19, 11, 27, 7, 23, 15, 31};
@@ -77,11 +84,17 @@ struct Completion {
   uint32_t word[4];
 };
 
+// Completion status codes and record fields
+constexpr uint32_t kCplOk = 0, kCplInvalid = 1, kCplAborted = 2, kCplFlushed = 3,
+                   kCplDmaError = 4, kCplFetchError = 5;
+constexpr uint32_t kCrcPass = 1u << 20, kCrcChecked = 1u << 21, kEarlyStop = 1u << 23,
+                   kEncode = 1u << 24;
+
 struct Job {
   int queue;
   uint32_t sq_index;
-  uint16_t tag;
-  uint8_t status;
+  bool flushed;
+  uint32_t word[4];
   uint64_t ready_cycle;
 };
 
@@ -114,14 +127,21 @@ class Bench {
   uint32_t sq_head[kQueues] = {};
   uint32_t sq_size_log2[kQueues] = {};
   bool fetch_hold[kQueues] = {};
+  uint64_t fetch_busy_until[kQueues] = {};
   int head_class[kQueues] = {};
   bool room_decode = true;
   bool room_encode = true;
   std::deque<Job> jobs;
   std::vector<std::pair<int, uint32_t>> accepts;
+  std::vector<uint64_t> accept_cycles;
+  std::vector<std::pair<int, uint32_t>> flush_accepts;
+  std::vector<uint64_t> flush_accept_cycles;
+  std::vector<std::pair<int, uint64_t>> abort_pulses;
   uint16_t next_tag = 1;
   int cpl_delay = 20;
   std::vector<uint8_t> bad_status_for;
+  // Record of the next normal acceptance, when a test wants particular fields
+  std::function<void(Job&)> record_for;
 
   // Completion memory and DMA model
   std::map<uint64_t, uint8_t> memory;
@@ -169,11 +189,15 @@ void Bench::drive() {
   auto& t = *top_;
   for (int q = 0; q < kQueues; q++) {
     uint32_t tail = static_cast<uint32_t>(get_field(t.regs_ctx_sq_tail, q * kIdxBits, kIdxBits));
-    bool valid = get_field(t.regs_ctx_enable, q, 1) && tail != sq_head[q] && !fetch_hold[q];
+    bool flushing = get_field(t.regs_ctx_flush, q, 1);
+    bool fetching = fetch_busy_until[q] > cycle;
+    // A flush drops the held head and starts no fetch
+    bool valid = get_field(t.regs_ctx_enable, q, 1) && tail != sq_head[q] && !fetch_hold[q] &&
+                 !fetching && !flushing;
     set_field(t.ctx_regs_head_valid, q, 1, valid);
     set_field(t.ctx_regs_head_class, q * 2, 2, static_cast<uint64_t>(head_class[q]));
     set_field(t.ctx_regs_sq_head, q * kIdxBits, kIdxBits, sq_head[q]);
-    set_field(t.ctx_regs_fetch_busy, q, 1, 0);
+    set_field(t.ctx_regs_fetch_busy, q, 1, fetching);
   }
   t.ctx_regs_room_decode = room_decode;
   t.ctx_regs_room_encode = room_encode;
@@ -188,10 +212,8 @@ void Bench::drive() {
   }
   t.ctx_regs_cpl_valid = cpl_valid_;
   t.ctx_regs_cpl_queue = cpl_job_.queue;
-  uint32_t words[4] = {static_cast<uint32_t>(cpl_job_.status) | (uint32_t{cpl_job_.tag} << 16),
-                       cpl_job_.sq_index & 0xFFF, 0x55u, 0};
   for (int word = 0; word < 4; word++) {
-    set_field(t.ctx_regs_cpl, 32 * word, 32, words[word]);
+    set_field(t.ctx_regs_cpl, 32 * word, 32, cpl_job_.word[word]);
   }
 
   t.dma_regs_cpl_req_ready = random_() % 4 != 0;
@@ -216,21 +238,50 @@ void Bench::tick() {
   if (t.regs_ctx_accept_valid) {
     int q = t.regs_ctx_accept_queue;
     expect(q < kQueues, "accept of a queue outside the build");
+    bool flushing = get_field(t.regs_ctx_flush, q, 1);
     uint32_t mask = (2u << sq_size_log2[q]) - 1;
-    Job job{q, sq_head[q], next_tag++, 0, cycle + static_cast<uint64_t>(cpl_delay)};
-    for (uint8_t bad : bad_status_for) {
-      if (bad == q) job.status = 1;
+    uint32_t slot = sq_head[q] & ((1u << sq_size_log2[q]) - 1);
+    Job job{q, sq_head[q], false, {}, cycle + static_cast<uint64_t>(cpl_delay)};
+    if (t.regs_ctx_accept_flush) {
+      // A FLUSHED record carries only its ring slot
+      expect(flushing, "flush acceptance of a queue that is not flushing");
+      job.flushed = true;
+      job.word[0] = kCplFlushed;
+      job.word[1] = slot;
+      flush_accepts.push_back({q, sq_head[q]});
+      flush_accept_cycles.push_back(cycle);
+    } else {
+      expect(!flushing, "normal acceptance of a flushing queue");
+      uint32_t status = kCplOk;
+      for (uint8_t bad : bad_status_for) {
+        if (bad == q) status = kCplInvalid;
+      }
+      job.word[0] = status | (uint32_t{next_tag++} << 16);
+      job.word[1] = slot;
+      job.word[2] = 0x55u;
+      if (record_for) record_for(job);
+      accepts.push_back({q, sq_head[q]});
+      accept_cycles.push_back(cycle);
     }
     jobs.push_back(job);
-    accepts.push_back({q, sq_head[q]});
     sq_head[q] = (sq_head[q] + 1) & mask;
+  }
+
+  // Abort of every job of the queue accepted up to this cycle
+  for (int q = 0; q < kQueues; q++) {
+    if (!get_field(t.regs_ctx_abort, q, 1)) continue;
+    abort_pulses.push_back({q, cycle});
+    for (auto& job : jobs) {
+      if (job.queue != q || job.flushed) continue;
+      job.word[0] = (job.word[0] & 0xFFFF0000u) | kCplAborted;
+      job.word[1] &= 0xFFFFu;
+    }
   }
 
   // Completion handshake
   if (cpl_valid_ && t.ctx_regs_cpl_ready) {
-    Completion completion{cpl_job_.queue,
-                          {static_cast<uint32_t>(cpl_job_.status) | (uint32_t{cpl_job_.tag} << 16),
-                           cpl_job_.sq_index & 0xFFF, 0x55u, 0}};
+    Completion completion{cpl_job_.queue, {}};
+    for (int word = 0; word < 4; word++) completion.word[word] = cpl_job_.word[word];
     sent.push_back(completion);
     cpl_valid_ = false;
   }
@@ -362,7 +413,7 @@ void test_reset_values(Bench& b) {
 
 void test_access_errors(Bench& b) {
   bool error = false;
-  for (uint32_t address : {0x01Cu, 0x02Cu, 0x068u, 0x0B0u, 0x0D8u, 0x0FCu,
+  for (uint32_t address : {0x01Cu, 0x02Cu, 0x068u, 0x0B0u, 0x0DCu, 0x0FCu,
                            static_cast<uint32_t>(queue_reg(kQueues, 0)), 0xFFCu}) {
     b.read(address, &error);
     b.expect(error, "read of an unmapped address without PSLVERR");
@@ -537,6 +588,61 @@ void test_weighted_round_robin(Bench& b) {
   b.run_until([&] { return b.jobs.empty(); }, 4000);
 }
 
+// Exact grant order with every enabled queue eligible from the same cycle.
+// Weights of -1 leave the queue disabled; 0 is written and reads as 1.
+void check_grant_order(Bench& b, const std::vector<int>& weights) {
+  std::string name = "weights";
+  for (int w : weights) name += " " + std::to_string(w);
+  b.room_decode = false;
+  std::vector<int> pattern;
+  for (int q = 0; q < kQueues; q++) {
+    int weight = q < static_cast<int>(weights.size()) ? weights[q] : -1;
+    configure_queue(b, q, 6, 6, 0x70'0000'0000ull + (uint64_t{1} << 24) * q);
+    b.expect(b.write(queue_reg(q, kSqTail), 64), "doorbell");
+    if (weight < 0) continue;
+    b.expect(b.write(queue_reg(q, kQCtrl), 1u | static_cast<uint32_t>(weight) << 8), "Q_CTRL");
+    for (int n = 0; n < std::max(weight, 1); n++) pattern.push_back(q);
+  }
+  b.run_until([&] { return false; }, 20);
+  b.expect(b.accepts.empty(), "acceptance without decode room");
+
+  // Every head is valid, so room makes every enabled queue eligible at once
+  b.room_decode = true;
+  size_t wanted = 3 * pattern.size();
+  b.run_until([&] { return b.accepts.size() >= wanted; }, 20 * static_cast<int>(wanted) + 100);
+  b.expect(b.accepts.size() >= wanted, name + ": too few acceptances");
+  if (b.accepts.size() < wanted) return;
+
+  // The first grant opens the turn of some queue; from there the order is fixed
+  size_t phase = 0;
+  while (phase < pattern.size() && pattern[phase] != b.accepts[0].first) phase++;
+  std::string seen;
+  std::string expected;
+  for (size_t n = 0; n < wanted; n++) {
+    seen += static_cast<char>('0' + b.accepts[n].first);
+    expected += static_cast<char>('0' + pattern[(phase + n) % pattern.size()]);
+  }
+  b.expect(seen == expected, name + ": grant order " + seen + ", expected " + expected);
+  for (size_t n = 1; n < wanted; n++) {
+    b.expect(b.accept_cycles[n] - b.accept_cycles[n - 1] >= 6,
+             name + ": acceptances closer than six cycles");
+  }
+}
+
+void test_grant_order(Bench& b) {
+  const std::vector<std::vector<int>> sets = {
+      {1, 1, 1, 1, 1, 1, 1, 1}, {3, 1, 4, 2, 5, 1, 2, 6}, {15, 1, 0, 2, 1, 1, 1, 1},
+      {2, -1, 3, 1, -1, 4, 1, 2}, {1, 2, 3, 4},
+  };
+  for (const auto& weights : sets) {
+    Bench bench;
+    bench.reset();
+    check_grant_order(bench, weights);
+    std::string failure = bench.take_failure();
+    b.expect(failure.empty(), failure);
+  }
+}
+
 void test_room_and_class(Bench& b) {
   configure_queue(b, 0, 3, 3, 0x20'0000'0000ull);
   b.room_decode = false;
@@ -587,6 +693,343 @@ void test_perf(Bench& b) {
   b.expect(b.read(kPerfBusy) == 0, "PERF_BUSY");
 }
 
+// Longest run of idle-ready cycles
+void test_perf_idle_max(Bench& b) {
+  auto idle_for = [&](int cycles) {
+    b.top_->dec_regs_perf_idle_ready = 1;
+    for (int n = 0; n < cycles; n++) b.tick();
+    b.top_->dec_regs_perf_idle_ready = 0;
+  };
+  b.expect(b.write(kPerfCtrl, 1), "PERF_CTRL");
+  b.expect(b.read(kPerfIdleMax) == 0, "PERF_IDLE_MAX after a clear");
+  for (int run : {3, 7, 2, 7, 5}) {
+    idle_for(run);
+    b.tick();
+  }
+  b.expect(b.read(kPerfIdleReady) == 24, "PERF_IDLE_READY");
+  b.expect(b.read(kPerfIdleMax) == 7, "PERF_IDLE_MAX of runs 3, 7, 2, 7, 5");
+  b.expect(!b.write(kPerfIdleMax, 0), "write to PERF_IDLE_MAX accepted");
+
+  idle_for(1);
+  b.expect(b.read(kPerfIdleMax) == 7, "a short run changed PERF_IDLE_MAX");
+  idle_for(20);
+  b.expect(b.read(kPerfIdleMax) == 20, "PERF_IDLE_MAX of a longer run");
+  b.expect(b.write(kPerfCtrl, 1), "PERF_CTRL");
+  b.expect(b.read(kPerfIdleMax) == 0 && b.read(kPerfIdleReady) == 0, "clear of PERF_IDLE_MAX");
+
+  // A run across a clear counts from the clear, like PERF_IDLE_READY
+  b.top_->dec_regs_perf_idle_ready = 1;
+  b.tick();
+  b.tick();
+  b.expect(b.write(kPerfCtrl, 1), "PERF_CTRL during a run");
+  for (int n = 0; n < 5; n++) b.tick();
+  b.top_->dec_regs_perf_idle_ready = 0;
+  uint32_t counted = b.read(kPerfIdleReady);
+  b.expect(counted >= 5 && b.read(kPerfIdleMax) == counted,
+           "PERF_IDLE_MAX of one run differs from PERF_IDLE_READY");
+  b.expect(b.read(kPerfIdleNotReady) == 0, "PERF_IDLE_NOT_READY");
+}
+
+bool flushing(Bench& b, int q) { return get_field(b.top_->regs_ctx_flush, q, 1); }
+
+uint32_t record_status(Bench& b, uint64_t cq_base, uint32_t slot) {
+  auto it = b.memory.find(cq_base + 16ull * slot);
+  return it == b.memory.end() ? 0xFFu : it->second;
+}
+
+// Statistics expected from the records, by the rules of the register table
+struct Stats {
+  uint32_t word[12] = {};
+  void count(const uint32_t record[4]) {
+    uint32_t status = record[0] & 0xFF;
+    bool decode = !(record[1] & kEncode);
+    uint32_t k = record[2] & 0x1FFF;
+    uint32_t iterations = (record[1] >> 16) & 0xF;
+    bool crc_fail = (record[1] & kCrcChecked) && !(record[1] & kCrcPass);
+    switch (status) {
+      case kCplOk: word[crc_fail ? 2 : 1]++; break;
+      case kCplInvalid: word[3]++; break;
+      case kCplFetchError: word[4]++; break;
+      case kCplDmaError: word[5]++; break;
+      case kCplAborted: word[6]++; break;
+      case kCplFlushed: word[7]++; break;
+      default: break;
+    }
+    if (decode) {
+      uint64_t bits = (uint64_t{word[9]} << 32 | word[8]) + (status == kCplOk ? k : 0);
+      word[8] = static_cast<uint32_t>(bits);
+      word[9] = static_cast<uint32_t>(bits >> 32) & 0xFFFF;
+      word[10] += iterations;
+      if (record[1] & kEarlyStop) word[11]++;
+    }
+  }
+};
+
+void check_stats(Bench& b, int q, const Stats& expected, const std::string& what) {
+  for (uint32_t word = 1; word < 12; word++) {
+    bool error = true;
+    uint32_t value = b.read(stat_reg(q, 4 * word), &error);
+    b.expect(!error, "QSTAT read refused");
+    b.expect(value == expected.word[word], what + ": QSTAT word " + std::to_string(word) +
+                                               " is " + std::to_string(value) + ", expected " +
+                                               std::to_string(expected.word[word]));
+  }
+}
+
+void test_stats(Bench& b) {
+  uint64_t base = 0x60'0000'0000ull;
+  const uint32_t records[][3] = {
+      {kCplOk, kCrcChecked | kCrcPass | kEarlyStop | 3u << 16, 6144},
+      {kCplOk, kCrcChecked | 8u << 16, 40},
+      {kCplOk, 5u << 16, 1024},
+      {kCplOk, kEncode, 512},
+      {kCplInvalid | 7u << 8, 0, 2000},
+      {kCplInvalid | 2u << 8, kEncode | 4u << 16, 48},
+      {kCplFetchError, 0, 0},
+      {kCplDmaError | 1u << 8, 2u << 16, 256},
+      {kCplAborted, 0, 3072},
+      {kCplFlushed, 0, 0},
+      {7, kEarlyStop | 1u << 16, 80},
+      {kCplOk, kCrcChecked | kCrcPass | 6u << 16, 4096},
+  };
+  const size_t count = sizeof records / sizeof records[0];
+  size_t next = 0;
+  b.record_for = [&](Job& job) {
+    const uint32_t* record = records[next % count];
+    job.word[0] = (job.word[0] & 0xFFFF0000u) | record[0];
+    job.word[1] = (job.word[1] & 0xFFFFu) | record[1];
+    job.word[2] = record[2];
+    next++;
+  };
+
+  for (int q = 0; q < kQueues; q++) {
+    for (uint32_t word = 0; word < 12; word++) {
+      b.expect(b.read(stat_reg(q, 4 * word)) == 0, "QSTAT reset value");
+    }
+  }
+
+  // The last record's write fails, so it counts nowhere
+  configure_queue(b, 0, 4, 4, base);
+  b.error_address = base + 16 * (count - 1);
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x101), "enable");
+  b.expect(b.write(queue_reg(0, kSqTail), count), "doorbell");
+  b.run_until([&] { return b.read(queue_reg(0, kCqTail)) == count; }, 4000);
+  b.run_until([&] { return false; }, 10);
+  Stats first;
+  for (size_t n = 0; n + 1 < count; n++) {
+    uint32_t record[4] = {records[n][0], records[n][1], records[n][2], 0};
+    first.count(record);
+  }
+  check_stats(b, 0, Stats{}, "before a snapshot");
+  b.expect(b.write(stat_reg(0, kQStatCtrl), 1, 0x2), "QSTAT_CTRL without its low byte");
+  check_stats(b, 0, Stats{}, "snapshot without its strobe");
+  b.expect(b.write(stat_reg(0, kQStatCtrl), 1), "QSTAT_CTRL snapshot");
+  check_stats(b, 0, first, "first snapshot");
+  b.expect(b.read(queue_reg(0, kStatDone)) == count - 1, "STAT_DONE");
+  if (kQueues > 1) {
+    b.expect(b.write(stat_reg(kQueues - 1, kQStatCtrl), 1), "QSTAT_CTRL of another queue");
+    check_stats(b, kQueues - 1, Stats{}, "queue without completions");
+  }
+
+  // Clear alone keeps the snapshot; the next snapshot is empty
+  b.expect(b.write(stat_reg(0, kQStatCtrl), 2), "QSTAT_CTRL clear");
+  check_stats(b, 0, first, "snapshot after a clear");
+  b.expect(b.write(stat_reg(0, kQStatCtrl), 1), "QSTAT_CTRL snapshot");
+  check_stats(b, 0, Stats{}, "snapshot after a clear");
+
+  // Two more records, then snapshot and clear together
+  b.error_address = ~uint64_t{0};
+  b.expect(b.write(kError, 1), "ERROR clear");
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x101), "resume after the write error");
+  b.expect(b.write(queue_reg(0, kCqHead), count), "CQ_HEAD");
+  b.expect(b.write(queue_reg(0, kSqTail), count + 2), "doorbell");
+  b.run_until([&] { return b.read(queue_reg(0, kCqTail)) == count + 2; }, 4000);
+  b.run_until([&] { return false; }, 10);
+  Stats second;
+  for (size_t n = count; n < count + 2; n++) {
+    uint32_t record[4] = {records[n % count][0], records[n % count][1], records[n % count][2], 0};
+    second.count(record);
+  }
+  b.expect(b.write(stat_reg(0, kQStatCtrl), 3), "QSTAT_CTRL snapshot and clear");
+  check_stats(b, 0, second, "snapshot taken with a clear");
+  b.expect(b.write(stat_reg(0, kQStatCtrl), 1), "QSTAT_CTRL snapshot");
+  check_stats(b, 0, Stats{}, "live counters after snapshot and clear");
+  b.record_for = nullptr;
+}
+
+void test_stats_access(Bench& b) {
+  bool error = false;
+  b.expect(b.read(stat_reg(0, kQStatCtrl), &error) == 0 && !error, "QSTAT_CTRL reads as 0");
+  for (uint32_t offset : {kQStatOk, kQStatBitsHi, kQStatEarlyStop}) {
+    b.expect(!b.write(stat_reg(0, offset), 0), "write to a QSTAT counter accepted");
+  }
+  for (uint32_t offset : {0x30u, 0x34u, 0x38u, 0x3Cu}) {
+    b.read(stat_reg(0, offset), &error);
+    b.expect(error, "read of an unmapped QSTAT offset without PSLVERR");
+    b.expect(!b.write(stat_reg(0, offset), 1), "write of an unmapped QSTAT offset accepted");
+  }
+  for (int q = kQueues; q < 8 + kQueues && stat_reg(q, 0) < 0x1000; q++) {
+    b.read(stat_reg(q, kQStatOk), &error);
+    b.expect(error, "QSTAT of a queue outside the build without PSLVERR");
+    b.expect(!b.write(stat_reg(q, kQStatCtrl), 1), "QSTAT_CTRL outside the build accepted");
+  }
+}
+
+// Flush with a full completion ring, writes during the flush, then a held resume
+void test_flush(Bench& b) {
+  uint64_t base = 0x50'0000'0000ull;
+  configure_queue(b, 0, 3, 2, base);
+  b.cpl_delay = 150;
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x101), "enable queue 0");
+  b.expect(b.write(queue_reg(0, kSqTail), 6), "doorbell");
+  b.run_until([&] { return b.accepts.size() == 4; }, 500);
+  b.expect(b.accepts.size() == 4, "four jobs accepted before the flush");
+
+  b.expect(b.write(queue_reg(0, kQCmd), 1), "Q_CMD flush");
+  b.expect(b.abort_pulses.size() == 1 && b.abort_pulses[0].first == 0,
+           "a flush gives exactly one abort pulse");
+  b.expect(flushing(b, 0), "flush line low during the flush");
+  b.expect(b.read(queue_reg(0, kQStatus)) == 0x402, "Q_STATUS with flush busy and 4 in flight");
+  b.expect(b.read(queue_reg(0, kQCtrl)) == 0x103, "flush does not pause the queue");
+
+  // The aborted jobs complete, and the full ring holds the flush
+  b.run_until([&] { return b.read(queue_reg(0, kCqTail)) == 4; }, 1000);
+  b.run_until([&] { return false; }, 100);
+  b.expect(b.flush_accepts.empty(), "flush acceptance without a free completion slot");
+  b.expect(b.read(queue_reg(0, kQStatus)) == 0x002, "Q_STATUS while the flush waits");
+  for (uint32_t slot = 0; slot < 4; slot++) {
+    b.expect(record_status(b, base, slot) == kCplAborted, "accepted job not completed ABORTED");
+  }
+
+  // Writes during the flush
+  b.expect(!b.write(queue_reg(0, kSqBaseLo), 0x2000), "SQ_BASE_LO accepted during a flush");
+  b.expect(!b.write(queue_reg(0, kCqSize), 3), "CQ_SIZE accepted during a flush");
+  b.expect(b.write(queue_reg(0, kQCmd), 2), "Q_CMD abort during a flush");
+  b.expect(b.write(queue_reg(0, kQCmd), 1), "Q_CMD flush during a flush");
+  b.expect(b.abort_pulses.size() == 1, "abort pulse from a command during a flush");
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x101), "resume during a flush");
+  b.expect(b.read(queue_reg(0, kQStatus)) == 0x00A, "resume pending not set");
+  b.expect(b.read(queue_reg(0, kQCtrl)) == 0x103, "pause cleared before the flush ended");
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x103), "pause during a flush");
+  b.expect(b.read(queue_reg(0, kQStatus)) == 0x002, "pause did not cancel the pending resume");
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x101), "resume again during a flush");
+  b.expect(b.write(queue_reg(0, kSqTail), 7), "doorbell during a flush");
+
+  // Another queue runs on while this flush waits
+  if (kQueues > 1) {
+    configure_queue(b, 1, 3, 3, 0x51'0000'0000ull);
+    b.cpl_delay = 20;
+    b.expect(b.write(queue_reg(1, kQCtrl), 0x101), "enable queue 1");
+    b.expect(b.write(queue_reg(1, kSqTail), 3), "doorbell queue 1");
+    b.run_until([&] { return b.read(queue_reg(1, kCqTail)) == 3; }, 1000);
+    b.expect(b.accepts.size() == 7, "queue 1 held up by the flush of queue 0");
+    b.expect(flushing(b, 0) && b.flush_accepts.empty(), "flush of queue 0 moved without a slot");
+  }
+
+  // Two slots free: two flushed, then the third waits again
+  b.expect(b.write(queue_reg(0, kCqHead), 2), "CQ_HEAD during a flush");
+  b.run_until([&] { return false; }, 300);
+  b.expect(b.flush_accepts.size() == 2, "two flush acceptances for two free slots");
+  b.expect(b.read(queue_reg(0, kQStatus)) == 0x00A, "flush ended early");
+  b.expect(b.write(queue_reg(0, kCqHead), 4), "CQ_HEAD during a flush");
+  b.run_until([&] { return !flushing(b, 0); }, 1000);
+  b.run_until([&] { return false; }, 10);
+  b.expect(b.flush_accepts.size() == 3, "one flush acceptance per descriptor");
+  for (size_t n = 0; n < b.flush_accepts.size(); n++) {
+    b.expect(b.flush_accepts[n].first == 0 && b.flush_accepts[n].second == 4 + n,
+             "flush acceptances not in ring order");
+  }
+  b.expect(b.read(queue_reg(0, kCqTail)) == 7, "CQ_TAIL after the flush");
+  b.expect(b.read(queue_reg(0, kSqHead)) == 7, "SQ_HEAD after the flush");
+  b.expect(b.read(queue_reg(0, kQStatus)) == 0x000, "Q_STATUS after the flush");
+  b.expect(b.read(queue_reg(0, kQCtrl)) == 0x101, "held resume not applied at the end");
+  for (uint32_t slot = 0; slot < 3; slot++) {
+    b.expect(record_status(b, base, slot) == kCplFlushed, "FLUSHED record missing");
+  }
+
+  // The resumed queue accepts normally again
+  b.expect(b.write(queue_reg(0, kCqHead), 7), "CQ_HEAD");
+  b.expect(b.write(queue_reg(0, kSqTail), 8), "doorbell after the flush");
+  b.run_until([&] { return b.read(queue_reg(0, kCqTail)) == 8; }, 1000);
+  b.expect(b.accepts.back().first == 0 && b.accepts.back().second == 7,
+           "no normal acceptance after the resume");
+  check_ring(b, 0, base, 2, 8);
+}
+
+// A flush of a disabled queue waits for an outstanding descriptor read
+void test_flush_fetch_busy(Bench& b) {
+  uint64_t base = 0x52'0000'0000ull;
+  configure_queue(b, 0, 3, 3, base);
+  b.expect(b.write(queue_reg(0, kSqTail), 3), "doorbell of a disabled queue");
+  b.fetch_busy_until[0] = b.cycle + 120;
+  b.expect(b.write(queue_reg(0, kQCmd), 1), "Q_CMD flush");
+  b.run_until([&] { return !flushing(b, 0); }, 2000);
+  b.expect(b.flush_accepts.size() == 3, "one flush acceptance per descriptor");
+  b.expect(!b.flush_accept_cycles.empty() && b.flush_accept_cycles[0] >= b.fetch_busy_until[0],
+           "flush acceptance during a descriptor read");
+  b.expect(b.accepts.empty(), "normal acceptance of a disabled queue");
+  b.run_until([&] { return false; }, 10);
+  b.expect(b.read(queue_reg(0, kQStatus)) == 0x001, "queue not drained after the flush");
+  b.expect(b.read(queue_reg(0, kQCtrl)) == 0x102, "queue not paused after the flush");
+  for (uint32_t slot = 0; slot < 3; slot++) {
+    b.expect(record_status(b, base, slot) == kCplFlushed, "FLUSHED record missing");
+  }
+  check_ring(b, 0, base, 3, 3);
+}
+
+// Flush of an empty queue, a command with both bits, strobes, and a disable during a flush
+void test_flush_idle(Bench& b) {
+  configure_queue(b, 0, 3, 3, 0x53'0000'0000ull);
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x101), "enable");
+  b.expect(b.write(queue_reg(0, kQCmd), 3, 0x2), "Q_CMD without its low byte");
+  b.expect(b.abort_pulses.empty() && !flushing(b, 0), "Q_CMD strobes ignored");
+  b.expect(b.write(queue_reg(0, kQCmd), 3), "Q_CMD with both bits");
+  b.expect(b.abort_pulses.size() == 1, "flush without an abort pulse");
+  b.run_until([&] { return !flushing(b, 0); }, 20);
+  b.expect(!flushing(b, 0), "flush of an empty queue does not end");
+  b.expect(b.read(queue_reg(0, kQCtrl)) == 0x103, "queue not paused after the flush");
+
+  // Disable while flushing: accepted, the flush runs to its end
+  b.cpl_delay = 100;
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x101), "resume");
+  b.expect(b.write(queue_reg(0, kSqTail), 4), "doorbell");
+  b.run_until([&] { return b.accepts.size() == 4; }, 500);
+  b.expect(b.write(queue_reg(0, kSqTail), 6), "doorbell");
+  b.expect(b.write(queue_reg(0, kQCmd), 1), "Q_CMD flush");
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x102), "disable during a flush");
+  b.expect(flushing(b, 0), "disable ended the flush");
+  b.run_until([&] { return !flushing(b, 0); }, 1000);
+  b.run_until([&] { return false; }, 10);
+  b.expect(b.accepts.size() + b.flush_accepts.size() == 6, "flush after a disable incomplete");
+  b.expect(b.read(queue_reg(0, kQStatus)) == 0x001, "queue not drained after the flush");
+  b.expect(b.read(queue_reg(0, kQCtrl)) == 0x102, "Q_CTRL after the flush");
+}
+
+// Abort alone: jobs accepted before the write are aborted, later ones run
+void test_abort(Bench& b) {
+  configure_queue(b, 0, 3, 3, 0x54'0000'0000ull);
+  b.cpl_delay = 200;
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x101), "enable");
+  b.expect(b.write(queue_reg(0, kSqTail), 3), "doorbell");
+  b.run_until([&] { return b.accepts.size() == 3; }, 500);
+  uint64_t start = b.cycle;
+  b.expect(b.write(queue_reg(0, kQCmd), 2), "Q_CMD abort");
+  b.expect(b.abort_pulses.size() == 1 && b.abort_pulses[0].first == 0 &&
+               b.abort_pulses[0].second >= start && b.abort_pulses[0].second < b.cycle,
+           "one abort pulse within the write");
+  b.expect(b.read(queue_reg(0, kQStatus)) == 0x300, "abort changed the queue state");
+  b.expect(b.read(queue_reg(0, kQCtrl)) == 0x101, "abort paused the queue");
+  b.cpl_delay = 20;
+  b.expect(b.write(queue_reg(0, kSqTail), 5), "doorbell after the abort");
+  b.run_until([&] { return b.read(queue_reg(0, kCqTail)) == 5; }, 2000);
+  b.expect(b.accepts.size() == 5 && b.sent.size() == 5, "five completions");
+  for (size_t n = 0; n < b.sent.size(); n++) {
+    uint32_t expected = n < 3 ? kCplAborted : kCplOk;
+    b.expect((b.sent[n].word[0] & 0xFF) == expected, "abort reached the wrong jobs");
+  }
+  b.expect(b.abort_pulses.size() == 1, "extra abort pulse");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -600,9 +1043,17 @@ int main(int argc, char** argv) {
       {"ring_checks", test_ring_checks},
       {"completion_flow", test_completion_flow},
       {"weighted_round_robin", test_weighted_round_robin},
+      {"grant_order", test_grant_order},
       {"room_and_class", test_room_and_class},
       {"completion_error", test_completion_error},
       {"perf_counters", test_perf},
+      {"perf_idle_max", test_perf_idle_max},
+      {"flush", test_flush},
+      {"flush_fetch_busy", test_flush_fetch_busy},
+      {"flush_idle", test_flush_idle},
+      {"abort", test_abort},
+      {"stats", test_stats},
+      {"stats_access", test_stats_access},
   };
   int passed = 0;
   int failed = 0;
