@@ -1,8 +1,8 @@
-// Microcline-TDEC turbo decoder subsystem top level
+// Microcline-TDEC turbo encoder and decoder subsystem top level
 //
 // We keep this level to wiring only: the register file and queue manager, the
-// context unit, the DMA master, rate recovery, the code block buffer and the
-// decoder core. The encoder's DMA clients are tied off until the encoder is in.
+// context unit, the DMA master, rate recovery, the code block buffer, the
+// decoder core and the encoder.
 module mct_top
   import mct_pkg::*;
 #(
@@ -490,20 +490,38 @@ module mct_top
       .dec_regs_perf_idle_not_ready(dec_regs_perf_idle_not_ready)
   );
 
-  // Encoder clients, idle until the encoder is built
-  assign enc_ctx_job_ready = 1'b0;
-  assign enc_ctx_done_valid = 1'b0;
-  assign enc_ctx_done = '0;
-  assign clients_dma_rd_req_valid[RdClientEncIn] = 1'b0;
-  assign clients_dma_rd_req_addr[RdClientEncIn] = '0;
-  assign clients_dma_rd_req_beats[RdClientEncIn] = '0;
-  assign clients_dma_rd_ready[RdClientEncIn] = 1'b1;
-  assign clients_dma_wr_req_valid[WrClientEncOut] = 1'b0;
-  assign clients_dma_wr_req_addr[WrClientEncOut] = '0;
-  assign clients_dma_wr_req_beats[WrClientEncOut] = '0;
-  assign clients_dma_wr_valid[WrClientEncOut] = 1'b0;
-  assign clients_dma_wr_data[WrClientEncOut] = '0;
-  assign clients_dma_wr_strb[WrClientEncOut] = '0;
-  assign clients_dma_wr_last[WrClientEncOut] = 1'b0;
+  // Turbo encoder and rate matcher
+  mct_encoder #(
+      .AxiDataW(AxiDataW)
+  ) u_encoder (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .ctx_enc_job_valid    (ctx_enc_job_valid),
+      .enc_ctx_job_ready    (enc_ctx_job_ready),
+      .ctx_enc_job          (ctx_enc_job),
+      .enc_ctx_done_valid   (enc_ctx_done_valid),
+      .enc_ctx_done         (enc_ctx_done),
+      .ctx_enc_abort        (ctx_enc_abort),
+      .enc_dma_in_req_valid (clients_dma_rd_req_valid[RdClientEncIn]),
+      .dma_enc_in_req_ready (dma_clients_rd_req_ready[RdClientEncIn]),
+      .enc_dma_in_req_addr  (clients_dma_rd_req_addr[RdClientEncIn]),
+      .enc_dma_in_req_beats (clients_dma_rd_req_beats[RdClientEncIn]),
+      .dma_enc_in_valid     (dma_clients_rd_valid[RdClientEncIn]),
+      .enc_dma_in_ready     (clients_dma_rd_ready[RdClientEncIn]),
+      .dma_enc_in_data      (dma_clients_rd_data[RdClientEncIn]),
+      .dma_enc_in_last      (dma_clients_rd_last[RdClientEncIn]),
+      .dma_enc_in_resp      (dma_clients_rd_resp[RdClientEncIn]),
+      .enc_dma_out_req_valid(clients_dma_wr_req_valid[WrClientEncOut]),
+      .dma_enc_out_req_ready(dma_clients_wr_req_ready[WrClientEncOut]),
+      .enc_dma_out_req_addr (clients_dma_wr_req_addr[WrClientEncOut]),
+      .enc_dma_out_req_beats(clients_dma_wr_req_beats[WrClientEncOut]),
+      .enc_dma_out_valid    (clients_dma_wr_valid[WrClientEncOut]),
+      .dma_enc_out_ready    (dma_clients_wr_ready[WrClientEncOut]),
+      .enc_dma_out_data     (clients_dma_wr_data[WrClientEncOut]),
+      .enc_dma_out_strb     (clients_dma_wr_strb[WrClientEncOut]),
+      .enc_dma_out_last     (clients_dma_wr_last[WrClientEncOut]),
+      .dma_enc_out_rsp_valid(dma_clients_wr_rsp_valid[WrClientEncOut]),
+      .dma_enc_out_rsp_resp (dma_clients_wr_rsp_resp[WrClientEncOut])
+  );
 
 endmodule
