@@ -5,7 +5,10 @@
 // stop rule must look at the decisions, or a fence change waits, we let the
 // array drain first. A CRC verdict arrives while the next constituent-1
 // half-iteration already runs, and a passing CRC discards it. A finished block
-// is posted with its context, so its output overlaps the next block.
+// is posted with its context, so its output overlaps the next block. An
+// aborted block stops at its next window end, drains, and is reported without
+// output, and a shadow config committed with its abort bit set is reported at
+// once like a skipped block.
 module mct_iter_ctrl
   import mct_pkg::*;
   import mct_iter_pkg::*;
@@ -23,6 +26,7 @@ module mct_iter_ctrl
     input logic ctx_dec_cfg_valid,
     input dec_cfg_t ctx_dec_cfg,
     input logic ctx_dec_pending,
+    input logic [JobSlots-1:0] ctx_dec_abort,
     output logic dec_ctx_commit,
     output logic dec_ctx_result_valid,
     output dec_result_t dec_ctx_result,
@@ -74,6 +78,7 @@ module mct_iter_ctrl
 
   localparam int unsigned BankBits = (NumSiso > 1) ? $clog2(NumSiso) : 1;
   localparam int unsigned SetupCycles = 3;
+  localparam int unsigned StaleW = $clog2(PostDepth + 1);
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -81,6 +86,7 @@ module mct_iter_ctrl
     ST_RUN,
     ST_DRAIN,
     ST_WAIT,
+    ST_ABORT,
     ST_RETIRE
   } ctrl_state_e;
 
@@ -92,7 +98,10 @@ module mct_iter_ctrl
   logic half_q;
   logic hd_buffer_q;
   logic verdict_pending_q;
+  logic [StaleW-1:0] stale_verdicts_q;
   logic stop_q;
+  logic [JobSlots-1:0] abort_in_q;
+  logic abort_q;
   logic [CbAddrW-1:0] region_words_q;
   logic release_q;
   post_job_t retire_job_q;
@@ -111,7 +120,7 @@ module mct_iter_ctrl
       .clk           (clk),
       .rst_n         (rst_n),
       .start         (seq_start),
-      .abort         (stop_q),
+      .abort         (stop_q || abort_q),
       .cfg_p         (cfg_q.p),
       .cfg_windows   (cfg_q.windows),
       .cfg_last_r4   (cfg_q.last_window_r4),
@@ -207,6 +216,26 @@ module mct_iter_ctrl
   assign need_verdict = !stop_now && rule_applies && crc_usable &&
       ((cfg_q.stop == STOP_CRC) || (cfg_q.stop == STOP_EITHER));
 
+  // Abort of the active block, or of a shadow config at its commit. The bits are
+  // registered at the input, and a block whose stop verdict has passed is retiring.
+  logic block_active;
+  logic abort_now;
+  logic abort_hit;
+  logic shadow_abort;
+  logic report_now;
+  logic verdict_stale;
+  logic verdict_live;
+  logic abort_enter;
+
+  assign block_active = (state_q == ST_SETUP) || (state_q == ST_RUN) || (state_q == ST_DRAIN) ||
+      (state_q == ST_WAIT);
+  assign abort_now = block_active && !stop_q && abort_in_q[cfg_q.slot];
+  assign abort_hit = abort_q || abort_now;
+  assign abort_enter = block_active && abort_hit;
+  assign shadow_abort = abort_in_q[ctx_dec_cfg.slot];
+  assign verdict_stale = verdict_valid && (stale_verdicts_q != '0);
+  assign verdict_live = verdict_valid && (stale_verdicts_q == '0);
+
   // Block sequence
   logic commit;
   logic fence_change;
@@ -215,18 +244,45 @@ module mct_iter_ctrl
   logic drained;
   logic half_done;
   logic wait_done;
+  logic abort_drained;
 
   assign commit = (state_q == ST_IDLE) && ctx_dec_cfg_valid && post_ready;
+  assign report_now = commit && (ctx_dec_cfg.skip || shadow_abort);
   assign fence_change = (regs_dec_fence_mask != fence_q);
   assign seq_end = (state_q == ST_RUN) && seq_done;
-  assign early_c1 = seq_end && half_q && !fence_change && !rule_applies && (iter_q < cfg_q.it_max);
+  assign early_c1 = seq_end && half_q && !fence_change && !rule_applies &&
+      (iter_q < cfg_q.it_max) && !abort_hit;
   assign drained = (state_q == ST_DRAIN) && !seq_busy && pipe_idle;
-  assign half_done = drained && (!half_q || !need_verdict || post_ready);
+  assign half_done = drained && (!half_q || !need_verdict || post_ready) && !abort_hit;
   assign wait_done = (state_q == ST_WAIT) && !stop_q && !verdict_pending_q &&
-      !post_hold[!hd_buffer_q] && !(fence_change && !pipe_idle);
-  assign seq_start = ((state_q == ST_SETUP) && (setup_q == 2'(SetupCycles - 1))) ||
+      !post_hold[!hd_buffer_q] && !(fence_change && !pipe_idle) && !abort_hit;
+  assign abort_drained = (state_q == ST_ABORT) && !seq_busy && pipe_idle;
+  assign seq_start = ((state_q == ST_SETUP) && (setup_q == 2'(SetupCycles - 1)) && !abort_hit) ||
       (half_done && half_q && !stop_now && !stop_q) || early_c1 || wait_done;
   assign changed_clear = wait_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_in_q <= '0;
+      abort_q <= 1'b0;
+    end else begin
+      abort_in_q <= ctx_dec_abort;
+      if (commit) abort_q <= 1'b0;
+      else if (abort_now) abort_q <= 1'b1;
+    end
+  end
+
+  // A verdict owed to an aborted block still arrives, ahead of any verdict of a later
+  // block because the post unit keeps order, so we count it and drop it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_verdicts_q <= '0;
+    end else if (abort_enter && verdict_pending_q && !verdict_live && !verdict_stale) begin
+      stale_verdicts_q <= stale_verdicts_q + 1'b1;
+    end else if (verdict_stale && !(abort_enter && verdict_pending_q)) begin
+      stale_verdicts_q <= stale_verdicts_q - 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -239,7 +295,7 @@ module mct_iter_ctrl
       verdict_pending_q <= 1'b0;
       stop_q <= 1'b0;
     end else begin
-      if (verdict_valid) begin
+      if (verdict_live) begin
         verdict_pending_q <= 1'b0;
         if (verdict_pass) stop_q <= 1'b1;
       end
@@ -248,57 +304,63 @@ module mct_iter_ctrl
       // the windows still in flight never changes under them
       if (state_q == ST_IDLE || (seq_start && pipe_idle)) fence_q <= regs_dec_fence_mask;
 
-      case (state_q)
-        ST_IDLE: begin
-          if (commit && !ctx_dec_cfg.skip) begin
-            state_q <= ST_SETUP;
-            setup_q <= '0;
-            iter_q <= IterW'(1);
-            half_q <= 1'b0;
-            stop_q <= 1'b0;
-            verdict_pending_q <= 1'b0;
+      if (abort_enter) begin
+        state_q <= ST_ABORT;
+        verdict_pending_q <= 1'b0;
+      end else begin
+        case (state_q)
+          ST_IDLE: begin
+            if (commit && !report_now) begin
+              state_q <= ST_SETUP;
+              setup_q <= '0;
+              iter_q <= IterW'(1);
+              half_q <= 1'b0;
+              stop_q <= 1'b0;
+              verdict_pending_q <= 1'b0;
+            end
           end
-        end
-        ST_SETUP: begin
-          setup_q <= setup_q + 1'b1;
-          if (seq_start) state_q <= ST_RUN;
-        end
-        ST_RUN: begin
-          if (early_c1) begin
-            iter_q <= iter_q + 1'b1;
-            half_q <= 1'b0;
-          end else if (seq_end) begin
-            state_q <= (half_q || stop_q) ? ST_DRAIN : ST_WAIT;
+          ST_SETUP: begin
+            setup_q <= setup_q + 1'b1;
+            if (seq_start) state_q <= ST_RUN;
           end
-        end
-        ST_DRAIN: begin
-          if (half_done) begin
-            if (!half_q) begin
-              state_q <= ST_WAIT;
-            end else begin
-              if (stop_now) begin
-                state_q <= ST_RETIRE;
+          ST_RUN: begin
+            if (early_c1) begin
+              iter_q <= iter_q + 1'b1;
+              half_q <= 1'b0;
+            end else if (seq_end) begin
+              state_q <= (half_q || stop_q) ? ST_DRAIN : ST_WAIT;
+            end
+          end
+          ST_DRAIN: begin
+            if (half_done) begin
+              if (!half_q) begin
+                state_q <= ST_WAIT;
               end else begin
-                state_q <= ST_RUN;
-                iter_q  <= iter_q + 1'b1;
-                half_q  <= 1'b0;
-                if (need_verdict) verdict_pending_q <= 1'b1;
+                if (stop_now) begin
+                  state_q <= ST_RETIRE;
+                end else begin
+                  state_q <= ST_RUN;
+                  iter_q  <= iter_q + 1'b1;
+                  half_q  <= 1'b0;
+                  if (need_verdict) verdict_pending_q <= 1'b1;
+                end
               end
             end
           end
-        end
-        ST_WAIT: begin
-          if (stop_q) begin
-            if (pipe_idle) state_q <= ST_RETIRE;
-          end else if (wait_done) begin
-            state_q <= ST_RUN;
-            half_q <= 1'b1;
-            hd_buffer_q <= !hd_buffer_q;
+          ST_WAIT: begin
+            if (stop_q) begin
+              if (pipe_idle) state_q <= ST_RETIRE;
+            end else if (wait_done) begin
+              state_q <= ST_RUN;
+              half_q <= 1'b1;
+              hd_buffer_q <= !hd_buffer_q;
+            end
           end
-        end
-        ST_RETIRE: if (post_ready) state_q <= ST_IDLE;
-        default:   state_q <= ST_IDLE;
-      endcase
+          ST_ABORT:  if (abort_drained) state_q <= ST_RETIRE;
+          ST_RETIRE: if (post_ready) state_q <= ST_IDLE;
+          default:   state_q <= ST_IDLE;
+        endcase
+      end
     end
   end
 
@@ -315,9 +377,10 @@ module mct_iter_ctrl
 
   // Final job of the retiring block
   always_ff @(posedge clk) begin
-    if (drained && half_q && stop_now) begin
+    if (half_done && half_q && stop_now) begin
       retire_job_q <= '{
           kind: POST_FINAL,
+          aborted: 1'b0,
           buffer: hd_buffer_q,
           k: cfg_q.k,
           p: cfg_q.p,
@@ -330,9 +393,10 @@ module mct_iter_ctrl
           slot: cfg_q.slot,
           out_addr: cfg_q.out_addr
       };
-    end else if ((state_q == ST_WAIT) && stop_q) begin
+    end else if ((state_q == ST_WAIT) && stop_q && !abort_hit) begin
       retire_job_q <= '{
           kind: POST_FINAL,
+          aborted: 1'b0,
           buffer: hd_buffer_q,
           k: cfg_q.k,
           p: cfg_q.p,
@@ -345,17 +409,34 @@ module mct_iter_ctrl
           slot: cfg_q.slot,
           out_addr: cfg_q.out_addr
       };
+    end else if (abort_drained) begin
+      retire_job_q <= '{
+          kind: POST_REPORT,
+          aborted: 1'b1,
+          buffer: hd_buffer_q,
+          k: cfg_q.k,
+          p: cfg_q.p,
+          m: cfg_q.m,
+          poly: cfg_q.crc_poly,
+          crc_checked: 1'b0,
+          need_crc: 1'b0,
+          crc_pass: 1'b0,
+          iterations: '0,
+          slot: cfg_q.slot,
+          out_addr: cfg_q.out_addr
+      };
     end
   end
 
-  // Posts: skipped blocks, CRC checks and retiring blocks
+  // Posts: skipped and aborted blocks, CRC checks and retiring blocks
   always_comb begin
     post_push = 1'b0;
     post_job  = retire_job_q;
-    if (commit && ctx_dec_cfg.skip) begin
+    if (report_now) begin
       post_push = 1'b1;
       post_job = '{
           kind: POST_REPORT,
+          aborted: shadow_abort,
           buffer: 1'b0,
           k: ctx_dec_cfg.k,
           p: ctx_dec_cfg.p,
@@ -368,10 +449,11 @@ module mct_iter_ctrl
           slot: ctx_dec_cfg.slot,
           out_addr: ctx_dec_cfg.out_addr
       };
-    end else if (drained && half_q && need_verdict && post_ready) begin
+    end else if (half_done && half_q && need_verdict && post_ready) begin
       post_push = 1'b1;
       post_job = '{
           kind: POST_CRC,
+          aborted: 1'b0,
           buffer: hd_buffer_q,
           k: cfg_q.k,
           p: cfg_q.p,
@@ -394,14 +476,14 @@ module mct_iter_ctrl
     if (!rst_n) begin
       release_q <= 1'b0;
     end else begin
-      release_q <= (commit && ctx_dec_cfg.skip) || ((state_q == ST_RETIRE) && post_ready);
+      release_q <= report_now || ((state_q == ST_RETIRE) && post_ready);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dec_cb_release_words <= '0;
-    end else if (commit && ctx_dec_cfg.skip) begin
+    end else if (report_now) begin
       dec_cb_release_words <= region_words(ctx_dec_cfg.m, ctx_dec_cfg.p);
     end else if (state_q == ST_RETIRE) begin
       dec_cb_release_words <= region_words_q;
@@ -420,7 +502,7 @@ module mct_iter_ctrl
   // Fence and performance
   assign dec_regs_fence_ack = fence_q & engine_idle;
   assign dec_regs_perf_busy = (state_q != ST_IDLE);
-  assign dec_regs_perf_block = (state_q == ST_RETIRE) && post_ready;
+  assign dec_regs_perf_block = (state_q == ST_RETIRE) && post_ready && !retire_job_q.aborted;
   assign dec_regs_perf_idle_ready = (state_q == ST_IDLE) && ctx_dec_cfg_valid;
   assign dec_regs_perf_idle_not_ready = (state_q == ST_IDLE) && ctx_dec_pending &&
       !ctx_dec_cfg_valid;

@@ -34,6 +34,7 @@ package mct_iter_pkg;
   // Work for the CRC and output unit, with the context of its block
   typedef struct packed {
     post_kind_e kind;
+    logic aborted;
     logic buffer;
     logic [KW-1:0] k;
     logic [LaneCountW-1:0] p;

@@ -277,7 +277,7 @@ module mct_iter_post
 
   assign result = '{
           slot: job_q.slot,
-          aborted: 1'b0,
+          aborted: job_q.aborted,
           iterations: job_q.iterations,
           crc_checked: job_q.crc_checked,
           crc_pass: job_q.crc_checked && job_q.crc_pass,

@@ -1,8 +1,10 @@
 // Result order and store interlocks of the iteration control
 module mct_iter_ctrl_checker
   import mct_pkg::*;
+  import mct_iter_pkg::*;
 #(
-    parameter int unsigned NumSiso = SisoMax
+    parameter  int unsigned NumSiso = SisoMax,
+    localparam int unsigned StaleW  = $clog2(PostDepth + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -11,6 +13,7 @@ module mct_iter_ctrl_checker
     /* verilator lint_off UNUSEDSIGNAL */
     input logic dec_ctx_commit,
     input dec_cfg_t ctx_dec_cfg,
+    input logic [JobSlots-1:0] ctx_dec_abort,
     input logic dec_ctx_result_valid,
     input dec_result_t dec_ctx_result,
     input logic dec_cb_release_valid,
@@ -19,9 +22,13 @@ module mct_iter_ctrl_checker
     input logic hd_buffer_q,
     input logic [1:0] post_hold,
     input logic post_push,
+    input post_job_t post_job,
     input logic post_ready,
     input logic verdict_valid,
     input logic verdict_pending_q,
+    input logic [StaleW-1:0] stale_verdicts_q,
+    input logic block_active,
+    input logic stop_q,
     input logic [IterW-1:0] iter_q,
     input dec_cfg_t cfg_q,
     input logic issue_valid,
@@ -86,7 +93,8 @@ module mct_iter_ctrl_checker
   else $error("post unit overrun");
 
   // Verdicts answer posted checks, and no constituent-2 half runs while one is owed
-  assert property (@(posedge clk) disable iff (!checks_on) verdict_valid |-> verdict_pending_q)
+  assert property (@(posedge clk) disable iff (!checks_on)
+      verdict_valid |-> verdict_pending_q || (stale_verdicts_q != '0))
   else $error("CRC verdict nobody waits for");
 
   assert property (@(posedge clk) disable iff (!checks_on)
@@ -96,6 +104,45 @@ module mct_iter_ctrl_checker
   assert property (@(posedge clk) disable iff (!checks_on)
       seq_busy |-> (iter_q >= IterW'(1)) && (iter_q <= cfg_q.it_max))
   else $error("iteration count out of range");
+
+
+  // Abort bits one cycle late, as the decoder samples them. A block is aborted when its
+  // bit is seen at commit, or while it runs and no stop verdict has passed.
+  logic [JobSlots-1:0] abort_seen_q;
+  logic active_abort;
+  logic aborted_q[Depth];
+  logic [PtrW:0] active_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) abort_seen_q <= '0;
+    else abort_seen_q <= ctx_dec_abort;
+  end
+
+  assign active_abort = block_active && !stop_q && abort_seen_q[cfg_q.slot];
+  assign active_index = commits_q - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (dec_ctx_commit) aborted_q[commits_q[PtrW-1:0]] <= abort_seen_q[ctx_dec_cfg.slot];
+    else if (active_abort) aborted_q[active_index[PtrW-1:0]] <= 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!checks_on)
+      (post_push && (post_job.kind == POST_FINAL)) |-> !aborted_q[active_index[PtrW-1:0]])
+  else $error("output posted for an aborted block");
+
+  assert property (@(posedge clk) disable iff (!checks_on)
+      dec_ctx_result_valid |-> (dec_ctx_result.aborted == aborted_q[results_q[PtrW-1:0]]))
+  else $error("aborted flag of a result does not match the abort bit");
+
+  assert property (@(posedge clk) disable iff (!checks_on)
+      (dec_ctx_result_valid && dec_ctx_result.aborted) |->
+      (dec_ctx_result.iterations == '0) && !dec_ctx_result.crc_checked &&
+      !dec_ctx_result.crc_pass && !dec_ctx_result.dma_error)
+  else $error("aborted result with iterations or flags");
+
+  assert property (@(posedge clk) disable iff (!checks_on)
+      block_active |-> (results_q != commits_q))
+  else $error("result of a block that still runs");
 
 endmodule
 

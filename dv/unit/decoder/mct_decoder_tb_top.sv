@@ -55,10 +55,12 @@ module mct_decoder_tb_top
     input  logic [   CbAddrW-1:0]              cfg_cb_base,
     input  logic [     AddrW-1:0]              cfg_out_addr,
     output logic                               commit,
+    input  logic [  JobSlots-1:0]              abort_bits,
 
     // Block results
     output logic                result_valid,
     output logic [JobSlotW-1:0] result_slot,
+    output logic                result_aborted,
     output logic [   IterW-1:0] result_iterations,
     output logic                result_crc_checked,
     output logic                result_crc_pass,
@@ -66,6 +68,7 @@ module mct_decoder_tb_top
     output logic [         7:0] result_dma_reason,
     output logic                release_valid,
     output logic [ CbAddrW-1:0] release_words,
+    output logic                cb_read,
 
     // Output write client
     output logic                  out_req_valid,
@@ -151,11 +154,15 @@ module mct_decoder_tb_top
   end
 
   assign result_slot        = dec_ctx_result.slot;
+  assign result_aborted     = dec_ctx_result.aborted;
   assign result_iterations  = dec_ctx_result.iterations;
   assign result_crc_checked = dec_ctx_result.crc_checked;
   assign result_crc_pass    = dec_ctx_result.crc_pass;
   assign result_dma_error   = dec_ctx_result.dma_error;
   assign result_dma_reason  = dec_ctx_result.dma_reason;
+
+  // Any code block read, for the bench's idle count
+  assign cb_read            = |dec_cb_rd_en;
 
   mct_cb_buffer #(
       .NumSiso(NumSiso)
@@ -190,6 +197,7 @@ module mct_decoder_tb_top
       .ctx_dec_cfg_valid           (cfg_valid),
       .ctx_dec_cfg                 (ctx_dec_cfg),
       .ctx_dec_pending             (cfg_pending),
+      .ctx_dec_abort               (abort_bits),
       .dec_ctx_commit              (commit),
       .dec_ctx_result_valid        (result_valid),
       .dec_ctx_result              (dec_ctx_result),

@@ -25,10 +25,11 @@ module mct_decoder_smoke_top
     input tail_llr_t tail_data,
 
     // Shadow slot
-    input  logic     cfg_valid,
-    input  logic     cfg_pending,
-    input  dec_cfg_t cfg,
-    output logic     commit,
+    input  logic                    cfg_valid,
+    input  logic                    cfg_pending,
+    input  dec_cfg_t                cfg,
+    output logic                    commit,
+    input  logic     [JobSlots-1:0] abort_bits,
 
     // Results and region release
     output logic                      result_valid,
@@ -115,6 +116,7 @@ module mct_decoder_smoke_top
       .ctx_dec_cfg_valid           (cfg_valid),
       .ctx_dec_cfg                 (cfg),
       .ctx_dec_pending             (cfg_pending),
+      .ctx_dec_abort               (abort_bits),
       .dec_ctx_commit              (commit),
       .dec_ctx_result_valid        (result_valid),
       .dec_ctx_result              (result),

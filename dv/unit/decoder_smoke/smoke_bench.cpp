@@ -186,6 +186,7 @@ bool Bench::run(const Sequence& sequence) {
     blocks.push_back(prepare(sequence.blocks[i], i));
   }
   top_->fence_mask = sequence.fence_mask;
+  top_->abort_bits = 0;
 
   // Fill state: one position per stream and cycle, one block at a time
   unsigned fill_block = 0, fill_pos = 0;
@@ -317,7 +318,8 @@ bool Bench::run(const Sequence& sequence) {
     }
     if (top_->result_valid) {
       const uint32_t r = top_->result;
-      const unsigned slot = (r >> 15) & 7, iterations = (r >> 11) & 15;
+      const unsigned slot = (r >> 16) & 7, iterations = (r >> 11) & 15;
+      const bool aborted = (r >> 15) & 1;
       const bool checked = (r >> 10) & 1, pass = (r >> 9) & 1, error = (r >> 8) & 1;
       if (results >= blocks.size()) {
         problems.push_back("result beyond the last block");
@@ -334,6 +336,7 @@ bool Bench::run(const Sequence& sequence) {
           problems.push_back(tag + "CRC flags differ");
         }
         if (error) problems.push_back(tag + "unexpected output error");
+        if (aborted) problems.push_back(tag + "reported aborted without an abort");
         unsigned differ = 0;
         for (unsigned i = 0; i < (p.block.skip ? 0 : p.block.k / 8); ++i) {
           const auto found = memory.find(p.out_addr + i);
