@@ -1,7 +1,9 @@
 // Decoder unit bench: code block buffer and decoder core against the reference model
 #include <cstdio>
+#include <algorithm>
 #include <cstdlib>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <set>
@@ -66,6 +68,25 @@ struct Case {
   uint64_t seed = 1;
 };
 
+enum class AbortPoint { kBeforeCommit, kCycles, kHalfWrites, kOutputRequest };
+
+// A first block aborted at a point, then a next block with other K, P, algorithm and polynomial
+struct AbortCase {
+  std::string name;
+  Case first;
+  Case next;
+  AbortPoint point = AbortPoint::kCycles;
+  unsigned half = 0;  // half-iteration (from 0) whose writes start the count
+  int running_half = -1;  // half-iteration that must still run at the abort, if not that one
+  unsigned share_num = 1;
+  unsigned share_den = 2;
+  unsigned delay = 0;  // cycles after that, or after the commit with kCycles
+  unsigned fence_lead = 0;
+  uint32_t fence_mask = 0;
+  bool aborted = true;
+  bool stale_verdict = false;
+};
+
 // Extrinsic writes of the block in flight, sorted into half-iterations by position
 struct ExtTracker {
   bool active = false;
@@ -75,6 +96,7 @@ struct ExtTracker {
   std::vector<std::vector<int>> value;
   std::vector<unsigned> writes;
   std::vector<uint64_t> done_cycle;
+  uint64_t last_write = 0;
   unsigned stray = 0;
   std::string first_stray;
 };
@@ -104,12 +126,31 @@ void ext_write(int half, int bank, int word, int value) {
     }
     return;
   }
+  tracker.last_write = cycle;
   const unsigned h = tracker.count[x]++;
   tracker.value[h][x] = value;
   if (++tracker.writes[h] == tracker.k) tracker.done_cycle[h] = cycle;
 }
 
 namespace {
+
+// Model side of one block: stimulus, expected results and its place in the bench
+struct Prepared {
+  Case c;
+  Job job;
+  DecoderInput input;
+  DecoderConfig config;
+  DecoderResult expected;
+  std::vector<std::vector<int8_t>> reference;  // extrinsics of a run one iteration longer
+  LaneGeometry geometry;
+  QppSeed seed;
+  unsigned words = 0;
+  unsigned slot = 0;
+  uint64_t out_addr = 0;
+  unsigned base = 0;
+};
+
+using Expect = std::function<void(bool, const std::string&)>;
 
 struct OutRequest {
   uint64_t addr;
@@ -132,8 +173,10 @@ class Bench {
   int passed = 0;
   int failed = 0;
   std::vector<std::string> half_lengths;
+  std::vector<std::string> abort_gaps;
 
   void run(const Case& c);
+  void run_abort(const AbortCase& a);
 
  private:
   std::unique_ptr<Vmct_decoder_tb_top> top_;
@@ -163,6 +206,7 @@ class Bench {
     top_->out_rsp_valid = 0;
     top_->out_rsp_resp = 0;
     top_->fence_mask = 0;
+    top_->abort_bits = 0;
   }
 
   void protocol_error(const std::string& text) {
@@ -251,6 +295,14 @@ class Bench {
     serve_output(resp);
   }
 
+  Prepared prepare(const Case& c);
+  bool load(Prepared& p);
+  void drive_cfg(const Prepared& p);
+  void start_tracker(const Prepared& p);
+  void check_output(const Prepared& p, const Expect& expect);
+  void check_extrinsics(const Prepared& p, const ExtTracker& t, const Expect& expect);
+  void check_partial_extrinsics(const Prepared& p, const ExtTracker& t, const Expect& expect);
+
   bool fail(const Case& c, const std::string& what) {
     ++failed;
     std::printf("FAIL %s: %s\n", c.name.c_str(), what.c_str());
@@ -258,115 +310,117 @@ class Bench {
   }
 };
 
-void Bench::run(const Case& c) {
-  // Stimulus and expected values from the model
-  Job job;
-  job.k = c.k;
-  job.filler = c.filler;
-  job.e = c.e != 0 ? c.e : 3 * (c.k + 4);
-  pick_qpp(c.k, c.seed, job.f1, job.f2);
-  job.algo = c.algo;
-  job.scale = c.scale;
-  job.stop = c.stop;
-  job.crc = c.crc;
-  job.it_min = c.it_min;
-  job.it_max = c.it_max;
+Prepared Bench::prepare(const Case& c) {
+  Prepared p;
+  p.c = c;
+  p.job.k = c.k;
+  p.job.filler = c.filler;
+  p.job.e = c.e != 0 ? c.e : 3 * (c.k + 4);
+  pick_qpp(c.k, c.seed, p.job.f1, p.job.f2);
+  p.job.algo = c.algo;
+  p.job.scale = c.scale;
+  p.job.stop = c.stop;
+  p.job.crc = c.crc;
+  p.job.it_min = c.it_min;
+  p.job.it_max = c.it_max;
   Tables tables;
 
-  DecoderInput input;
   ImageOptions options;
   options.seed = c.seed;
   options.crc_attach = c.crc_attach;
   options.noiseless = c.noiseless;
   options.ebn0_db = c.ebn0_db;
-  const JobImages images = make_job_images(job, tables, options);
+  const JobImages images = make_job_images(p.job, tables, options);
   if (c.saturated) {
     // Random full-scale values everywhere push every metric spread to its bound
     Rng rng(c.seed);
-    input.k = c.k;
-    for (auto* stream : {&input.sys, &input.par1, &input.par2}) {
+    p.input.k = c.k;
+    for (auto* stream : {&p.input.sys, &p.input.par1, &p.input.par2}) {
       stream->resize(c.k);
       for (auto& v : *stream) v = rng.below(2) ? kChannelMax : -kChannelMax;
     }
     for (int t = 0; t < kTailSteps; ++t) {
-      input.tail.sys1[t] = rng.below(2) ? kChannelMax : -kChannelMax;
-      input.tail.par1[t] = rng.below(2) ? kChannelMax : -kChannelMax;
-      input.tail.sys2[t] = rng.below(2) ? kChannelMax : -kChannelMax;
-      input.tail.par2[t] = rng.below(2) ? kChannelMax : -kChannelMax;
+      p.input.tail.sys1[t] = rng.below(2) ? kChannelMax : -kChannelMax;
+      p.input.tail.par1[t] = rng.below(2) ? kChannelMax : -kChannelMax;
+      p.input.tail.sys2[t] = rng.below(2) ? kChannelMax : -kChannelMax;
+      p.input.tail.par2[t] = rng.below(2) ? kChannelMax : -kChannelMax;
     }
   } else {
     const std::vector<int8_t> llrs(images.in.begin(), images.in.end());
-    input = rate_recover(job, llrs, {}, tables).input;
+    p.input = rate_recover(p.job, llrs, {}, tables).input;
   }
 
-  DecoderConfig config;
-  config.k = c.k;
-  config.f1 = job.f1;
-  config.f2 = job.f2;
-  config.num_siso = kNumSiso;
-  config.algo = c.algo;
-  config.scale = c.scale;
-  config.it_min = c.it_min;
-  config.it_max = c.it_max;
-  config.stop = c.stop;
-  config.crc = c.crc;
-  config.crc_poly = c.crc == kCrcPoly1 ? tables.crc_poly1 : c.crc == kCrcPoly2 ? tables.crc_poly2 : 0;
-  config.keep_extrinsics = true;
-  const DecoderResult expected = decode_fixed(config, input);
+  p.config.k = c.k;
+  p.config.f1 = p.job.f1;
+  p.config.f2 = p.job.f2;
+  p.config.num_siso = kNumSiso;
+  p.config.algo = c.algo;
+  p.config.scale = c.scale;
+  p.config.it_min = c.it_min;
+  p.config.it_max = c.it_max;
+  p.config.stop = c.stop;
+  p.config.crc = c.crc;
+  p.config.crc_poly = c.crc == kCrcPoly1 ? tables.crc_poly1 : c.crc == kCrcPoly2 ? tables.crc_poly2 : 0;
+  p.config.keep_extrinsics = true;
+  p.expected = decode_fixed(p.config, p.input);
 
   // The decoder may start the next half-iteration before its stop decision, so we
   // also keep the extrinsics of one half-iteration past the last
-  DecoderConfig longer = config;
+  DecoderConfig longer = p.config;
   longer.stop = kStopNone;
   longer.it_min = 0;
-  longer.it_max = expected.iterations + 1;
-  const std::vector<int8_t> speculative = decode_fixed(longer, input).extrinsics[2 * expected.iterations];
+  longer.it_max = p.expected.iterations + 1;
+  p.reference = decode_fixed(longer, p.input).extrinsics;
 
-  const LaneGeometry geometry = lane_geometry(c.k, kNumSiso);
-  const unsigned words = region_words(geometry, kNumSiso);
+  p.geometry = lane_geometry(c.k, kNumSiso);
+  p.seed = qpp_seed(c.k, p.job.f1, p.job.f2, p.geometry);
+  p.words = region_words(p.geometry, kNumSiso);
+  p.slot = static_cast<unsigned>(c.seed % kJobSlots);
+  p.out_addr = 0x4000 + 64 * (c.seed % 16);
+  return p;
+}
+
+bool Bench::load(Prepared& p) {
   if (stuck_) {
-    fail(c, "not run, an earlier case left a handshake pending");
-    return;
+    fail(p.c, "not run, an earlier case left a handshake pending");
+    return false;
   }
-  if (words > pool_words() || words >= (1u << kCbAddrW)) {
-    fail(c, "region of " + std::to_string(words) + " words does not fit the code block pool");
-    return;
+  if (p.words > pool_words() || p.words >= (1u << kCbAddrW)) {
+    fail(p.c, "region of " + std::to_string(p.words) + " words does not fit the code block pool");
+    return false;
   }
-  const unsigned slot = static_cast<unsigned>(c.seed % kJobSlots);
-  const uint64_t out_addr = 0x4000 + 64 * (c.seed % 16);
 
   // Allocate a region
   const uint64_t start = cycle;
   top_->alloc_valid = 1;
-  top_->alloc_words = words;
+  top_->alloc_words = p.words;
   top_->cfg_pending = 1;
-  unsigned base = 0;
   while (true) {
     top_->clk = 0;
     top_->eval();
     const bool granted = top_->alloc_ready;
-    base = top_->alloc_base;
+    p.base = top_->alloc_base;
     tick();
     if (granted) break;
     if (cycle - start > 1000) {
       // Valid must not drop before its transfer, so every later case is skipped
-      fail(c, "allocation of " + std::to_string(words) + " words never granted");
+      fail(p.c, "allocation of " + std::to_string(p.words) + " words never granted");
       stuck_ = true;
-      return;
+      return false;
     }
   }
   top_->alloc_valid = 0;
 
   // Channel values, one write per stream and cycle
-  const std::vector<int>* streams[3] = {&input.sys, &input.par1, &input.par2};
-  for (unsigned x = 0; x < c.k; ++x) {
-    const BankLocation location = bank_location(x, geometry, kNumSiso);
+  const std::vector<int>* streams[3] = {&p.input.sys, &p.input.par1, &p.input.par2};
+  for (unsigned x = 0; x < p.c.k; ++x) {
+    const BankLocation location = bank_location(x, p.geometry, kNumSiso);
     uint32_t half = 0, bank = 0, data = 0;
     uint64_t addr = 0;
     for (unsigned s = 0; s < 3; ++s) {
       half |= location.half << s;
       bank |= location.bank << (4 * s);
-      addr |= uint64_t{base + location.word} << ((kCbAddrW + 1) * s);
+      addr |= uint64_t{p.base + location.word} << ((kCbAddrW + 1) * s);
       data |= ((*streams[s])[x] & 0x3F) << (6 * s);
     }
     top_->fill_en = 7;
@@ -384,55 +438,177 @@ void Bench::run(const Case& c) {
     return word;
   };
   top_->tail_en = 1;
-  top_->tail_slot = slot;
-  top_->tail_sys1 = pack_tail(input.tail.sys1);
-  top_->tail_par1 = pack_tail(input.tail.par1);
-  top_->tail_sys2 = pack_tail(input.tail.sys2);
-  top_->tail_par2 = pack_tail(input.tail.par2);
+  top_->tail_slot = p.slot;
+  top_->tail_sys1 = pack_tail(p.input.tail.sys1);
+  top_->tail_par1 = pack_tail(p.input.tail.par1);
+  top_->tail_sys2 = pack_tail(p.input.tail.sys2);
+  top_->tail_par2 = pack_tail(p.input.tail.par2);
   tick();
   top_->tail_en = 0;
+  return true;
+}
 
-  // Block configuration with seeds computed from their definition
-  const QppSeed seed = qpp_seed(c.k, job.f1, job.f2, geometry);
+// Block configuration with seeds computed from their definition
+void Bench::drive_cfg(const Prepared& p) {
   uint64_t lane_q0 = 0, lane_c = 0;
   for (unsigned b = 0; b < 16; ++b) {
-    lane_q0 |= uint64_t{seed.lane_q0[b]} << (4 * b);
-    lane_c |= uint64_t{seed.lane_c[b]} << (4 * b);
+    lane_q0 |= uint64_t{p.seed.lane_q0[b]} << (4 * b);
+    lane_c |= uint64_t{p.seed.lane_c[b]} << (4 * b);
   }
   top_->cfg_skip = 0;
-  top_->cfg_slot = slot;
-  top_->cfg_k = c.k;
-  top_->cfg_p = geometry.p;
-  top_->cfg_m = geometry.m;
-  top_->cfg_windows = geometry.windows;
-  top_->cfg_last_window_r4 = geometry.last_window_steps / 2;
-  top_->cfg_f1 = job.f1;
-  top_->cfg_f2 = job.f2;
+  top_->cfg_slot = p.slot;
+  top_->cfg_k = p.c.k;
+  top_->cfg_p = p.geometry.p;
+  top_->cfg_m = p.geometry.m;
+  top_->cfg_windows = p.geometry.windows;
+  top_->cfg_last_window_r4 = p.geometry.last_window_steps / 2;
+  top_->cfg_f1 = p.job.f1;
+  top_->cfg_f2 = p.job.f2;
   top_->cfg_lane_q0 = lane_q0;
   top_->cfg_lane_c = lane_c;
-  top_->cfg_delta_q0 = seed.delta_q0;
-  top_->cfg_delta_r0 = seed.delta_r0;
-  top_->cfg_second_q = seed.second_q;
-  top_->cfg_second_r = seed.second_r;
-  top_->cfg_algo = c.algo;
-  top_->cfg_scale = c.scale;
-  top_->cfg_it_min = c.it_min;
-  top_->cfg_it_max = c.it_max;
-  top_->cfg_stop = c.stop;
-  top_->cfg_crc = c.crc;
-  top_->cfg_crc_poly = config.crc_poly;
-  top_->cfg_cb_base = base;
-  top_->cfg_out_addr = out_addr;
-  if (c.fence_after < 0) top_->fence_mask = c.fence_mask;
+  top_->cfg_delta_q0 = p.seed.delta_q0;
+  top_->cfg_delta_r0 = p.seed.delta_r0;
+  top_->cfg_second_q = p.seed.second_q;
+  top_->cfg_second_r = p.seed.second_r;
+  top_->cfg_algo = p.c.algo;
+  top_->cfg_scale = p.c.scale;
+  top_->cfg_it_min = p.c.it_min;
+  top_->cfg_it_max = p.c.it_max;
+  top_->cfg_stop = p.c.stop;
+  top_->cfg_crc = p.c.crc;
+  top_->cfg_crc_poly = p.config.crc_poly;
+  top_->cfg_cb_base = p.base;
+  top_->cfg_out_addr = p.out_addr;
+}
 
+void Bench::start_tracker(const Prepared& p) {
   tracker = ExtTracker();
   tracker.active = true;
-  tracker.k = c.k;
-  tracker.geometry = geometry;
-  tracker.count.assign(c.k, 0);
-  tracker.value.assign(kMaxHalves, std::vector<int>(c.k, 0));
+  tracker.k = p.c.k;
+  tracker.geometry = p.geometry;
+  tracker.count.assign(p.c.k, 0);
+  tracker.value.assign(kMaxHalves, std::vector<int>(p.c.k, 0));
   tracker.writes.assign(kMaxHalves, 0);
   tracker.done_cycle.assign(kMaxHalves, 0);
+}
+
+// Output bytes of a block that completed, and the iteration they match if they differ
+void Bench::check_output(const Prepared& p, const Expect& expect) {
+  const unsigned k = p.c.k;
+  unsigned byte_errors = 0;
+  std::string first_byte;
+  for (unsigned i = 0; i < k / 8; ++i) {
+    const auto found = memory_.find(p.out_addr + i);
+    const int seen = found == memory_.end() ? -1 : found->second;
+    if (seen != p.expected.bytes[i]) {
+      if (byte_errors++ == 0) {
+        first_byte = "byte " + std::to_string(i) + " expected " + std::to_string(p.expected.bytes[i]) +
+                     " seen " + std::to_string(seen);
+      }
+    }
+  }
+  if (p.c.dma_resp < 2) {
+    expect(byte_errors == 0, std::to_string(byte_errors) + " output bytes differ, first " + first_byte);
+  }
+  if (byte_errors != 0 && k <= 2048) {
+    std::vector<uint8_t> seen(k / 8, 0);
+    for (unsigned i = 0; i < k / 8; ++i) {
+      const auto found = memory_.find(p.out_addr + i);
+      if (found != memory_.end()) seen[i] = found->second;
+    }
+    DecoderConfig probe = p.config;
+    probe.stop = kStopNone;
+    probe.keep_extrinsics = false;
+    for (unsigned j = 1; j <= 15; ++j) {
+      probe.it_max = j;
+      if (decode_fixed(probe, p.input).bytes == seen) {
+        expect(false, "output equals the model decisions after iteration " + std::to_string(j));
+      }
+    }
+  }
+}
+
+// Extrinsics of every half-iteration of a block that ran to its end
+void Bench::check_extrinsics(const Prepared& p, const ExtTracker& t, const Expect& expect) {
+  const unsigned k = p.c.k;
+  const unsigned halves = static_cast<unsigned>(p.expected.extrinsics.size());
+  expect(t.stray == 0, t.first_stray);
+  unsigned incomplete = 0, differing = 0;
+  for (unsigned h = 0; h < kMaxHalves; ++h) {
+    const unsigned count = t.writes[h];
+    if (h == halves) {
+      unsigned wrong = 0;
+      for (unsigned x = 0; x < k; ++x) {
+        if (t.count[x] > h && t.value[h][x] != p.reference[h][x]) ++wrong;
+      }
+      expect(wrong == 0, std::to_string(wrong) + " extrinsics differ in the half-iteration after the last");
+      continue;
+    }
+    if (h > halves) {
+      expect(count == 0, "extrinsic writes in half-iteration " + std::to_string(h + 1) +
+                             ", two past the last");
+      continue;
+    }
+    if (h + 1 == halves && count == 0) continue;
+    if (count != k) {
+      if (incomplete++ == 0) {
+        expect(false, "half-iteration " + std::to_string(h + 1) + " wrote " + std::to_string(count) +
+                          " of " + std::to_string(k) + " positions");
+      }
+      continue;
+    }
+    unsigned mismatches = 0;
+    std::string first;
+    for (unsigned x = 0; x < k; ++x) {
+      if (t.value[h][x] != p.expected.extrinsics[h][x]) {
+        if (mismatches++ == 0) {
+          first = "position " + std::to_string(x) + " expected " +
+                  std::to_string(p.expected.extrinsics[h][x]) + " seen " +
+                  std::to_string(t.value[h][x]);
+        }
+      }
+    }
+    if (mismatches != 0 && differing++ == 0) {
+      expect(false, "half-iteration " + std::to_string(h + 1) + ": " + std::to_string(mismatches) +
+                        " extrinsics differ, first " + first);
+    }
+  }
+  if (incomplete > 1) expect(false, std::to_string(incomplete) + " half-iterations incomplete");
+  if (differing > 1) expect(false, std::to_string(differing) + " half-iterations differ");
+}
+
+// Extrinsics of a block cut short: every value written matches its half-iteration
+void Bench::check_partial_extrinsics(const Prepared& p, const ExtTracker& t, const Expect& expect) {
+  expect(t.stray == 0, t.first_stray);
+  const unsigned halves = static_cast<unsigned>(p.reference.size());
+  unsigned wrong = 0, beyond = 0;
+  std::string first;
+  for (unsigned h = 0; h < kMaxHalves; ++h) {
+    for (unsigned x = 0; x < p.c.k; ++x) {
+      if (t.count[x] <= h) continue;
+      if (h >= halves) {
+        ++beyond;
+      } else if (t.value[h][x] != p.reference[h][x]) {
+        if (wrong++ == 0) {
+          first = "half-iteration " + std::to_string(h + 1) + " position " + std::to_string(x) +
+                  " expected " + std::to_string(p.reference[h][x]) + " seen " +
+                  std::to_string(t.value[h][x]);
+        }
+      }
+    }
+  }
+  expect(wrong == 0, std::to_string(wrong) + " extrinsics of the aborted block differ, first " + first);
+  expect(beyond == 0, std::to_string(beyond) + " extrinsic writes past the aborted block's last half-iteration");
+}
+
+void Bench::run(const Case& c) {
+  Prepared p = prepare(c);
+  if (!load(p)) return;
+  const uint64_t start = cycle;
+  drive_cfg(p);
+  if (c.fence_after < 0) top_->fence_mask = c.fence_mask;
+
+  start_tracker(p);
   memory_.clear();
   requests_.clear();
   responses_.clear();
@@ -449,7 +625,7 @@ void Bench::run(const Case& c) {
   bool committed = false, have_result = false, released = false;
   unsigned release_words = 0, responses_at_result = 0;
   unsigned iterations = 0, result_slot = 0;
-  bool crc_checked = false, crc_pass = false, dma_error = false;
+  bool aborted = false, crc_checked = false, crc_pass = false, dma_error = false;
   unsigned dma_reason = 0;
   uint64_t result_cycle = 0;
   while (!(have_result && released && responses_.empty())) {
@@ -479,6 +655,7 @@ void Bench::run(const Case& c) {
       if (trace_) std::printf("trace cycle %llu result\n", static_cast<unsigned long long>(cycle));
       iterations = top_->result_iterations;
       result_slot = top_->result_slot;
+      aborted = top_->result_aborted;
       crc_checked = top_->result_crc_checked;
       crc_pass = top_->result_crc_pass;
       dma_error = top_->result_dma_error;
@@ -502,16 +679,18 @@ void Bench::run(const Case& c) {
 
   // Results
   std::ostringstream problems;
-  auto expect = [&](bool ok, const std::string& text) {
+  const Expect expect = [&](bool ok, const std::string& text) {
     if (!ok) problems << text << "; ";
   };
+  const DecoderResult& expected = p.expected;
   const unsigned expected_responses = responses_sent_;
   expect(iterations == expected.iterations,
          "iterations expected " + std::to_string(expected.iterations) + " seen " + std::to_string(iterations));
   expect(crc_checked == expected.crc_checked, "crc_checked differs");
   expect(crc_pass == expected.crc_pass,
          std::string("crc_pass expected ") + (expected.crc_pass ? "1" : "0"));
-  expect(result_slot == slot, "slot differs");
+  expect(result_slot == p.slot, "slot differs");
+  expect(!aborted, "reported aborted without an abort");
   const bool error_expected = c.dma_resp >= 2;
   expect(dma_error == error_expected, std::string("dma_error expected ") + (error_expected ? "1" : "0"));
   if (error_expected) {
@@ -519,94 +698,19 @@ void Bench::run(const Case& c) {
     expect(dma_reason == reason, "dma_reason expected " + std::to_string(reason) + " seen " +
                                      std::to_string(dma_reason));
   }
-  expect(release_words == words, "release of " + std::to_string(release_words) + " words, expected " +
-                                      std::to_string(words));
+  expect(release_words == p.words, "release of " + std::to_string(release_words) + " words, expected " +
+                                        std::to_string(p.words));
   expect(responses_at_result == expected_responses && expected_responses > 0,
          "result before the last output response");
   expect(protocol_errors_ == 0, first_protocol_error_);
 
-  // Output bytes
-  unsigned byte_errors = 0, outside = 0;
-  std::string first_byte;
-  for (unsigned i = 0; i < c.k / 8; ++i) {
-    const auto found = memory_.find(out_addr + i);
-    const int seen = found == memory_.end() ? -1 : found->second;
-    if (seen != expected.bytes[i]) {
-      if (byte_errors++ == 0) {
-        first_byte = "byte " + std::to_string(i) + " expected " + std::to_string(expected.bytes[i]) +
-                     " seen " + std::to_string(seen);
-      }
-    }
-  }
+  check_output(p, expect);
+  unsigned outside = 0;
   for (const auto& entry : memory_) {
-    if (entry.first < out_addr || entry.first >= out_addr + c.k / 8) ++outside;
-  }
-  if (!error_expected) expect(byte_errors == 0, std::to_string(byte_errors) + " output bytes differ, first " + first_byte);
-  if (byte_errors != 0 && c.k <= 2048) {
-    // Name the iteration whose decisions the output holds, if any
-    std::vector<uint8_t> seen(c.k / 8, 0);
-    for (unsigned i = 0; i < c.k / 8; ++i) {
-      const auto found = memory_.find(out_addr + i);
-      if (found != memory_.end()) seen[i] = found->second;
-    }
-    DecoderConfig probe = config;
-    probe.stop = kStopNone;
-    probe.keep_extrinsics = false;
-    for (unsigned j = 1; j <= 15; ++j) {
-      probe.it_max = j;
-      if (decode_fixed(probe, input).bytes == seen) {
-        expect(false, "output equals the model decisions after iteration " + std::to_string(j));
-      }
-    }
+    if (entry.first < p.out_addr || entry.first >= p.out_addr + c.k / 8) ++outside;
   }
   expect(outside == 0, std::to_string(outside) + " bytes written outside the output buffer");
-
-  // Extrinsics of every half-iteration
-  const unsigned halves = static_cast<unsigned>(expected.extrinsics.size());
-  expect(tracker.stray == 0, tracker.first_stray);
-  unsigned incomplete = 0, differing = 0;
-  for (unsigned h = 0; h < kMaxHalves; ++h) {
-    const unsigned count = tracker.writes[h];
-    if (h == halves) {
-      unsigned wrong = 0;
-      for (unsigned x = 0; x < c.k; ++x) {
-        if (tracker.count[x] > h && tracker.value[h][x] != speculative[x]) ++wrong;
-      }
-      expect(wrong == 0, std::to_string(wrong) + " extrinsics differ in the half-iteration after the last");
-      continue;
-    }
-    if (h > halves) {
-      expect(count == 0, "extrinsic writes in half-iteration " + std::to_string(h + 1) +
-                             ", two past the last");
-      continue;
-    }
-    if (h + 1 == halves && count == 0) continue;
-    if (count != c.k) {
-      if (incomplete++ == 0) {
-        expect(false, "half-iteration " + std::to_string(h + 1) + " wrote " + std::to_string(count) +
-                          " of " + std::to_string(c.k) + " positions");
-      }
-      continue;
-    }
-    unsigned mismatches = 0;
-    std::string first;
-    for (unsigned x = 0; x < c.k; ++x) {
-      if (tracker.value[h][x] != expected.extrinsics[h][x]) {
-        if (mismatches++ == 0) {
-          first = "position " + std::to_string(x) + " expected " +
-                  std::to_string(expected.extrinsics[h][x]) + " seen " +
-                  std::to_string(tracker.value[h][x]);
-        }
-      }
-    }
-    if (mismatches != 0 && differing++ == 0) {
-      expect(false, "half-iteration " + std::to_string(h + 1) + ": " + std::to_string(mismatches) +
-                        " extrinsics differ, first " + first);
-    }
-  }
-
-  if (incomplete > 1) expect(false, std::to_string(incomplete) + " half-iterations incomplete");
-  if (differing > 1) expect(false, std::to_string(differing) + " half-iterations differ");
+  check_extrinsics(p, tracker, expect);
 
   // Fence acknowledge once idle
   if (c.fence_mask != 0) {
@@ -616,6 +720,7 @@ void Bench::run(const Case& c) {
   for (int i = 0; i < 8; ++i) tick();
 
   // Half-iteration length from the completion of successive halves
+  const unsigned halves = static_cast<unsigned>(expected.extrinsics.size());
   if (halves >= 4 && tracker.writes[2] == c.k && tracker.writes[halves - 2] == c.k) {
     const double span = static_cast<double>(tracker.done_cycle[halves - 2] - tracker.done_cycle[1]);
     const double per_half = span / (halves - 3);
@@ -623,7 +728,7 @@ void Bench::run(const Case& c) {
     std::snprintf(text, sizeof text,
                   "%s: K=%u P=%u, %.1f cycles per half-iteration, %llu busy cycles for %u halves, "
                   "commit to result %llu cycles",
-                  c.name.c_str(), c.k, geometry.p, per_half,
+                  c.name.c_str(), c.k, p.geometry.p, per_half,
                   static_cast<unsigned long long>(busy_cycles_), halves,
                   static_cast<unsigned long long>(result_cycle - commit_cycle));
     half_lengths.push_back(text);
@@ -632,14 +737,247 @@ void Bench::run(const Case& c) {
   const std::string text = problems.str();
   if (text.empty()) {
     ++passed;
-    std::printf("PASS %s (K=%u P=%u, %u iterations)\n", c.name.c_str(), c.k, geometry.p,
+    std::printf("PASS %s (K=%u P=%u, %u iterations)\n", c.name.c_str(), c.k, p.geometry.p,
                 expected.iterations);
   } else {
     ++failed;
     std::printf("FAIL %s (K=%u P=%u f1=%u f2=%u algo=%u scale=%u stop=%u crc=%u it_min=%u "
                 "it_max=%u seed=%llu): %s\n",
-                c.name.c_str(), c.k, geometry.p, job.f1, job.f2, c.algo, c.scale, c.stop, c.crc,
+                c.name.c_str(), c.k, p.geometry.p, p.job.f1, p.job.f2, c.algo, c.scale, c.stop, c.crc,
                 c.it_min, c.it_max, static_cast<unsigned long long>(c.seed), text.c_str());
+  }
+  std::fflush(stdout);
+}
+
+// A block aborted at a chosen point, then a different block that must decode exactly
+void Bench::run_abort(const AbortCase& a) {
+  Prepared first = prepare(a.first);
+  Prepared next = prepare(a.next);
+  next.slot = (first.slot + 1) % kJobSlots;
+  next.out_addr = first.out_addr + 0x10000;
+  const unsigned k = first.c.k;
+
+  // Stimulus that cannot show what the case is named after fails it
+  std::string setup;
+  if (next.c.k == k || next.geometry.p == first.geometry.p || next.c.algo == first.c.algo ||
+      next.config.crc_poly == first.config.crc_poly) {
+    setup = "the next block shares K, P, algorithm or polynomial with the first";
+  }
+  if (a.stale_verdict && !(first.expected.iterations == 1 && first.expected.crc_pass)) {
+    setup = "the first block would not stop on its first CRC";
+  }
+  if (a.stale_verdict && next.expected.iterations < 2) setup = "the next block stops after one iteration";
+  if (a.point == AbortPoint::kHalfWrites && 2 * first.expected.iterations <= a.half) {
+    setup = "the first block ends before the half-iteration of the abort";
+  }
+  if (!setup.empty()) {
+    fail(a.first, setup);
+    return;
+  }
+  if (!load(first) || !load(next)) return;
+
+  start_tracker(first);
+  memory_.clear();
+  requests_.clear();
+  responses_.clear();
+  beats_.clear();
+  responses_sent_ = 0;
+  protocol_errors_ = 0;
+
+  // A bit that is already set when the block is offered
+  bool abort_raised = false;
+  uint64_t abort_cycle = 0;
+  if (a.point == AbortPoint::kBeforeCommit) {
+    top_->abort_bits = 1u << first.slot;
+    abort_raised = true;
+    abort_cycle = cycle;
+    for (int i = 0; i < 2; ++i) step(0);
+  }
+
+  drive_cfg(first);
+  top_->cfg_valid = 1;
+  top_->cfg_pending = 0;
+  serve_output(0);
+
+  struct Seen {
+    unsigned slot, iterations;
+    bool aborted, crc_checked, crc_pass, dma_error;
+    uint64_t cycle;
+    unsigned responses;
+  };
+  std::vector<Seen> results;
+  std::vector<unsigned> releases;
+  unsigned commits = 0;
+  uint64_t commit_cycle[2] = {0, 0};
+  ExtTracker first_tracker;
+  uint64_t first_last_read = 0, next_first_read = 0;
+  unsigned first_reads = 0;
+  bool next_read_seen = false, request_seen = false;
+  uint64_t trigger_cycle = 0, abort_due = 0;
+  bool triggered = false;
+  unsigned writes_at_abort = 0;
+  const unsigned threshold = std::max(1u, k * a.share_num / a.share_den);
+  const uint64_t start = cycle;
+
+  while (!(results.size() == 2 && releases.size() == 2 && responses_.empty())) {
+    if (cycle - start > kCaseCycleLimit) {
+      fail(a.first, a.name + ": timeout with " + std::to_string(commits) + " commits and " +
+                        std::to_string(results.size()) + " results");
+      tracker.active = false;
+      stuck_ = commits < 2;
+      top_->abort_bits = 0;
+      return;
+    }
+    top_->clk = 0;
+    top_->eval();
+    const bool committing = top_->commit && top_->cfg_valid;
+    if (top_->cb_read) {
+      if (commits < 2) {
+        first_last_read = cycle;
+        ++first_reads;
+      } else if (!next_read_seen) {
+        next_read_seen = true;
+        next_first_read = cycle;
+      }
+    }
+    if (top_->out_req_valid) request_seen = true;
+    if (top_->release_valid) releases.push_back(top_->release_words);
+    if (top_->result_valid) {
+      results.push_back({static_cast<unsigned>(top_->result_slot),
+                         static_cast<unsigned>(top_->result_iterations), top_->result_aborted != 0,
+                         top_->result_crc_checked != 0, top_->result_crc_pass != 0,
+                         top_->result_dma_error != 0, cycle, 0});
+    }
+    if (committing && commits < 2) commit_cycle[commits++] = cycle;
+    const bool result_now = top_->result_valid;
+    step(0);
+    if (result_now) results.back().responses = responses_sent_;
+
+    // The next block is ready as soon as the first is committed
+    if (committing && commits == 1) {
+      drive_cfg(next);
+    } else if (committing && commits == 2) {
+      top_->cfg_valid = 0;
+      first_tracker = tracker;
+      start_tracker(next);
+    }
+
+    // Abort trigger, with the fence change ahead of it when the case has one
+    if (!triggered && commits == 1) {
+      if (a.point == AbortPoint::kCycles) {
+        triggered = cycle - commit_cycle[0] >= a.delay;
+      } else if (a.point == AbortPoint::kHalfWrites) {
+        if (trigger_cycle == 0 && tracker.writes[a.half] >= threshold) trigger_cycle = cycle;
+        triggered = trigger_cycle != 0 && cycle - trigger_cycle >= a.delay;
+      }
+    }
+    if (!triggered && a.point == AbortPoint::kOutputRequest && request_seen) triggered = true;
+    if (triggered && abort_due == 0 && !abort_raised) {
+      abort_due = cycle + a.fence_lead;
+      if (a.fence_mask != 0) top_->fence_mask = a.fence_mask;
+    }
+    if (!abort_raised && abort_due != 0 && cycle >= abort_due) {
+      abort_raised = true;
+      abort_cycle = cycle;
+      const unsigned running = a.running_half >= 0 ? a.running_half
+                               : a.point == AbortPoint::kHalfWrites ? a.half : 0;
+      writes_at_abort = commits == 1 ? tracker.writes[running] : k;
+      top_->abort_bits = 1u << first.slot;
+    }
+  }
+  for (int i = 0; i < 40; ++i) step(0);
+  tracker.active = false;
+  top_->out_req_ready = 0;
+  top_->out_ready = 0;
+
+  std::ostringstream problems;
+  const Expect expect = [&](bool ok, const std::string& text) {
+    if (!ok) problems << text << "; ";
+  };
+  expect(abort_raised, "the abort point was never reached");
+  expect(protocol_errors_ == 0, first_protocol_error_);
+  expect(releases.size() == 2 && releases[0] == first.words && releases[1] == next.words,
+         "releases not in commit order with the regions' word counts");
+  expect(results.size() == 2 && results[0].slot == first.slot && results[1].slot == next.slot,
+         "results not in commit order");
+  long long gap = -1;
+  if (problems.str().empty()) {
+    const Seen& r = results[0];
+    if (a.aborted) {
+      expect(r.aborted, "first block not reported aborted");
+      expect(r.iterations == 0 && !r.crc_checked && !r.crc_pass && !r.dma_error,
+             "aborted block reported with iterations or flags");
+      unsigned written = 0;
+      for (unsigned i = 0; i < k / 8; ++i) written += memory_.count(first.out_addr + i);
+      expect(written == 0, std::to_string(written) + " output bytes written for the aborted block");
+      check_partial_extrinsics(first, first_tracker, expect);
+      if (a.point == AbortPoint::kBeforeCommit) {
+        expect(first_reads == 0 && first_tracker.last_write == 0, "a block committed aborted was decoded");
+        expect(r.cycle - commit_cycle[0] <= 8, "a block committed aborted was not reported at once");
+      } else {
+        expect(writes_at_abort < k, "the abort came after the half-iteration it was meant for");
+      }
+
+      // Idle array cycles from the abort point to the next block's first code block read
+      const uint64_t active_end = std::max(first_last_read, first_tracker.last_write);
+      const uint64_t abort_point = std::max({abort_cycle, commit_cycle[0], active_end});
+      gap = static_cast<long long>(next_first_read) - static_cast<long long>(abort_point) - 1;
+      expect(next_read_seen && gap >= 0 && gap <= 64,
+             "idle array cycles after the abort " + std::to_string(gap) + ", budget 64");
+    } else {
+      expect(!r.aborted, "a retiring block was reported aborted");
+      expect(r.iterations == first.expected.iterations, "first block iterations expected " +
+                                                            std::to_string(first.expected.iterations) +
+                                                            " seen " + std::to_string(r.iterations));
+      expect(r.crc_checked == first.expected.crc_checked && r.crc_pass == first.expected.crc_pass,
+             "first block CRC flags differ");
+      expect(r.responses >= 1, "first block reported before its output response");
+      check_output(first, expect);
+      check_extrinsics(first, first_tracker, expect);
+    }
+
+    const Seen& n = results[1];
+    expect(!n.aborted, "next block reported aborted");
+    expect(n.iterations == next.expected.iterations, "next block iterations expected " +
+                                                         std::to_string(next.expected.iterations) +
+                                                         " seen " + std::to_string(n.iterations));
+    expect(n.crc_checked == next.expected.crc_checked && n.crc_pass == next.expected.crc_pass,
+           "next block CRC flags differ");
+    expect(!n.dma_error, "next block reported an output error");
+    expect(n.responses == responses_sent_, "next block reported before its output response");
+    check_output(next, expect);
+    check_extrinsics(next, tracker, expect);
+
+    unsigned outside = 0;
+    for (const auto& entry : memory_) {
+      const bool in_next = entry.first >= next.out_addr && entry.first < next.out_addr + next.c.k / 8;
+      const bool in_first = !a.aborted && entry.first >= first.out_addr && entry.first < first.out_addr + k / 8;
+      if (!in_next && !in_first) ++outside;
+    }
+    expect(outside == 0, std::to_string(outside) + " bytes written outside the output buffers");
+  }
+  if (a.fence_mask != 0) {
+    expect((top_->fence_ack & a.fence_mask) == a.fence_mask, "fence_ack incomplete after the next block");
+  }
+  top_->fence_mask = 0;
+  top_->abort_bits = 0;
+  for (int i = 0; i < 8; ++i) tick();
+
+  const std::string text = problems.str();
+  char figures[200];
+  std::snprintf(figures, sizeof figures, "first K=%u P=%u, next K=%u P=%u with %u iterations", k,
+                first.geometry.p, next.c.k, next.geometry.p, next.expected.iterations);
+  if (text.empty()) {
+    ++passed;
+    std::printf("PASS %s (%s)\n", a.name.c_str(), figures);
+    if (gap >= 0) {
+      abort_gaps.push_back(a.name + ": " + std::to_string(gap) + " idle array cycles from the abort point");
+    }
+  } else {
+    ++failed;
+    std::printf("FAIL %s (%s, seeds %llu and %llu): %s\n", a.name.c_str(), figures,
+                static_cast<unsigned long long>(first.c.seed),
+                static_cast<unsigned long long>(next.c.seed), text.c_str());
   }
   std::fflush(stdout);
 }
@@ -774,6 +1112,129 @@ std::vector<Case> all_cases() {
   return cases;
 }
 
+std::vector<AbortCase> abort_cases() {
+  std::vector<AbortCase> list;
+  uint64_t seed = 5000;
+  auto block = [&](const std::string& name, unsigned k, unsigned algo, unsigned crc) {
+    Case c;
+    c.group = "abort";
+    c.name = name;
+    c.k = k;
+    c.algo = algo;
+    c.scale = algo == kAlgoLogMap ? 16 : 12;
+    c.crc = crc;
+    c.crc_attach = crc;
+    c.seed = seed++;
+    return c;
+  };
+  auto add = [&](const std::string& name, const Case& first, const Case& next) -> AbortCase& {
+    AbortCase a;
+    a.name = name;
+    a.first = first;
+    a.first.name = name;
+    a.next = next;
+    list.push_back(a);
+    return list.back();
+  };
+  const uint32_t half_engines = (1u << (kNumSiso / 2)) - 1;
+
+  // In the first half-iteration, and a few cycles after commit, still in setup
+  {
+    Case first = block("first", 6144, kAlgoLogMap, kCrcPoly1);
+    first.it_max = 3;
+    Case next = block("next", 96, kAlgoMaxLog, kCrcPoly2);
+    next.stop = kStopCrc;
+    next.it_max = 6;
+    next.ebn0_db = 1.0;
+    add("abort_first_half", first, next).delay = 40;
+    Case early = block("first", 2048, kAlgoMaxLog, kCrcPoly2);
+    Case after = block("next", 40, kAlgoLogMap, kCrcPoly1);
+    add("abort_setup", early, after).delay = 1;
+  }
+
+  // Halfway through half-iteration 4
+  {
+    Case first = block("first", 120, kAlgoMaxLog, kCrcPoly2);
+    first.it_max = 5;
+    Case next = block("next", 6120, kAlgoLogMap, kCrcPoly1);
+    next.stop = kStopEither;
+    next.it_max = 4;
+    next.ebn0_db = 0.7;
+    AbortCase& a = add("abort_mid_block", first, next);
+    a.point = AbortPoint::kHalfWrites;
+    a.half = 3;
+  }
+
+  // Late in the last half-iteration, just before the block would retire
+  {
+    Case first = block("first", 6144, kAlgoLogMap, kCrcPoly1);
+    first.it_max = 2;
+    Case next = block("next", 64, kAlgoMaxLog, kCrcPoly2);
+    next.it_max = 4;
+    AbortCase& a = add("abort_last_half", first, next);
+    a.point = AbortPoint::kHalfWrites;
+    a.half = 3;
+    a.share_num = 7;
+    a.share_den = 8;
+  }
+
+  // Once the output write has begun the block completes normally
+  {
+    Case first = block("first", 2048, kAlgoLogMap, kCrcPoly1);
+    first.it_max = 2;
+    Case next = block("next", 104, kAlgoMaxLog, kCrcPoly2);
+    next.it_max = 3;
+    AbortCase& a = add("abort_retiring", first, next);
+    a.point = AbortPoint::kOutputRequest;
+    a.aborted = false;
+  }
+
+  // Bit already set when the shadow config is committed
+  {
+    Case first = block("first", 64, kAlgoMaxLog, kCrcPoly2);
+    Case next = block("next", 6144, kAlgoLogMap, kCrcPoly1);
+    next.stop = kStopCrc;
+    next.it_max = 4;
+    next.ebn0_db = 0.9;
+    add("abort_at_commit", first, next).point = AbortPoint::kBeforeCommit;
+  }
+
+  // A fence change waits for the boundary that the abort also stops at
+  {
+    Case first = block("first", 96, kAlgoLogMap, kCrcPoly1);
+    first.it_max = 6;
+    Case next = block("next", 6120, kAlgoMaxLog, kCrcPoly2);
+    next.it_max = 2;
+    AbortCase& a = add("abort_fence", first, next);
+    a.point = AbortPoint::kHalfWrites;
+    a.half = 2;
+    a.fence_mask = half_engines;
+    a.fence_lead = 3;
+  }
+
+  // During the speculative half-iteration while a passing CRC verdict is owed. The
+  // verdict still arrives and must not stop the next block, which needs several iterations.
+  {
+    Case first = block("first", 6144, kAlgoLogMap, kCrcPoly1);
+    first.stop = kStopCrc;
+    first.it_max = 6;
+    first.noiseless = true;
+    Case next = block("next", 112, kAlgoMaxLog, kCrcPoly2);
+    next.stop = kStopCrc;
+    next.it_max = 6;
+    next.ebn0_db = 0.5;
+    AbortCase& a = add("abort_verdict", first, next);
+    a.point = AbortPoint::kHalfWrites;
+    a.half = 1;
+    a.share_num = 1;
+    a.share_den = 1;
+    a.delay = 30;
+    a.running_half = 2;
+    a.stale_verdict = true;
+  }
+  return list;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -799,7 +1260,14 @@ int main(int argc, char** argv) {
     }
     bench.run(c);
   }
+  for (const AbortCase& a : abort_cases()) {
+    if (!wanted.empty() && !wanted.count("all") && !wanted.count("abort") && !wanted.count(a.name)) {
+      continue;
+    }
+    bench.run_abort(a);
+  }
   for (const auto& line : bench.half_lengths) std::printf("timing %s\n", line.c_str());
+  for (const auto& line : bench.abort_gaps) std::printf("abort %s\n", line.c_str());
   std::printf("%d passed, %d failed\n", bench.passed, bench.failed);
   return bench.failed == 0 && bench.passed > 0 ? 0 : 1;
 }
