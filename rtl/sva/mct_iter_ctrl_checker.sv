@@ -105,13 +105,12 @@ module mct_iter_ctrl_checker
       seq_busy |-> (iter_q >= IterW'(1)) && (iter_q <= cfg_q.it_max))
   else $error("iteration count out of range");
 
-
   // Abort bits one cycle late, as the decoder samples them. A block is aborted when its
   // bit is seen at commit, or while it runs and no stop verdict has passed.
   logic [JobSlots-1:0] abort_seen_q;
   logic active_abort;
   logic aborted_q[Depth];
-  logic [PtrW:0] active_index;
+  logic [PtrW-1:0] active_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) abort_seen_q <= '0;
@@ -119,15 +118,15 @@ module mct_iter_ctrl_checker
   end
 
   assign active_abort = block_active && !stop_q && abort_seen_q[cfg_q.slot];
-  assign active_index = commits_q - 1'b1;
+  assign active_index = commits_q[PtrW-1:0] - 1'b1;
 
   always_ff @(posedge clk) begin
     if (dec_ctx_commit) aborted_q[commits_q[PtrW-1:0]] <= abort_seen_q[ctx_dec_cfg.slot];
-    else if (active_abort) aborted_q[active_index[PtrW-1:0]] <= 1'b1;
+    else if (active_abort) aborted_q[active_index] <= 1'b1;
   end
 
   assert property (@(posedge clk) disable iff (!checks_on)
-      (post_push && (post_job.kind == POST_FINAL)) |-> !aborted_q[active_index[PtrW-1:0]])
+      (post_push && (post_job.kind == POST_FINAL)) |-> !aborted_q[active_index])
   else $error("output posted for an aborted block");
 
   assert property (@(posedge clk) disable iff (!checks_on)
