@@ -588,9 +588,12 @@ at the bit of the job it works on and stops that job at its defined point
 bursts it issued finish, drops their data, waits for the B responses of
 HARQ-out writes already issued, and reports the job in order with
 ``aborted`` set in ``rr_result_t``. The decoder treats a committed block
-whose bit is set as skipped, stops an active block at its next
-half-iteration boundary, and reports either in order with ``aborted`` set in
-``dec_result_t``. A block already in the retiring context completes
+whose bit is set as skipped, stops an active block at its next window
+end, and reports either in order with ``aborted`` set in ``dec_result_t``.
+Stopping at a window end is clean for the same reason as an early stop: the
+next block's first half-iteration reads no extrinsic and starts from zero
+boundary values. The decoder registers the abort bits, so it sees them one
+cycle late. A block already in the retiring context completes
 normally. The encoder behaves like rate recovery and reports with
 ``aborted`` set in ``enc_result_t``.
 

@@ -362,8 +362,8 @@ rate recovery                       the next burst boundary; read bursts already
                                     already issued get their B responses before the completion
                                     is written
 shadow slot                         removed at once; the other slot and the active block go on
-active on the array                 the next half-iteration boundary; no output is written, and
-                                    the next ready block is committed as after any block
+active on the array                 the next window end; no output is written, and the next
+                                    ready block is committed as after any block
 retiring (final CRC, output write)  none; the job completes normally with its full output
 encode job                          the next burst boundary of its input read or output write; a
                                     job whose output is completely written completes normally
@@ -431,9 +431,8 @@ Where two requests meet on one resource, the outcome is as follows:
 * Q_CMD.abort or Q_CMD.flush in the same cycle as an acceptance of that
   queue: the accepted job is aborted too. A Q_CMD write with both bits set is
   a flush.
-* A fence and an abort of the job that owns the array meet at the same
-  half-iteration boundary: the block stops there and the fence applies to the
-  next block.
+* A fence change and an abort of the job that owns the array: the block
+  stops at its next window end, and the fence applies from the next block on.
 * HARQ-in reads of a job wait until every HARQ-out write of every earlier
   accepted decode job, in any queue, has its B response. So a job whose
   harq_in is an earlier job's harq_out reads the new values.

@@ -461,6 +461,7 @@ module mct_top
       .ctx_dec_cfg_valid           (ctx_dec_cfg_valid),
       .ctx_dec_cfg                 (ctx_dec_cfg),
       .ctx_dec_pending             (ctx_dec_pending),
+      .ctx_dec_abort               (ctx_dec_abort),
       .dec_ctx_commit              (dec_ctx_commit),
       .dec_ctx_result_valid        (dec_ctx_result_valid),
       .dec_ctx_result              (dec_ctx_result),
