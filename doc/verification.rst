@@ -104,8 +104,9 @@ encode                encode jobs across K, every rv, E from K to repetition pas
 encode_dma            SLVERR and DECERR on the encoder's input read and output write
 encode_loopback       encode output sent through an AWGN channel into decode jobs of
                       the same block, which must pass their CRC with the same bits
-encode_mixed          decode bits per clock and PERF_IDLE_MAX with and without a
-                      queue of encode jobs beside (design review R4)
+encode_mixed          decode bits per clock and PERF_IDLE_MAX at six iterations, with
+                      and without a queue of encode jobs beside (design review R4)
+encode_mixed_fast     the same at three iterations
 encode_abort          abort and flush of a queue of encode jobs at several stages,
                       with other queues running
 encode_cycles         encoder cycles per job for K = 6,144 and E = 18,444 behind the

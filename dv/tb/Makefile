@@ -29,7 +29,7 @@ CI_TESTS := registers reg_tables reg_doorbell reg_ring_move reg_fence \
   decode_k40 decode_sizes decode_rv decode_filler decode_algo decode_stop decode_harq \
   validation validation_qpp queues flush flush_paused dma_errors fetch_error cpl_write_error \
   reset_traffic fence_decode axi_interleave irq throughput reconfig encode \
-  encode_dma encode_loopback encode_mixed encode_abort encode_cycles
+  encode_dma encode_loopback encode_mixed encode_mixed_fast encode_abort encode_cycles
 LONG_TESTS := decode_sizes_long validation_qpp_long queues_long throughput_long reconfig_long \
   encode_sizes_long
 TESTS ?= $(CI_TESTS)

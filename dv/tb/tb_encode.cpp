@@ -301,10 +301,10 @@ void EncodeSupport::wait_output(const EncodeRecord& record) {
   }
 }
 
-void EncodeSupport::wait_queue(unsigned q) {
+void EncodeSupport::wait_queue(unsigned q, size_t left) {
   uint64_t start = cycle_count;
   unsigned seen = env_.queues[q].completed;
-  while (!env_.queues[q].pending.empty()) {
+  while (env_.queues[q].pending.size() > left) {
     env_.wait_cycles(1);
     if (cycle_count % 16 == 0) env_.service();
     if (env_.queues[q].completed != seen) {
@@ -322,7 +322,10 @@ void EncodeSupport::wait_queue(unsigned q) {
 EncodeSupport::PerfSnapshot EncodeSupport::read_perf() {
   PerfSnapshot snapshot;
   snapshot.cycles = env_.read_ok(reg::kPerfCycles);
+  snapshot.busy = env_.read_ok(reg::kPerfBusy);
   snapshot.blocks = env_.read_ok(reg::kPerfBlocks);
+  snapshot.idle_ready = env_.read_ok(reg::kPerfIdleReady);
+  snapshot.idle_not_ready = env_.read_ok(reg::kPerfIdleNotReady);
   snapshot.idle_max = env_.read_ok(kPerfIdleMax);
   return snapshot;
 }
@@ -332,8 +335,8 @@ void EncodeSupport::perf(const Args& args, TestOutcome& outcome) {
   PerfSnapshot now = read_perf();
   if (has(args, "save")) {
     saved_[args.at("save")] = now;
-    std::printf("  perf %s: cycles %u blocks %u idle max %u\n", args.at("save").c_str(), now.cycles, now.blocks,
-                now.idle_max);
+    std::printf("  perf %s: cycles %u busy %u blocks %u idle ready %u not ready %u max %u\n", args.at("save").c_str(),
+                now.cycles, now.busy, now.blocks, now.idle_ready, now.idle_not_ready, now.idle_max);
     return;
   }
   if (!has(args, "compare") || !has(args, "k")) throw TestAbort("enc perf needs save=NAME, or compare=NAME and k=K");
@@ -349,12 +352,13 @@ void EncodeSupport::perf(const Args& args, TestOutcome& outcome) {
   }
   double rate_alone = k * alone.blocks / alone.cycles;
   double rate_now = k * now.blocks / now.cycles;
-  char text[300];
+  char text[400];
   std::snprintf(text, sizeof text,
-                "%s %s: decode alone %.3f bits/clock (%u blocks, idle max %u), with encode traffic %.3f "
-                "bits/clock (%u blocks, idle max %u)",
-                args.at("compare").c_str(), env_.build.name, rate_alone, alone.blocks, alone.idle_max, rate_now,
-                now.blocks, now.idle_max);
+                "%s %s: decode alone %.3f bits/clock (%u blocks, busy %u, idle ready %u, not ready %u, max %u), "
+                "with encode traffic %.3f bits/clock (%u blocks, busy %u, idle ready %u, not ready %u, max %u)",
+                args.at("compare").c_str(), env_.build.name, rate_alone, alone.blocks, alone.busy, alone.idle_ready,
+                alone.idle_not_ready, alone.idle_max, rate_now, now.blocks, now.busy, now.idle_ready,
+                now.idle_not_ready, now.idle_max);
   std::printf("  TARGET %s\n", text);
   outcome.notes.push_back(text);
   if (now.blocks != alone.blocks) checks.fail("enc perf: block counts differ, so the runs are not the same jobs");
@@ -422,7 +426,7 @@ void EncodeSupport::command(const std::vector<std::string>& words, const Args& a
   } else if (action == "cycles") {
     cycles(args, outcome);
   } else if (action == "wait") {
-    wait_queue(static_cast<unsigned>(get(args, "q", 0)));
+    wait_queue(static_cast<unsigned>(get(args, "q", 0)), static_cast<size_t>(get(args, "left", 0)));
   } else if (action == "expect_abort") {
     unsigned first = 0;
     unsigned last = 0;

@@ -54,7 +54,10 @@ class EncodeSupport {
 
   struct PerfSnapshot {
     uint32_t cycles = 0;
+    uint32_t busy = 0;
     uint32_t blocks = 0;
+    uint32_t idle_ready = 0;
+    uint32_t idle_not_ready = 0;
     uint32_t idle_max = 0;
   };
 
@@ -63,7 +66,7 @@ class EncodeSupport {
   EncodeRecord* find_tag(unsigned tag);
   void wait_done(const std::vector<EncodeRecord*>& records);
   void wait_output(const EncodeRecord& record);
-  void wait_queue(unsigned q);
+  void wait_queue(unsigned q, size_t left);
   PerfSnapshot read_perf();
   void perf(const Args& args, TestOutcome& outcome);
   void cycles(const Args& args, TestOutcome& outcome);
