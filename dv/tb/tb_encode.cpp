@@ -171,6 +171,7 @@ void EncodeSupport::after_stop(unsigned q, bool flush) {
   unsigned accepted_after = (head_after + wrap - first) % wrap;
 
   unsigned index = 0;
+  unsigned counts[5] = {};
   for (const PendingJob& job : state.pending) {
     Stop stop = Stop::kOkOrAborted;
     auto found = records_.find(job.serial);
@@ -186,8 +187,13 @@ void EncodeSupport::after_stop(unsigned q, bool flush) {
       stop = flush ? Stop::kFlushedOnly : Stop::kOkOnly;
     }
     if (job.kind == Expect::kModel) stops_[job.serial] = stop;
+    counts[static_cast<int>(stop)]++;
     index++;
   }
+  std::printf("  %s of queue %u: %u jobs may end normally or ABORTED, %u must end normally, %u ABORTED, %u FLUSHED\n",
+              flush ? "flush" : "abort", q, counts[static_cast<int>(Stop::kOkOrAborted)],
+              counts[static_cast<int>(Stop::kOkOnly)], counts[static_cast<int>(Stop::kAbortedOnly)],
+              counts[static_cast<int>(Stop::kFlushedOnly)]);
   for (unsigned tag : abort_tags_) {
     checks.fail("harness: tag " + std::to_string(tag) + " was to be stopped, but it was not accepted before the " +
                 (flush ? "flush" : "abort"));
@@ -288,11 +294,11 @@ void EncodeSupport::wait_done(const std::vector<EncodeRecord*>& records) {
   }
 }
 
-// Until every output byte has its B response, or the job has completed
-void EncodeSupport::wait_output(const EncodeRecord& record) {
+// Until that many output bytes have their B responses, or the job has completed
+void EncodeSupport::wait_output(const EncodeRecord& record, size_t bytes) {
   uint64_t start = cycle_count;
   auto written = [&] {
-    return std::all_of(record.written.begin(), record.written.end(), [](uint8_t byte) { return byte != 0; });
+    return static_cast<size_t>(std::count(record.written.begin(), record.written.end(), 1)) >= bytes;
   };
   while (!record.done && !written()) {
     env_.wait_cycles(1);
@@ -435,7 +441,7 @@ void EncodeSupport::command(const std::vector<std::string>& words, const Args& a
   } else if (action == "wait_output") {
     EncodeRecord* record = find_tag(static_cast<unsigned>(get(args, "tag", 0)));
     if (!record) throw TestAbort("enc wait_output: no encode job with that tag");
-    wait_output(*record);
+    wait_output(*record, static_cast<size_t>(get(args, "bytes", record->written.size())));
   } else if (action == "every_k") {
     every_k(args);
   } else {

@@ -65,7 +65,7 @@ class EncodeSupport {
   void on_completion(unsigned q, const PendingJob& job, const uint32_t record[4]);
   EncodeRecord* find_tag(unsigned tag);
   void wait_done(const std::vector<EncodeRecord*>& records);
-  void wait_output(const EncodeRecord& record);
+  void wait_output(const EncodeRecord& record, size_t bytes);
   void wait_queue(unsigned q, size_t left);
   PerfSnapshot read_perf();
   void perf(const Args& args, TestOutcome& outcome);

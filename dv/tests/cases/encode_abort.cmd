@@ -19,10 +19,20 @@ enc wait_output tag=102
 queue 0 abort
 wait idle
 
+# Abort in the middle of a long job's output
+submit q=0 op=enc k=6144 f1=263 f2=480 e=18444 rv=3 tag=103
+enc wait_output tag=103 bytes=1000
+queue 0 abort
+wait idle
+
 # Abort with jobs at every stage
 submit q=0 count=4 op=enc k=2048 f1=31 f2=64 e=6200 rv=2
 submit q=2 count=2 op=enc k=1024 f1=31 f2=64 e=3200 rv=3
 wait 400
+queue 0 abort
+wait idle
+submit q=0 count=4 op=enc k=2048 f1=31 f2=64 e=6200 rv=1
+wait 1500
 queue 0 abort
 wait idle
 
