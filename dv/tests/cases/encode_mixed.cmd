@@ -6,6 +6,7 @@ queue 1 setup sq=4 cq=4
 queue 0 pause
 queue 1 pause
 submit q=1 count=8 k=6144 f1=263 f2=480 e=18444 it_max=6 stop=none seed=300
+memory seed=7
 queue 0 resume
 queue 1 resume
 enc wait q=1 left=7
@@ -18,6 +19,7 @@ queue 0 pause
 queue 1 pause
 submit q=0 count=24 op=enc k=6144 f1=263 f2=480 e=18444 rv=1 seed=400
 submit q=1 count=8 k=6144 f1=263 f2=480 e=18444 it_max=6 stop=none seed=300
+memory seed=7
 queue 0 resume
 queue 1 resume
 enc wait q=1 left=7
