@@ -77,6 +77,7 @@ Expected expect_job(const DescriptorWords& words, const std::vector<uint8_t>& in
   Expected expected;
   expected.tag = job.tag;
   expected.k = job.k;
+  expected.encode = job.op == kOpEncode;
   expected.reason = validate_descriptor(words);
   if (expected.reason != kReasonNone) {
     expected.status = kStatusInvalid;
@@ -117,6 +118,7 @@ Expected expect_job(const DescriptorWords& words, const std::vector<uint8_t>& in
   expected.iterations = expected.decoder.iterations;
   expected.crc_checked = expected.decoder.crc_checked;
   expected.crc_pass = expected.decoder.crc_pass;
+  expected.early_stop = expected.iterations < job.it_max;
   expected.out = expected.decoder.bytes;
   return expected;
 }
@@ -127,7 +129,9 @@ std::array<uint32_t, 4> pack_completion(const Expected& expected, unsigned sq_in
   words[1] = (sq_index & 0xFFFF) | (expected.iterations & 0xF) << 16 |
              static_cast<uint32_t>(expected.crc_pass) << 20 |
              static_cast<uint32_t>(expected.crc_checked) << 21 |
-             static_cast<uint32_t>(expected.harq_partial) << 22;
+             static_cast<uint32_t>(expected.harq_partial) << 22 |
+             static_cast<uint32_t>(expected.early_stop) << 23 |
+             static_cast<uint32_t>(expected.encode) << 24;
   words[2] = expected.k & 0x1FFF;
   return words;
 }

@@ -292,6 +292,8 @@ struct Expected {
   bool crc_pass = false;
   bool crc_checked = false;
   bool harq_partial = false;
+  bool early_stop = false;  // decode job stopped before it_max
+  bool encode = false;      // op field is encode, also for INVALID records
   unsigned k = 0;
   std::vector<uint8_t> out;       // decoded bytes, or packed rate-matched bits
   bool writes_harq_out = false;

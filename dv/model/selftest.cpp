@@ -594,6 +594,10 @@ void test_descriptor() {
   const std::array<uint32_t, 4> cpl = pack_completion(expected, 0x1003);
   check(cpl[0] == 0xBEEF0000u && cpl[1] == (0x1003u | 5u << 16 | 3u << 20) && cpl[2] == 6144,
         "completion record layout");
+  expected.early_stop = true;
+  expected.encode = true;
+  check(pack_completion(expected, 0)[1] == (5u << 16 | 3u << 20 | 3u << 23),
+        "early_stop and encode bits");
 }
 
 void test_job_level() {
@@ -634,6 +638,13 @@ void test_job_level() {
   bad.f1 = 2;
   const Expected invalid = expect_job(pack_descriptor(bad), images.in, images.harq_in, tables, 16);
   check(invalid.status == kStatusInvalid && invalid.reason == kReasonF1Even, "invalid job");
+  check(expected.early_stop == (expected.iterations < job.it_max) && !expected.encode,
+        "early_stop follows the iteration count of a decode job");
+  Job bad_encode = encode;
+  bad_encode.k = 44;
+  const Expected refused = expect_job(pack_descriptor(bad_encode), enc.in, {}, tables, 16);
+  check(refused.status == kStatusInvalid && refused.encode && !refused.early_stop,
+        "an INVALID encode descriptor keeps the encode bit");
 }
 
 }  // namespace
