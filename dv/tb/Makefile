@@ -15,7 +15,7 @@ else
   $(error BUILD must be large or small)
 endif
 
-TB_SOURCES := tb_main.cpp tb_env.cpp tb_commands.cpp axi_memory.cpp
+TB_SOURCES := tb_main.cpp tb_env.cpp tb_commands.cpp tb_stress.cpp axi_memory.cpp
 MODEL_SOURCES := $(shell sed -n "s/^LIB_SOURCES := //p" $(MODEL)/Makefile)
 SVA_LIST := $(if $(wildcard $(ROOT)/rtl/mct_sva.f),-f rtl/mct_sva.f)
 
@@ -28,8 +28,11 @@ RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 CI_TESTS := registers reg_tables reg_doorbell reg_ring_move reg_fence \
   decode_k40 decode_sizes decode_rv decode_filler decode_algo decode_stop decode_harq \
   validation validation_qpp queues flush flush_paused dma_errors fetch_error cpl_write_error \
-  reset_traffic fence_decode axi_interleave irq throughput reconfig encode
-LONG_TESTS := decode_sizes_long validation_qpp_long queues_long throughput_long reconfig_long
+  reset_traffic fence_decode axi_interleave irq throughput reconfig encode \
+  abort_stages abort_harq_partial queue_retire flush_one_slot flush_writes ring_move_busy ring_move_flush \
+  decode_harq_m128 qstat stress_1 stress_2 stress_3
+LONG_TESTS := decode_sizes_long validation_qpp_long queues_long throughput_long reconfig_long \
+  stress_long_4 stress_long_5 stress_long_6 stress_long_7
 TESTS ?= $(CI_TESTS)
 
 SIM := $(BUILD_DIR)/Vmct_top

@@ -43,6 +43,7 @@ const NamedRegister kRegisters[] = {
     {"PERF_BLOCKS", reg::kPerfBlocks, false},
     {"PERF_IDLE_READY", reg::kPerfIdleReady, false},
     {"PERF_IDLE_NOT_READY", reg::kPerfIdleNotReady, false},
+    {"PERF_IDLE_MAX", reg::kPerfIdleMax, false},
     {"Q_CTRL", reg::kQCtrl, true},
     {"Q_CMD", reg::kQCmd, true},
     {"Q_STATUS", reg::kQStatus, true},
@@ -59,6 +60,19 @@ const NamedRegister kRegisters[] = {
     {"IRQ_COALESCE", reg::kIrqCoalesce, true},
     {"STAT_DONE", reg::kStatDone, true},
     {"STAT_ERROR", reg::kStatError, true},
+    // Per-queue statistics, 0x300 above the queue registers
+    {"QSTAT_CTRL", 0x300, true},
+    {"QSTAT_OK", 0x304, true},
+    {"QSTAT_CRC_FAIL", 0x308, true},
+    {"QSTAT_INVALID", 0x30C, true},
+    {"QSTAT_FETCH_ERROR", 0x310, true},
+    {"QSTAT_DMA_ERROR", 0x314, true},
+    {"QSTAT_ABORTED", 0x318, true},
+    {"QSTAT_FLUSHED", 0x31C, true},
+    {"QSTAT_BITS_LO", 0x320, true},
+    {"QSTAT_BITS_HI", 0x324, true},
+    {"QSTAT_ITERATIONS", 0x328, true},
+    {"QSTAT_EARLY_STOP", 0x32C, true},
 };
 
 uint64_t number(const std::string& text) {
@@ -194,6 +208,20 @@ void CommandRunner::run_line(const std::string& raw, TestOutcome& outcome) {
   } else if (command == "wait") {
     if (words.size() > 1 && words[1] == "idle") {
       env_.wait_idle(get(args, "limit", 20000000));
+    } else if (has(args, "harq_out_bytes") || has(args, "out_bytes")) {
+      // Bytes of the last submitted job's buffer that have their B response, or bus beats with beats=1
+      int watch = has(args, "harq_out_bytes") ? 0 : 1;
+      uint64_t target = get(args, watch ? "out_bytes" : "harq_out_bytes", 0);
+      if (get(args, "beats", 0)) target *= kBusBytes;
+      uint64_t start = cycle_count;
+      while (env_.watch_bytes[watch] < target) {
+        env_.tick();
+        if (cycle_count % 16 == 0) env_.service();
+        if (cycle_count - start > env_.watchdog_limit) {
+          throw TestAbort(std::string(watch ? "output" : "HARQ-out") + " writes never reached " +
+                          std::to_string(target) + " bytes");
+        }
+      }
     } else if (has(args, "completions")) {
       uint64_t target = get(args, "completions", 0);
       uint64_t last_change = cycle_count;
@@ -221,6 +249,23 @@ void CommandRunner::run_line(const std::string& raw, TestOutcome& outcome) {
     random_qpp(args);
   } else if (command == "share") {
     check_share(args);
+  } else if (command == "grant_order") {
+    check_grant_order(args);
+  } else if (command == "qstat") {
+    bool clear = words.size() > 1 && words[1] == "clear";
+    for (unsigned q = 0; q < env_.build.num_queues; q++) {
+      if (has(args, "q") && q != get(args, "q", 0)) continue;
+      env_.check_qstat(q, clear);
+    }
+  } else if (command == "check_pending") {
+    unsigned q = static_cast<unsigned>(get(args, "q", 0));
+    size_t pending = env_.queues[q].pending.size();
+    if (pending != get(args, "value", 0)) {
+      checks.fail("queue " + std::to_string(q) + " has " + std::to_string(pending) + " descriptors outstanding, expected " +
+                  args.at("value"));
+    }
+  } else if (command == "stress") {
+    stress(args, outcome);
   } else if (command == "irq") {
     bool level = env_.irq();
     if (words.size() > 1 && level != (number(words[1]) != 0)) {
@@ -326,8 +371,10 @@ void CommandRunner::submit(const std::vector<std::string>& words, const Args& ar
       pending.kind = Expect::kFlushed;
     } else if (expect == "fetch_error") {
       pending.kind = Expect::kFetchError;
-    } else if (expect == "any") {
-      pending.kind = Expect::kAny;
+    } else if (expect == "aborted") {
+      pending.kind = Expect::kAborted;
+    } else if (expect == "retire") {
+      pending.must_finish = true;
     } else if (expect == "lost") {
       pending.kind = Expect::kLost;
     } else if (expect.rfind("invalid:", 0) == 0) {
@@ -340,6 +387,8 @@ void CommandRunner::submit(const std::vector<std::string>& words, const Args& ar
       throw TestAbort("unknown expect=" + expect);
     }
 
+    if (has(args, "partial")) pending.expect_partial = get(args, "partial", 0) != 0;
+
     // Images and expected results from the model
     mct::JobImages images;
     bool chained = false;
@@ -351,6 +400,10 @@ void CommandRunner::submit(const std::vector<std::string>& words, const Args& ar
       options.ebn0_db = has(args, "snr") ? std::stod(args.at("snr")) : kDefaultEbN0;
       options.random_harq_in = !(has(args, "harq_src") && args.at("harq_src") == "tx");
       images = mct::make_job_images(job, env_.live_tables, options);
+
+      // Every n-th HARQ input byte at -128, which the block reads as -127
+      unsigned stride = static_cast<unsigned>(get(args, "harq_m128", 0));
+      for (size_t i = 0; stride && i < images.harq_in.size(); i += stride) images.harq_in[i] = 0x80;
       if (decode && job.harq == mct::kHarqCombine) {
         auto found = env_.harq_images.find(job.harq_in_addr);
         if (found != env_.harq_images.end()) {
@@ -362,6 +415,8 @@ void CommandRunner::submit(const std::vector<std::string>& words, const Args& ar
     pending.expected = mct::expect_job(descriptor, images.in, images.harq_in, env_.live_tables,
                                        env_.build.num_siso);
     if (pending.reason == 0 && pending.kind == Expect::kModel && pending.expected.writes_harq_out) {
+      auto earlier = env_.harq_images.find(job.harq_out_addr);
+      if (earlier != env_.harq_images.end()) pending.harq_old = earlier->second;
       env_.harq_images[job.harq_out_addr] = pending.expected.harq_out;
     }
     if (job.harq_out_addr) last_harq_out_ = job.harq_out_addr;
@@ -402,6 +457,14 @@ void CommandRunner::submit(const std::vector<std::string>& words, const Args& ar
     injections_.clear();
 
     queue_jobs_[q]++;
+    if (pending.expected.writes_harq_out) {
+      env_.watch_low[0] = job.harq_out_addr;
+      env_.watch_high[0] = job.harq_out_addr + pending.expected.harq_out.size();
+      env_.watch_bytes[0] = 0;
+    }
+    env_.watch_low[1] = job.out_addr;
+    env_.watch_high[1] = job.out_addr + out_bytes;
+    env_.watch_bytes[1] = 0;
     env_.submit(pending, images, chained);
   }
 }
@@ -414,10 +477,19 @@ void CommandRunner::queue_command(const std::vector<std::string>& words, const A
   if (q >= env_.build.num_queues) throw TestAbort("queue " + words[1] + " is not in this build");
   bool expect_error = std::find(words.begin(), words.end(), "err") != words.end();
   uint32_t control_address = reg::queue(q, reg::kQCtrl);
+  QueueState& state = env_.queues[q];
   auto modify = [&](uint32_t clear, uint32_t set) {
-    uint32_t control = env_.read_ok(control_address);
-    ApbResult result = env_.apb_write(control_address, (control & ~clear) | set);
+    uint32_t control = (env_.read_ok(control_address) & ~clear) | set;
+    ApbResult result = env_.apb_write(control_address, control);
     if (result.error != expect_error) checks.fail("Q_CTRL write to queue " + words[1] + " PSLVERR " + std::to_string(result.error));
+    if (result.error) return;
+    bool pause = (control >> 1) & 1;
+    state.enabled = control & 1;
+    if (state.flushing) {
+      state.resume_pending = !pause;
+    } else {
+      state.paused = pause;
+    }
   };
   std::string action = words.size() > 2 ? words[2] : "";
   if (has(args, "weight")) {
@@ -431,13 +503,14 @@ void CommandRunner::queue_command(const std::vector<std::string>& words, const A
   } else if (action == "disable") {
     modify(1, 0);
   } else if (action == "flush" || action == "abort") {
-    if (action == "flush") {
-      env_.mark_flush(q);
-    } else {
-      env_.mark_abort(q);
-    }
-    ApbResult result = env_.apb_write(reg::queue(q, reg::kQCmd), action == "flush" ? 1 : 2);
+    bool flush = action == "flush";
+    uint32_t head_before = env_.read_ok(reg::queue(q, reg::kSqHead));
+    ApbResult result = env_.apb_write(reg::queue(q, reg::kQCmd), flush ? 1 : 2);
     if (result.error != expect_error) checks.fail("Q_CMD " + action + " PSLVERR " + std::to_string(result.error));
+    uint32_t head_after = flush ? head_before : env_.read_ok(reg::queue(q, reg::kSqHead));
+    if (!result.error) env_.mark_stopped(q, flush, head_before, head_after);
+  } else if (action == "hold" || action == "release") {
+    state.hold_cq = action == "hold";
   } else if (action == "setup") {
     env_.setup_queue(q, static_cast<unsigned>(get(args, "sq", 5)), static_cast<unsigned>(get(args, "cq", 5)),
                      get(args, "enable", 1) != 0);
@@ -584,12 +657,13 @@ void CommandRunner::perf(const std::vector<std::string>& words, const Args& args
   uint32_t blocks = env_.read_ok(reg::kPerfBlocks);
   uint32_t idle_ready = env_.read_ok(reg::kPerfIdleReady);
   uint32_t idle_not_ready = env_.read_ok(reg::kPerfIdleNotReady);
+  uint32_t idle_max = env_.read_ok(reg::kPerfIdleMax);
   std::string name = has(args, "name") ? args.at("name") : "perf";
   double k = static_cast<double>(get(args, "k", 0));
   char text[400];
   std::snprintf(text, sizeof text,
-                "%s %s: cycles %u busy %u blocks %u idle_ready %u idle_not_ready %u", name.c_str(),
-                env_.build.name, cycles, busy, blocks, idle_ready, idle_not_ready);
+                "%s %s: cycles %u busy %u blocks %u idle_ready %u idle_not_ready %u idle_max %u", name.c_str(),
+                env_.build.name, cycles, busy, blocks, idle_ready, idle_not_ready, idle_max);
   std::string note = text;
   if (blocks == 0 || cycles == 0) checks.fail(name + ": PERF counters show no decoded block");
   if (has(args, "target") && cycles) {
@@ -608,6 +682,15 @@ void CommandRunner::perf(const std::vector<std::string>& words, const Args& args
                   per_boundary, target, per_boundary <= target ? "met" : "MISSED", not_ready);
     note += text;
   }
+  if (has(args, "idle_max")) {
+    double limit = per_build(args.at("idle_max"), env_.build.name);
+    std::snprintf(text, sizeof text, ", largest idle-ready gap %u cycles (limit %.0f)", idle_max, limit);
+    note += text;
+    if (idle_max > limit) {
+      checks.fail(name + ": PERF_IDLE_MAX " + std::to_string(idle_max) + " above " + args.at("idle_max"));
+    }
+  }
+  if (idle_max > idle_ready) checks.fail(name + ": PERF_IDLE_MAX above PERF_IDLE_READY");
   if (busy > cycles) checks.fail(name + ": PERF_BUSY above PERF_CYCLES");
   std::printf("  TARGET %s\n", note.c_str());
   outcome.notes.push_back(note);
@@ -680,6 +763,51 @@ void CommandRunner::check_share(const Args& args) {
     if (std::fabs(share - expected) > tolerance) checks.fail("queue shares off:" + summary);
   }
   std::printf("  share over %u completions:%s\n", total, summary.c_str());
+}
+
+// Acceptance order under weighted round-robin while every listed queue is eligible. Decode jobs
+// complete in acceptance order, so the record order is the grant order. The first grants, while the
+// job table fills faster than heads are fetched, may skip a turn and are passed over (skip=N).
+void CommandRunner::check_grant_order(const Args& args) {
+  std::vector<unsigned> list;
+  std::vector<unsigned> weights;
+  std::stringstream queues(args.at("queues"));
+  std::stringstream weight_text(args.at("weights"));
+  std::string item;
+  while (std::getline(queues, item, ',')) list.push_back(static_cast<unsigned>(number(item)));
+  while (std::getline(weight_text, item, ',')) weights.push_back(static_cast<unsigned>(number(item)));
+  if (list.size() != weights.size()) throw TestAbort("grant_order needs one weight per queue");
+  std::vector<unsigned> pattern;
+  for (size_t i = 0; i < list.size(); i++) pattern.insert(pattern.end(), weights[i], list[i]);
+
+  // Grants up to the one that takes some queue's last descriptor
+  std::vector<unsigned> order;
+  std::map<unsigned, unsigned> seen;
+  for (unsigned q : env_.completion_order) {
+    if (std::find(list.begin(), list.end(), q) == list.end()) continue;
+    order.push_back(q);
+    if (++seen[q] == queue_jobs_[q]) break;
+  }
+  size_t skip = static_cast<size_t>(get(args, "skip", 16));
+  size_t minimum = static_cast<size_t>(get(args, "min", 3 * pattern.size()));
+  size_t best = 0;
+  for (size_t start = 0; start <= skip && start < order.size(); start++) {
+    for (size_t phase = 0; phase < pattern.size(); phase++) {
+      size_t length = 0;
+      while (start + length < order.size() && order[start + length] == pattern[(phase + length) % pattern.size()]) {
+        length++;
+      }
+      if (start + length == order.size() && order.size() - start >= minimum) {
+        std::printf("  grant order follows the weights over %zu grants after %zu\n", length, start);
+        return;
+      }
+      best = std::max(best, length);
+    }
+  }
+  std::string text;
+  for (size_t i = 0; i < std::min<size_t>(order.size(), 60); i++) text += std::to_string(order[i]);
+  checks.fail("grant order breaks the weighted round-robin rule (longest run " + std::to_string(best) + " of " +
+              std::to_string(order.size()) + "): " + text);
 }
 
 // reset [cycles=N] [first_read=REG value=V]

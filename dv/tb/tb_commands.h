@@ -38,6 +38,8 @@ class CommandRunner {
   void perf(const std::vector<std::string>& words, const Args& args, TestOutcome& outcome);
   void random_qpp(const Args& args);
   void check_share(const Args& args);
+  void check_grant_order(const Args& args);
+  void stress(const Args& args, TestOutcome& outcome);
   void reset(const Args& args);
   uint32_t register_address(const std::string& name);
 

@@ -36,7 +36,11 @@ constexpr unsigned kCplBytes = 16;
 constexpr unsigned kDescBytes = 64;
 constexpr unsigned kApbWaitLimit = 16;
 constexpr uint8_t kFillPattern = 0xA5;
+constexpr uint8_t kHarqFillPattern = 0x5A;
 constexpr uint64_t kAssertionLimit = 20;
+constexpr uint64_t kSnapshotWindow = 16;
+constexpr size_t kStatsHistory = 64;
+constexpr unsigned kMaxKw = 18528;
 
 uint64_t round_up(uint64_t value, uint64_t align) { return (value + align - 1) / align * align; }
 
@@ -236,7 +240,12 @@ uint64_t Env::allocate(uint64_t bytes, uint64_t align) {
 
 void Env::setup_queue(unsigned q, unsigned sq_log2, unsigned cq_log2, bool enable) {
   QueueState& state = queues[q];
+  QueueState kept = state;
   state = QueueState{};
+  state.stats = kept.stats;
+  state.stats_history = kept.stats_history;
+  state.paused = kept.paused;
+  state.enabled = kept.enabled;
   state.sq_log2 = sq_log2;
   state.cq_log2 = cq_log2;
   state.sq_base = allocate(static_cast<uint64_t>(kDescBytes) << sq_log2, 4096);
@@ -247,23 +256,34 @@ void Env::setup_queue(unsigned q, unsigned sq_log2, unsigned cq_log2, bool enabl
   memory.add_region(state.cq_base, static_cast<uint64_t>(kCplBytes) << cq_log2, -1, true,
                     "cq" + std::to_string(q));
 
-  // The block keeps its ring indices across a ring move, so we continue from SQ_HEAD
-  uint32_t head = read_ok(reg::queue(q, reg::kSqHead));
-  uint32_t cq_head = read_ok(reg::queue(q, reg::kCqTail));
+  // Moving or resizing a ring restarts its indices at 0
   write_ok(reg::queue(q, reg::kSqBaseLo), static_cast<uint32_t>(state.sq_base));
   write_ok(reg::queue(q, reg::kSqBaseHi), static_cast<uint32_t>(state.sq_base >> 32));
   write_ok(reg::queue(q, reg::kSqSize), sq_log2);
   write_ok(reg::queue(q, reg::kCqBaseLo), static_cast<uint32_t>(state.cq_base));
   write_ok(reg::queue(q, reg::kCqBaseHi), static_cast<uint32_t>(state.cq_base >> 32));
   write_ok(reg::queue(q, reg::kCqSize), cq_log2);
-  state.sq_tail = head % (2u << sq_log2);
-  state.sq_tail_base = state.sq_tail;
-  state.cq_written = cq_head % (2u << cq_log2);
-  state.cq_released = state.cq_written;
+  const uint32_t indices[] = {reg::kSqHead, reg::kSqTail, reg::kCqTail, reg::kCqHead};
+  const char* names[] = {"SQ_HEAD", "SQ_TAIL", "CQ_TAIL", "CQ_HEAD"};
+  for (int i = 0; i < 4; i++) {
+    uint32_t value = read_ok(reg::queue(q, indices[i]));
+    if (value != 0) {
+      checks.fail("queue " + std::to_string(q) + " " + names[i] + " reads " + std::to_string(value) +
+                  " after its ring was moved");
+    }
+  }
   if (enable) {
     uint32_t control = read_ok(reg::queue(q, reg::kQCtrl));
     write_ok(reg::queue(q, reg::kQCtrl), control | 1);
+    state.enabled = true;
   }
+}
+
+bool Env::ring_has_room(unsigned q) const {
+  const QueueState& state = queues[q];
+  if (!state.configured) return true;
+  unsigned wrap = 2 * state.sq_entries();
+  return (state.sq_tail + wrap - state.first_index()) % wrap < state.sq_entries();
 }
 
 void Env::submit(PendingJob job, const mct::JobImages& images, bool chained_harq) {
@@ -281,6 +301,11 @@ void Env::submit(PendingJob job, const mct::JobImages& images, bool chained_harq
     if (waited > watchdog_limit) throw TestAbort("submission ring of queue " + std::to_string(q) + " never drained");
   }
 
+  // A doorbell during a flush is flushed too. With fewer than two records still to come the flush may
+  // end before the doorbell lands, so we let it end and ring afterwards.
+  if (state.flushing && state.pending.size() < 2) settle_flush(q, true);
+  if (state.flushing) job.stopped = Stopped::kFlushed;
+
   // Memory images
   const mct::Job& fields = job.job;
   bool valid = job.reason == 0 && job.kind != Expect::kFetchError;
@@ -295,6 +320,15 @@ void Env::submit(PendingJob job, const mct::JobImages& images, bool chained_harq
     }
     if (decode && (fields.harq == mct::kHarqStore || fields.harq == mct::kHarqCombine)) {
       memory.add_region(fields.harq_out_addr, job.expected.harq_out.size(), -1, true, "harq_out");
+      size_t kw = job.expected.harq_out.size();
+      if (!job.harq_old.empty()) {
+        // an earlier job of the chain leaves its image here
+      } else if (fields.harq == mct::kHarqCombine && fields.harq_out_addr == fields.harq_in_addr) {
+        job.harq_old = memory.peek(fields.harq_out_addr, kw);
+      } else {
+        job.harq_old.assign(kw, kHarqFillPattern);
+        memory.poke(fields.harq_out_addr, job.harq_old.data(), kw);
+      }
     }
     uint64_t out_bytes = decode ? fields.k / 8 : (fields.e + 7) / 8;
     std::vector<uint8_t> fill(out_bytes, kFillPattern);
@@ -325,7 +359,7 @@ void Env::service() {
   in_service_ = true;
   for (unsigned q = 0; q < build.num_queues; q++) {
     QueueState& state = queues[q];
-    if (!state.configured || state.cq_released == state.cq_written) continue;
+    if (!state.configured || state.hold_cq || state.cq_released == state.cq_written) continue;
 
     // Release only what CQ_TAIL shows, and CQ_TAIL must not run ahead of the records in memory
     unsigned wrap = 2 * state.cq_entries();
@@ -384,20 +418,97 @@ void Env::wait_idle(uint64_t limit) {
   service();
 }
 
-void Env::mark_flush(unsigned q) {
-  for (auto& job : queues[q].pending) {
-    job.may_abort = true;
-    job.may_flush = true;
+// Classify the outstanding descriptors of a queue when an abort or flush is written. head_before and
+// head_after are SQ_HEAD read just before and just after the command.
+void Env::mark_stopped(unsigned q, bool flush, unsigned head_before, unsigned head_after) {
+  QueueState& state = queues[q];
+  if (state.flushing) settle_flush(q, false);
+  if (state.flushing) return;
+  unsigned wrap = 2 * state.sq_entries();
+  auto offset = [&](unsigned head) {
+    unsigned n = (head + wrap - state.first_index()) % wrap;
+    return n > state.pending.size() ? 0u : n;
+  };
+  unsigned before = offset(head_before);
+  unsigned after = std::max(before, offset(head_after));
+  bool frozen = state.paused || !state.enabled;
+  if (frozen || flush) after = before;
+
+  unsigned position = 0;
+  for (auto& job : state.pending) {
+    bool newly = false;
+    if (position < before) {
+      if (job.stopped == Stopped::kNo || job.stopped == Stopped::kRace) {
+        job.stopped = Stopped::kAccepted;
+        job.abort_cycle = cycle_count;
+        newly = true;
+      }
+    } else if (position < after) {
+      if (job.stopped == Stopped::kNo) job.stopped = Stopped::kRace;
+      newly = true;
+    } else if (flush) {
+      // At most one acceptance fits between the SQ_HEAD read and the command
+      job.stopped = position == before && !frozen ? Stopped::kFlushRace : Stopped::kFlushed;
+      newly = true;
+    }
+    if (newly && job.expected.writes_harq_out) {
+      auto found = harq_images.find(job.job.harq_out_addr);
+      if (found != harq_images.end() && found->second == job.expected.harq_out) harq_images.erase(found);
+    }
+    position++;
+  }
+  if (flush) {
+    state.flushing = true;
+    state.paused = true;
+    state.resume_pending = false;
   }
 }
 
-void Env::mark_abort(unsigned q) {
-  for (auto& job : queues[q].pending) job.may_abort = true;
+// Once every record of a flush is in, flush busy must clear; the queue stays paused unless a resume waits
+void Env::settle_flush(unsigned q, bool wait) {
+  QueueState& state = queues[q];
+  if (!state.flushing) return;
+  uint64_t start = cycle_count;
+  while (!state.pending.empty()) {
+    if (!wait) return;
+    wait_cycles(16);
+    if (cycle_count - start > watchdog_limit) throw TestAbort("flush of queue " + std::to_string(q) + " never ended");
+  }
+  while (read_ok(reg::queue(q, reg::kQStatus)) & 0x2) {
+    wait_cycles(8);
+    if (cycle_count - start > watchdog_limit) {
+      throw TestAbort("queue " + std::to_string(q) + " flush busy stays set after its last record");
+    }
+  }
+  state.flushing = false;
+  state.paused = !state.resume_pending;
+  state.resume_pending = false;
+}
+
+// How long after an abort a job may still complete normally. A job in its retiring context runs one
+// CRC pass over K decisions, writes K/8 output bytes and then its record. We allow the CRC pass eight
+// decisions a cycle, four cycles a beat for the output and the record, the worst memory latency (twice
+// the mean) for the address and the response of each, and one HARQ-out buffer of another job ahead of
+// them on the write channel.
+uint64_t Env::retire_bound(const PendingJob& job) const {
+  uint64_t out_beats = (job.job.k / 8 + kBusBytes - 1) / kBusBytes;
+  uint64_t harq_beats = (kMaxKw + kBusBytes - 1) / kBusBytes;
+  uint64_t latency = 2 * static_cast<uint64_t>(memory.latency_mean);
+  return job.job.k / 8 + 4 * (out_beats + 1) + 4 * latency + 2 * harq_beats + 64;
 }
 
 // Completion writes, seen when their B response commits them
 
 void Env::on_write_commit(uint64_t address, const std::vector<uint64_t>& strobes, int resp) {
+  for (int watch = 0; watch < 2; watch++) {
+    if (watch_high[watch] <= watch_low[watch]) continue;
+    for (size_t beat = 0; beat < strobes.size(); beat++) {
+      for (int byte = 0; byte < kBusBytes; byte++) {
+        uint64_t at = address + beat * kBusBytes + byte;
+        if (((strobes[beat] >> byte) & 1) && at >= watch_low[watch] && at < watch_high[watch]) watch_bytes[watch]++;
+      }
+    }
+  }
   for (unsigned q = 0; q < build.num_queues; q++) {
     QueueState& state = queues[q];
     if (!state.configured) continue;
@@ -444,6 +555,9 @@ void Env::check_completion(unsigned q, const uint32_t record[4]) {
   QueueState& state = queues[q];
   completions_total_++;
   completion_order.push_back(q);
+  stat_done[q]++;
+  if ((record[0] & 0xFF) != mct::kStatusOk) stat_error[q]++;
+  count_record(q, record);
   if (state.pending.empty()) {
     checks.fail("queue " + std::to_string(q) + " wrote a completion with no descriptor outstanding");
     return;
@@ -453,33 +567,139 @@ void Env::check_completion(unsigned q, const uint32_t record[4]) {
   state.completed++;
 
   unsigned status = record[0] & 0xFF;
+  unsigned sq_index = record[1] & 0xFFFF;
+  std::string who = "queue " + std::to_string(q) + " slot " + std::to_string(job.slot) + " tag " +
+                    std::to_string(job.job.tag) + ": ";
+  auto fail = [&](const std::string& message) { checks.fail(who + message); };
+  if (sq_index != job.slot) {
+    fail("completion carries sq_index " + std::to_string(sq_index) + ", so it is out of order");
+  }
+
+  // What the abort and flush rules allow for this descriptor
+  bool may_flush = job.kind == Expect::kFlushed || job.stopped == Stopped::kFlushed ||
+                   job.stopped == Stopped::kFlushRace;
+  bool may_abort = job.kind == Expect::kAborted || (!job.must_finish && (job.stopped == Stopped::kAccepted ||
+                                                                         job.stopped == Stopped::kRace ||
+                                                                         job.stopped == Stopped::kFlushRace));
+  bool may_finish = job.kind != Expect::kFlushed && job.kind != Expect::kAborted &&
+                    (job.stopped == Stopped::kNo || job.stopped == Stopped::kRace ||
+                     job.stopped == Stopped::kAccepted);
+
+  if (status == mct::kStatusFlushed && may_flush) {
+    const uint32_t expected[4] = {mct::kStatusFlushed, job.slot, 0, 0};
+    for (unsigned word = 0; word < 4; word++) {
+      if (record[word] != expected[word]) {
+        char text[120];
+        std::snprintf(text, sizeof text, "FLUSHED record word %u is %08x, expected %08x", word, record[word],
+                      expected[word]);
+        fail(text);
+        break;
+      }
+    }
+    return;
+  }
+  if (status == mct::kStatusAborted && may_abort) {
+    check_aborted(job, record);
+    return;
+  }
+  if (!may_finish) {
+    std::string allowed = may_flush && may_abort ? "FLUSHED or ABORTED" : may_flush ? "FLUSHED" : "ABORTED";
+    fail("expected " + allowed + ", got " + status_name(status));
+    return;
+  }
+
+  // A job accepted before an abort completes normally only from its retiring context, and an INVALID,
+  // FETCH_ERROR or DMA_ERROR result needs no stopping
+  if (job.stopped == Stopped::kAccepted && job.kind == Expect::kModel && job.reason == 0) {
+    uint64_t late = cycle_count - job.abort_cycle;
+    if (late > retire_bound(job)) {
+      fail("completed " + status_name(status) + " " + std::to_string(late) +
+           " cycles after the abort, beyond the retiring allowance of " + std::to_string(retire_bound(job)) +
+           " cycles, so it was not retiring and should be ABORTED");
+      return;
+    }
+  }
+  check_normal(q, job, record);
+}
+
+void Env::check_aborted(const PendingJob& job, const uint32_t record[4]) {
+  std::string who = "queue " + std::to_string(job.queue) + " slot " + std::to_string(job.slot) + " tag " +
+                    std::to_string(job.job.tag) + ": ";
+  auto fail = [&](const std::string& message) { checks.fail(who + message); };
+  bool partial = (record[1] >> 22) & 1;
+  bool encode = (job.words[0] & 0xF) == mct::kOpEncode;
+  uint32_t expected[4] = {mct::kStatusAborted | (job.words[0] & 0xFFFF0000u),
+                          job.slot | static_cast<uint32_t>(partial) << 22 | static_cast<uint32_t>(encode) << 24,
+                          job.words[1] & 0x1FFF, 0};
+  // The descriptor of a fetch error was never seen, so its tag and K may read 0
+  if (job.kind == Expect::kFetchError && record[0] == mct::kStatusAborted && record[2] == 0) {
+    expected[0] = record[0];
+    expected[2] = 0;
+  }
+  for (unsigned word = 0; word < 4; word++) {
+    if (record[word] != expected[word]) {
+      char text[120];
+      std::snprintf(text, sizeof text, "ABORTED record word %u is %08x, expected %08x", word, record[word],
+                    expected[word]);
+      fail(text);
+      return;
+    }
+  }
+  if (job.expect_partial >= 0 && partial != (job.expect_partial != 0)) {
+    fail(std::string("ABORTED with harq_partial ") + (partial ? "set" : "clear") + ", expected " +
+         (job.expect_partial ? "set" : "clear"));
+  }
+  bool moved_data = job.reason == 0 && job.kind == Expect::kModel && job.job.op == mct::kOpDecode;
+  if (!moved_data) return;
+
+  // No output is written unless the job retires
+  std::vector<uint8_t> out = memory.peek(job.job.out_addr, job.expected.out.size());
+  size_t touched = std::count_if(out.begin(), out.end(), [](uint8_t byte) { return byte != kFillPattern; });
+  if (touched) fail("ABORTED, but " + std::to_string(touched) + " output bytes were written");
+
+  // harq_partial against the HARQ-out buffer, unless a later job writes the same buffer
+  if (!job.expected.writes_harq_out || job.harq_old.empty()) return;
+  for (unsigned other = 0; other < build.num_queues; other++) {
+    for (const auto& later : queues[other].pending) {
+      if (later.expected.writes_harq_out && later.job.harq_out_addr == job.job.harq_out_addr) return;
+    }
+  }
+  std::vector<uint8_t> seen = memory.peek(job.job.harq_out_addr, job.harq_old.size());
+  bool untouched = seen == job.harq_old;
+  bool complete = seen == job.expected.harq_out;
+  if (!partial && !untouched && !complete) {
+    size_t old_bytes = 0;
+    size_t new_bytes = 0;
+    for (size_t i = 0; i < seen.size(); i++) {
+      old_bytes += seen[i] == job.harq_old[i] && seen[i] != job.expected.harq_out[i];
+      new_bytes += seen[i] == job.expected.harq_out[i] && seen[i] != job.harq_old[i];
+    }
+    fail("ABORTED with harq_partial clear, but the HARQ-out buffer is partly written (" +
+         std::to_string(new_bytes) + " bytes new, " + std::to_string(old_bytes) + " bytes old)");
+  }
+  bool separate = !(job.job.harq == mct::kHarqCombine && job.job.harq_in_addr == job.job.harq_out_addr);
+  if (partial && separate && untouched) fail("ABORTED with harq_partial set, but the HARQ-out buffer was never written");
+}
+
+void Env::check_normal(unsigned q, const PendingJob& job, const uint32_t record[4]) {
+  unsigned status = record[0] & 0xFF;
   unsigned reason = (record[0] >> 8) & 0xFF;
   unsigned tag = record[0] >> 16;
-  unsigned sq_index = record[1] & 0xFFFF;
   unsigned k = record[2] & 0x1FFF;
-  stat_done[q]++;
-  if (status != mct::kStatusOk) stat_error[q]++;
   std::string who = "queue " + std::to_string(q) + " slot " + std::to_string(job.slot) + " tag " +
                     std::to_string(job.job.tag) + ": ";
   auto fail = [&](const std::string& message) { checks.fail(who + message); };
 
-  if (sq_index != job.slot) {
-    fail("completion carries sq_index " + std::to_string(sq_index) + ", so it is out of order");
-  }
-  if (job.kind == Expect::kAny) return;
   if (job.kind == Expect::kFetchError) {
-    if (status != mct::kStatusFetchError || tag != 0 || k != 0) {
-      fail("expected FETCH_ERROR with tag 0 and k 0, got " + status_name(status) + " tag " +
-           std::to_string(tag) + " k " + std::to_string(k));
+    const uint32_t expected[4] = {mct::kStatusFetchError, job.slot, 0, 0};
+    if (record[0] != expected[0] || record[1] != expected[1] || record[2] != 0 || record[3] != 0) {
+      fail("expected FETCH_ERROR with tag 0, k 0 and no flags, got " + status_name(status) + " words " +
+           hex(record[0]) + " " + hex(record[1]) + " " + hex(record[2]) + " " + hex(record[3]));
     }
     return;
   }
   if (tag != job.job.tag || k != (job.job.k & 0x1FFF)) {
     fail("tag/k " + std::to_string(tag) + "/" + std::to_string(k) + " do not match the descriptor");
-  }
-  if (job.kind == Expect::kFlushed) {
-    if (status != mct::kStatusFlushed) fail("expected FLUSHED, got " + status_name(status));
-    return;
   }
   if (job.kind == Expect::kDmaError) {
     if (status != mct::kStatusDmaError || reason != job.expect_reason) {
@@ -493,28 +713,17 @@ void Env::check_completion(unsigned q, const uint32_t record[4]) {
     return;
   }
 
-  // Flush and abort outcomes, FLUSHED only after every ABORTED or normal one
-  if (status != job.expected.status) {
-    if (job.may_flush && status == mct::kStatusFlushed) {
-      state.flushed_seen = true;
-      return;
-    }
-    if (job.may_abort && status == mct::kStatusAborted && !state.flushed_seen) return;
-  }
-  if (state.flushed_seen && job.may_flush) {
-    fail("completion " + status_name(status) + " after a FLUSHED one");
-    return;
-  }
-
   auto expected_words = mct::pack_completion(job.expected, job.slot);
   for (unsigned word = 0; word < 4; word++) {
     if (record[word] != expected_words[word]) {
-      char text[200];
+      char text[240];
       std::snprintf(text, sizeof text,
-                    "completion word %u is %08x, model %08x (status %s/%s, reason %u/%u, iterations %u/%u)",
+                    "completion word %u is %08x, model %08x (status %s/%s, reason %u/%u, iterations %u/%u, "
+                    "early_stop %u/%u)",
                     word, record[word], expected_words[word], status_name(status).c_str(),
                     status_name(job.expected.status).c_str(), reason, job.expected.reason,
-                    (record[1] >> 16) & 0xF, job.expected.iterations);
+                    (record[1] >> 16) & 0xF, job.expected.iterations, (record[1] >> 23) & 1,
+                    job.expected.early_stop);
       fail(text);
       return;
     }
@@ -554,8 +763,98 @@ void Env::check_completion(unsigned q, const uint32_t record[4]) {
   }
 }
 
+// Statistics
+
+bool QueueStats::operator==(const QueueStats& other) const {
+  return ok == other.ok && crc_fail == other.crc_fail && invalid == other.invalid &&
+         fetch_error == other.fetch_error && dma_error == other.dma_error && aborted == other.aborted &&
+         flushed == other.flushed && bits == other.bits && iterations == other.iterations &&
+         early_stop == other.early_stop;
+}
+
+std::string QueueStats::text() const {
+  char line[240];
+  std::snprintf(line, sizeof line,
+                "ok %u crc_fail %u invalid %u fetch_error %u dma_error %u aborted %u flushed %u bits %llu "
+                "iterations %u early_stop %u",
+                ok, crc_fail, invalid, fetch_error, dma_error, aborted, flushed,
+                static_cast<unsigned long long>(bits), iterations, early_stop);
+  return line;
+}
+
+void Env::count_record(unsigned q, const uint32_t record[4]) {
+  QueueState& state = queues[q];
+  state.stats_history.emplace_back(cycle_count, state.stats);
+  if (state.stats_history.size() > kStatsHistory) state.stats_history.pop_front();
+  QueueStats& stats = state.stats;
+  bool crc_pass = (record[1] >> 20) & 1;
+  bool crc_checked = (record[1] >> 21) & 1;
+  bool encode = (record[1] >> 24) & 1;
+  switch (record[0] & 0xFF) {
+    case mct::kStatusOk:
+      if (crc_checked && !crc_pass) {
+        stats.crc_fail++;
+      } else {
+        stats.ok++;
+      }
+      if (!encode) stats.bits = (stats.bits + (record[2] & 0x1FFF)) & 0xFFFFFFFFFFFFull;
+      break;
+    case mct::kStatusInvalid: stats.invalid++; break;
+    case mct::kStatusAborted: stats.aborted++; break;
+    case mct::kStatusFlushed: stats.flushed++; break;
+    case mct::kStatusDmaError: stats.dma_error++; break;
+    case mct::kStatusFetchError: stats.fetch_error++; break;
+    default: break;
+  }
+  if (!encode) stats.iterations += (record[1] >> 16) & 0xF;
+  stats.early_stop += (record[1] >> 23) & 1;
+}
+
+// Snapshot, then read. A record whose B response falls just before the snapshot may or may not be in it,
+// so any count the testbench held within the window is accepted.
+void Env::check_qstat(unsigned q, bool clear) {
+  QueueState& state = queues[q];
+  ApbResult control = apb_write(reg::qstat(q, reg::kQStatCtrl), clear ? 3 : 1);
+  uint64_t taken = cycle_count;
+  QueueStats seen;
+  uint32_t words[11];
+  bool refused = control.error;
+  for (unsigned i = 0; i < 11; i++) {
+    ApbResult result = apb_read(reg::qstat(q, reg::kQStatOk + 4 * i));
+    refused |= result.error;
+    words[i] = result.data;
+  }
+  std::string name = "queue " + std::to_string(q) + " QSTAT";
+  if (refused) {
+    checks.fail(name + " access refused with PSLVERR");
+    return;
+  }
+  seen.ok = words[0];
+  seen.crc_fail = words[1];
+  seen.invalid = words[2];
+  seen.fetch_error = words[3];
+  seen.dma_error = words[4];
+  seen.aborted = words[5];
+  seen.flushed = words[6];
+  seen.bits = words[7] | static_cast<uint64_t>(words[8] & 0xFFFF) << 32;
+  seen.iterations = words[9];
+  seen.early_stop = words[10];
+  if (words[8] >> 16) checks.fail(name + "_BITS_HI has bits above 15 set: " + hex(words[8]));
+
+  bool match = seen == state.stats;
+  for (const auto& [cycle, before] : state.stats_history) {
+    if (cycle + kSnapshotWindow >= taken && seen == before) match = true;
+  }
+  if (!match) checks.fail(name + " snapshot " + seen.text() + ", testbench counts " + state.stats.text());
+  if (clear) {
+    state.stats = QueueStats{};
+    state.stats_history.clear();
+  }
+}
+
 // Ring indices and statistics read back at the end of a test
 void Env::finish_checks() {
+  for (unsigned q = 0; q < build.num_queues; q++) check_qstat(q, false);
   for (unsigned q = 0; q < build.num_queues; q++) {
     QueueState& state = queues[q];
     if (!state.configured || state.lost_completions) continue;
@@ -572,6 +871,7 @@ void Env::finish_checks() {
                   std::to_string(errors) + ", completions seen " + std::to_string(stat_done[q]) + "/" +
                   std::to_string(stat_error[q]));
     }
+    if (state.flushing) settle_flush(q, true);
     if (sq_head != state.sq_tail) {
       checks.fail("queue " + std::to_string(q) + " SQ_HEAD " + std::to_string(sq_head) + " after every completion, SQ_TAIL " +
                   std::to_string(state.sq_tail));

@@ -44,6 +44,7 @@ constexpr uint32_t kPerfBusy = 0x0C8;
 constexpr uint32_t kPerfBlocks = 0x0CC;
 constexpr uint32_t kPerfIdleReady = 0x0D0;
 constexpr uint32_t kPerfIdleNotReady = 0x0D4;
+constexpr uint32_t kPerfIdleMax = 0x0D8;
 constexpr uint32_t kQueueBase = 0x100;
 constexpr uint32_t kQueueStride = 0x40;
 constexpr uint32_t kQCtrl = 0x00;
@@ -62,7 +63,14 @@ constexpr uint32_t kCqHead = 0x30;
 constexpr uint32_t kIrqCoalesce = 0x34;
 constexpr uint32_t kStatDone = 0x38;
 constexpr uint32_t kStatError = 0x3C;
+constexpr uint32_t kQStatBase = 0x400;
+constexpr uint32_t kQStatCtrl = 0x00;
+constexpr uint32_t kQStatOk = 0x04;
+constexpr uint32_t kQStatBitsLo = 0x20;
+constexpr uint32_t kQStatBitsHi = 0x24;
+constexpr uint32_t kQStatEarlyStop = 0x2C;
 inline uint32_t queue(unsigned q, uint32_t offset) { return kQueueBase + kQueueStride * q + offset; }
+inline uint32_t qstat(unsigned q, uint32_t offset) { return kQStatBase + kQueueStride * q + offset; }
 }  // namespace reg
 
 struct BuildConfig {
@@ -78,7 +86,16 @@ struct TestAbort : std::runtime_error {
 };
 
 // What a completion may look like
-enum class Expect { kModel, kDmaError, kFetchError, kFlushed, kAny, kLost };
+enum class Expect { kModel, kDmaError, kFetchError, kFlushed, kAborted, kLost };
+
+// Where an abort or flush left a descriptor, as far as the testbench can tell
+enum class Stopped {
+  kNo,
+  kAccepted,   // accepted before the command: ABORTED, or its normal result while retiring
+  kRace,       // accepted around an abort: ABORTED or its normal result
+  kFlushRace,  // at SQ_HEAD when a flush was written: ABORTED or FLUSHED
+  kFlushed     // not accepted when a flush was written, or rung in during one: FLUSHED
+};
 
 struct PendingJob {
   uint64_t serial = 0;
@@ -90,9 +107,28 @@ struct PendingJob {
   mct::Expected expected;
   Expect kind = Expect::kModel;
   unsigned expect_reason = 0;
-  bool may_abort = false;
-  bool may_flush = false;
+  Stopped stopped = Stopped::kNo;
+  uint64_t abort_cycle = 0;
+  std::vector<uint8_t> harq_old;  // HARQ-out buffer before this job, for harq_partial
+  int expect_partial = -1;        // harq_partial of an expected ABORTED record, -1 for either
+  bool must_finish = false;       // retiring when aborted, so never ABORTED
   uint64_t submit_cycle = 0;
+};
+
+// Per-queue statistics as the QSTAT registers count them
+struct QueueStats {
+  uint32_t ok = 0;
+  uint32_t crc_fail = 0;
+  uint32_t invalid = 0;
+  uint32_t fetch_error = 0;
+  uint32_t dma_error = 0;
+  uint32_t aborted = 0;
+  uint32_t flushed = 0;
+  uint64_t bits = 0;
+  uint32_t iterations = 0;
+  uint32_t early_stop = 0;
+  bool operator==(const QueueStats& other) const;
+  std::string text() const;
 };
 
 struct QueueState {
@@ -108,9 +144,16 @@ struct QueueState {
   unsigned completed = 0;
   unsigned submitted = 0;
   unsigned lost_completions = 0;
-  bool flushed_seen = false;
+  bool paused = false;
+  bool enabled = false;
+  bool flushing = false;
+  bool resume_pending = false;
+  bool hold_cq = false;  // CQ_HEAD not written, so the completion ring fills
+  QueueStats stats;
+  std::deque<std::pair<uint64_t, QueueStats>> stats_history;
   std::deque<PendingJob> pending;
   unsigned sq_entries() const { return 1u << sq_log2; }
+  unsigned first_index() const { return (sq_tail_base + completed) % (2u << sq_log2); }
   unsigned cq_entries() const { return 1u << cq_log2; }
 };
 
@@ -148,9 +191,16 @@ class Env {
   void wait_idle(uint64_t limit);
   void wait_cycles(uint64_t count);
   void service();
-  void mark_flush(unsigned q);
-  void mark_abort(unsigned q);
+  void mark_stopped(unsigned q, bool flush, unsigned head_before, unsigned head_after);
+  void settle_flush(unsigned q, bool wait);
+  uint64_t retire_bound(const PendingJob& job) const;
+  bool ring_has_room(unsigned q) const;
+  void check_qstat(unsigned q, bool clear);
   void finish_checks();
+  // Bytes committed inside the HARQ-out (0) and output (1) buffers of the last submitted job
+  uint64_t watch_low[2] = {};
+  uint64_t watch_high[2] = {};
+  uint64_t watch_bytes[2] = {};
   bool all_idle() const;
   unsigned completions_total() const { return completions_total_; }
   std::vector<unsigned> completion_order;
@@ -169,6 +219,9 @@ class Env {
  private:
   void on_write_commit(uint64_t address, const std::vector<uint64_t>& strobes, int resp);
   void check_completion(unsigned q, const uint32_t record[4]);
+  void check_normal(unsigned q, const PendingJob& job, const uint32_t record[4]);
+  void check_aborted(const PendingJob& job, const uint32_t record[4]);
+  void count_record(unsigned q, const uint32_t record[4]);
   ApbResult apb_access(uint32_t address, bool write, uint32_t data, unsigned strobe);
   void track_table_write(uint32_t address, uint32_t data, unsigned strobe);
   void check_reset_outputs();

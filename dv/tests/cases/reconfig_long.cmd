@@ -27,4 +27,4 @@ submit q=0 k=40 f1=3 f2=10 e=132 it_max=6 seed=9
 perf clear
 queue 0 resume
 wait idle
-perf report name=reconfig_long idle_target=64
+perf report name=reconfig_long idle_target=64 idle_max=64

@@ -16,6 +16,7 @@ read PERF_BUSY value=0
 read PERF_BLOCKS value=0
 read PERF_IDLE_READY value=0
 read PERF_IDLE_NOT_READY value=0
+read PERF_IDLE_MAX value=0
 
 # LTE column permutation, staged and live
 read COLPERM0 value=0x18081000
@@ -46,6 +47,17 @@ each_queue read CQ_HEAD(@) value=0
 each_queue read IRQ_COALESCE(@) value=0x1
 each_queue read STAT_DONE(@) value=0
 each_queue read STAT_ERROR(@) value=0
+each_queue read QSTAT_OK(@) value=0
+each_queue read QSTAT_CRC_FAIL(@) value=0
+each_queue read QSTAT_INVALID(@) value=0
+each_queue read QSTAT_FETCH_ERROR(@) value=0
+each_queue read QSTAT_DMA_ERROR(@) value=0
+each_queue read QSTAT_ABORTED(@) value=0
+each_queue read QSTAT_FLUSHED(@) value=0
+each_queue read QSTAT_BITS_LO(@) value=0
+each_queue read QSTAT_BITS_HI(@) value=0
+each_queue read QSTAT_ITERATIONS(@) value=0
+each_queue read QSTAT_EARLY_STOP(@) value=0
 
 # Write-only registers read as 0
 read APPLY value=0
@@ -53,6 +65,7 @@ read FENCE_SET value=0
 read FENCE_CLEAR value=0
 read PERF_CTRL value=0
 each_queue read Q_CMD(@) value=0
+each_queue read QSTAT_CTRL(@) value=0
 
 # Writes to read-only registers are refused and change nothing
 write ID 0x12345678 err
@@ -66,11 +79,15 @@ write FENCE_MASK 1 err
 write FENCE_ACK 1 err
 write PERF_CYCLES 0 err
 write PERF_BLOCKS 5 err
+write PERF_IDLE_MAX 1 err
 each_queue write Q_STATUS(@) 0 err
 each_queue write SQ_HEAD(@) 1 err
 each_queue write CQ_TAIL(@) 1 err
 each_queue write STAT_DONE(@) 1 err
 each_queue write STAT_ERROR(@) 1 err
+each_queue write QSTAT_OK(@) 1 err
+each_queue write QSTAT_BITS_HI(@) 1 err
+each_queue write QSTAT_EARLY_STOP(@) 1 err
 read ID value=0x4D435444
 read LIVE_CRC_POLY1 value=0x864CFB
 read LIVE_COLPERM0 value=0x18081000
@@ -85,11 +102,14 @@ read 0x02C err
 read 0x03C err
 read 0x0B0 err
 write 0x0B0 1 err
-read 0x0D8 err
+read 0x0DC err
 read 0x0FC err
 read Q_CTRL(end) err
 write Q_CTRL(end) 1 err
 read SQ_TAIL(end) err
+read QSTAT_OK(end) err
+write QSTAT_CTRL(end) 1 err
+read 0x430 err
 read 0xFFC err
 write 0xFFC 0 err
 

@@ -1,0 +1,161 @@
+// Seeded random traffic and queue commands for the top-level testbench
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <numeric>
+
+#include "tb_commands.h"
+
+namespace tb {
+
+namespace {
+
+constexpr unsigned kSizes[] = {40, 64, 104, 256, 512, 1024, 2048, 6144};
+constexpr uint32_t kPolynomials[] = {0x864CFB, 0x800063, 0x8A6B9D, 0xC52F07};
+constexpr size_t kLogLines = 40;
+
+uint64_t get_number(const std::map<std::string, std::string>& args, const char* key, uint64_t fallback) {
+  auto found = args.find(key);
+  return found == args.end() ? fallback : std::strtoull(found->second.c_str(), nullptr, 0);
+}
+
+}  // namespace
+
+// stress seed=S steps=N [k_max=K] [abort=0] [log=1]
+void CommandRunner::stress(const Args& args, TestOutcome& outcome) {
+  Random random(get_number(args, "seed", 1));
+  unsigned steps = static_cast<unsigned>(get_number(args, "steps", 200));
+  unsigned k_max = static_cast<unsigned>(get_number(args, "k_max", 2048));
+  bool log = get_number(args, "log", 0) != 0;
+  bool stops = get_number(args, "abort", 1) != 0;
+  unsigned queues = env_.build.num_queues;
+  std::deque<std::string> recent;
+  bool reported = checks.failures() != 0;
+
+  auto run = [&](const std::string& line) {
+    if (log) std::printf("  > %s\n", line.c_str());
+    recent.push_back(line);
+    if (recent.size() > kLogLines) recent.pop_front();
+    run_line(line, outcome);
+    if (!reported && checks.failures() != 0) {
+      reported = true;
+      std::printf("  stimulus up to the first failure:\n");
+      for (const auto& text : recent) std::printf("  > %s\n", text.c_str());
+    }
+  };
+  auto pick = [&](unsigned bound) { return static_cast<unsigned>(random.below(bound)); };
+  auto queue_name = [&](unsigned q) { return std::to_string(q); };
+
+  // Small rings, so that full rings and flushes that wait for slots come up
+  for (unsigned q = 0; q < queues; q++) {
+    if (!env_.queues[q].configured) {
+      run("queue " + queue_name(q) + " setup sq=" + std::to_string(2 + pick(3)) + " cq=" + std::to_string(1 + pick(3)));
+    }
+  }
+
+  for (unsigned step = 0; step < steps; step++) {
+    unsigned q = pick(queues);
+    QueueState& state = env_.queues[q];
+    unsigned action = pick(100);
+
+    if (action < 40) {
+      // One decode descriptor, an invalid one now and then
+      if (!env_.ring_has_room(q) || (state.flushing && state.pending.size() < 2)) continue;
+      unsigned k = 0;
+      do {
+        k = kSizes[pick(8)];
+      } while (k > k_max || (k == 6144 && pick(4) != 0));
+      unsigned e = k + pick(3 * k + 12);
+      if (pick(3) == 0) e = 3 * k + 12;
+      std::string line = "submit q=" + queue_name(q) + " k=" + std::to_string(k) + " e=" + std::to_string(e);
+      unsigned fault = pick(100);
+      if (fault < 4) {
+        line += " f1=2 f2=4";
+      } else if (fault < 7) {
+        line += " f1=auto rsvd=5:" + std::to_string(pick(32));
+      } else if (fault < 9) {
+        line += " f1=auto it_max=0";
+      } else {
+        line += " f1=auto";
+      }
+      line += " rv=" + std::to_string(pick(4));
+      line += pick(2) ? " algo=logmap" : " algo=maxlog scale=0.75";
+      const char* harq[] = {"none", "store", "combine"};
+      line += std::string(" harq=") + harq[pick(3)];
+      const char* crc[] = {"none", "poly1", "poly2"};
+      const char* stop[] = {"none", "crc", "stability", "either"};
+      line += std::string(" crc=") + crc[pick(3)] + " stop=" + stop[pick(4)];
+      if (fault >= 9) line += " it_min=" + std::to_string(pick(2)) + " it_max=" + std::to_string(2 + pick(4));
+      const char* snr[] = {"0.5", "1.5", "3", "8"};
+      line += std::string(" snr=") + snr[pick(4)] + " seed=" + std::to_string(random.below(1000000));
+      run(line);
+    } else if (action < 60) {
+      run("wait " + std::to_string(50 + pick(3000)));
+    } else if (action < 68) {
+      run("queue " + queue_name(q) + (pick(2) ? " pause" : " resume"));
+    } else if (action < 72) {
+      run("queue " + queue_name(q) + " weight=" + std::to_string(1 + pick(15)));
+    } else if (action < 76) {
+      if (stops) run("queue " + queue_name(q) + " abort");
+    } else if (action < 79) {
+      if (stops) run("queue " + queue_name(q) + " flush");
+    } else if (action < 83) {
+      // Fence a part of the array, or lift every fence
+      unsigned engines = env_.build.num_siso;
+      if (pick(2)) {
+        unsigned first = pick(engines);
+        unsigned last = first + pick(engines - first);
+        if (first == 0 && last == engines - 1) last--;
+        run("fence siso=" + std::to_string(first) + "-" + std::to_string(last) + (pick(3) ? "" : " wait_ack=1"));
+      } else {
+        run("unfence siso=0-" + std::to_string(engines - 1));
+      }
+    } else if (action < 85) {
+      // New tables once every submitted descriptor is accepted, since a job captures them at acceptance
+      bool accepted = true;
+      for (unsigned other = 0; other < queues && accepted; other++) {
+        if (!env_.queues[other].configured) continue;
+        accepted = env_.read_ok(reg::queue(other, reg::kSqHead)) == env_.queues[other].sq_tail;
+      }
+      if (!accepted) continue;
+      std::vector<unsigned> order(32);
+      std::iota(order.begin(), order.end(), 0);
+      for (unsigned i = 31; i > 0; i--) std::swap(order[i], order[pick(i + 1)]);
+      run("write CRC_POLY1 " + hex(kPolynomials[pick(4)]));
+      run("write CRC_POLY2 " + hex(kPolynomials[pick(4)]));
+      for (unsigned word = 0; word < 8; word++) {
+        uint32_t value = 0;
+        for (unsigned i = 0; i < 4; i++) value |= order[4 * word + i] << (8 * i);
+        run("write COLPERM" + std::to_string(word) + " " + hex(value));
+      }
+      run("write APPLY 1");
+    } else if (action < 89) {
+      // Ring move of a drained queue, or a refused one while the queue still has work
+      if (state.pending.empty() && !state.flushing) {
+        bool was_enabled = state.enabled;
+        run("queue " + queue_name(q) + " disable");
+        run("poll Q_STATUS(" + queue_name(q) + ") mask=0x1 value=0x1 timeout=20000");
+        run("queue " + queue_name(q) + " setup sq=" + std::to_string(1 + pick(4)) + " cq=" + std::to_string(pick(4)) +
+            " enable=" + (was_enabled ? "1" : "0"));
+      } else if (!state.pending.empty() && state.enabled) {
+        run("write CQ_SIZE(" + queue_name(q) + ") " + std::to_string(pick(5)) + " err");
+        run("write SQ_BASE_LO(" + queue_name(q) + ") 0x00040000 err");
+      }
+    } else if (action < 92) {
+      run("qstat check q=" + queue_name(q));
+    } else {
+      run("wait " + std::to_string(pick(200)));
+    }
+  }
+
+  // Let everything finish
+  run("unfence siso=0-" + std::to_string(env_.build.num_siso - 1));
+  for (unsigned q = 0; q < queues; q++) {
+    if (!env_.queues[q].enabled) run("queue " + queue_name(q) + " enable");
+    run("queue " + queue_name(q) + " resume");
+  }
+  run("wait idle");
+  run("qstat check");
+}
+
+}  // namespace tb
