@@ -81,8 +81,27 @@ decode_stop           early stop by CRC with each polynomial
 decode_harq           HARQ store, then combine into the stored buffer
 validation            one descriptor per validation rule, in rule order
 validation_qpp        random valid QPP pairs decode, non-permutations fail rule 6
-queues                four queues with weights 1 to 4, order per queue
+queues                exact grant order of four queues with weights 1 to 4, order per
+                      queue
 flush, flush_paused   flush with a small completion ring, and of a paused queue
+flush_one_slot        flush of nine descriptors into a one-slot completion ring held
+                      full, while another queue completes twelve jobs
+flush_writes          doorbell, second flush, abort, resume, pause, disable, ring and
+                      CQ_HEAD writes during a flush
+abort_stages          abort of a job waiting in the job table, in rate recovery, in a
+                      shadow slot, active with the next block in shadow, and retiring
+abort_harq_partial    abort during HARQ-out write-back with harq_in equal to harq_out,
+                      in its own pass and while combining
+queue_retire          INVALID and FETCH_ERROR records of queue 3 while a K = 6,144
+                      decode of queue 0 runs
+ring_move_busy        ring writes refused while disabled with work, a job in flight or
+                      a held head, then accepted once drained
+ring_move_flush       a held head and a descriptor read in flight are dropped by a
+                      flush and never run from the moved ring
+qstat                 per-queue statistics for every status, early stop, snapshot and
+                      clear
+decode_harq_m128      HARQ input bytes of -128
+stress_1 to stress_3  seeded random traffic and queue commands (see below)
 dma_errors            SLVERR and DECERR on every data channel
 fetch_error           descriptor read error
 cpl_write_error       completion write error pauses the queue
@@ -96,7 +115,18 @@ reconfig              mixed sequence with K, f1, f2, algorithm and P changing
 encode                encode jobs (the encoder is not built yet)
 ====================  ===============================================================
 
-The longer variants (``make -C dv/tb long``) run outside CI.
+Every test also compares the per-queue statistics with the records it saw
+at its end, and every abort or flush is checked against the rules for each
+stage of the job (the testbench README gives the rules and the allowance for
+a retiring job). The stress tests draw decode descriptors for every queue,
+valid and invalid, with mixed K, algorithm, redundancy version, HARQ mode and
+stop rule, between pause, resume, weight changes, abort, flush, fences, table
+changes with APPLY and ring moves, from a fixed seed. Each needs one record per
+descriptor in ring order, bit-exact results, FLUSHED and ABORTED only where the
+specification puts them, and no hang.
+
+The longer variants (``make -C dv/tb long``), including four longer stress
+seeds with K up to 6,144, run outside CI.
 
 Mutants
 -------
