@@ -1,2 +1,2 @@
 # Random traffic with pause, resume, weights, flush, abort, fences, tables and ring moves
-stress seed=1 steps=150
+stress seed=1 steps=250

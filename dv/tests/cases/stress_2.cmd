@@ -1,2 +1,2 @@
 # Random traffic with pause, resume, weights, flush, abort, fences, tables and ring moves
-stress seed=2 steps=150 k_max=1024
+stress seed=2 steps=250 k_max=1024
