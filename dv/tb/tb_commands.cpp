@@ -505,10 +505,11 @@ void CommandRunner::queue_command(const std::vector<std::string>& words, const A
   } else if (action == "flush" || action == "abort") {
     bool flush = action == "flush";
     uint32_t head_before = env_.read_ok(reg::queue(q, reg::kSqHead));
+    env_.begin_stop(q, flush, head_before);
     ApbResult result = env_.apb_write(reg::queue(q, reg::kQCmd), flush ? 1 : 2);
     if (result.error != expect_error) checks.fail("Q_CMD " + action + " PSLVERR " + std::to_string(result.error));
     uint32_t head_after = flush ? head_before : env_.read_ok(reg::queue(q, reg::kSqHead));
-    if (!result.error) env_.mark_stopped(q, flush, head_before, head_after);
+    env_.end_stop(q, flush, head_after, result.error);
   } else if (action == "hold" || action == "release") {
     state.hold_cq = action == "hold";
   } else if (action == "setup") {

@@ -418,50 +418,83 @@ void Env::wait_idle(uint64_t limit) {
   service();
 }
 
-// Classify the outstanding descriptors of a queue when an abort or flush is written. head_before and
-// head_after are SQ_HEAD read just before and just after the command.
-void Env::mark_stopped(unsigned q, bool flush, unsigned head_before, unsigned head_after) {
+// Classify the outstanding descriptors of a queue for an abort or flush. We do it before the command,
+// from SQ_HEAD read just before it, because an ABORTED record can land within a few cycles of the
+// command. Every descriptor from that head on counts as a possible late acceptance until end_stop
+// reads SQ_HEAD again.
+void Env::begin_stop(unsigned q, bool flush, unsigned head_before) {
   QueueState& state = queues[q];
+  stop_saved_.clear();
+  stop_ignored_ = false;
   if (state.flushing) settle_flush(q, false);
-  if (state.flushing) return;
-  unsigned wrap = 2 * state.sq_entries();
-  auto offset = [&](unsigned head) {
-    unsigned n = (head + wrap - state.first_index()) % wrap;
-    return n > state.pending.size() ? 0u : n;
-  };
-  unsigned before = offset(head_before);
-  unsigned after = std::max(before, offset(head_after));
+  if (state.flushing) {
+    stop_ignored_ = true;
+    return;
+  }
+  unsigned before = pending_offset(q, head_before);
   bool frozen = state.paused || !state.enabled;
-  if (frozen || flush) after = before;
+  stop_command_++;
 
   unsigned position = 0;
   for (auto& job : state.pending) {
-    bool newly = false;
+    stop_saved_.push_back({job.stopped, job.abort_cycle, job.stop_command});
     if (position < before) {
       if (job.stopped == Stopped::kNo || job.stopped == Stopped::kRace) {
         job.stopped = Stopped::kAccepted;
         job.abort_cycle = cycle_count;
-        newly = true;
       }
-    } else if (position < after) {
-      if (job.stopped == Stopped::kNo) job.stopped = Stopped::kRace;
-      newly = true;
     } else if (flush) {
       // At most one acceptance fits between the SQ_HEAD read and the command
       job.stopped = position == before && !frozen ? Stopped::kFlushRace : Stopped::kFlushed;
-      newly = true;
-    }
-    if (newly && job.expected.writes_harq_out) {
-      auto found = harq_images.find(job.job.harq_out_addr);
-      if (found != harq_images.end() && found->second == job.expected.harq_out) harq_images.erase(found);
+    } else if (!frozen && job.stopped == Stopped::kNo) {
+      job.stopped = Stopped::kRace;
+      job.stop_command = stop_command_;
     }
     position++;
+  }
+}
+
+void Env::end_stop(unsigned q, bool flush, unsigned head_after, bool refused) {
+  QueueState& state = queues[q];
+  if (stop_ignored_) return;
+
+  // The records already written left the front of the queue, so the saved states align at the back
+  if (refused) {
+    size_t skip = stop_saved_.size() - std::min(stop_saved_.size(), state.pending.size());
+    for (size_t i = skip; i < stop_saved_.size(); i++) {
+      PendingJob& job = state.pending[i - skip];
+      job.stopped = stop_saved_[i].stopped;
+      job.abort_cycle = stop_saved_[i].abort_cycle;
+      job.stop_command = stop_saved_[i].stop_command;
+    }
+    return;
+  }
+  if (!flush) {
+    unsigned after = pending_offset(q, head_after);
+    for (size_t position = after; position < state.pending.size(); position++) {
+      PendingJob& job = state.pending[position];
+      if (job.stopped == Stopped::kRace && job.stop_command == stop_command_) job.stopped = Stopped::kNo;
+    }
+  }
+
+  // Buffers of stopped jobs are undefined, so later jobs must not chain on them
+  for (const auto& job : state.pending) {
+    if (job.stopped == Stopped::kNo || !job.expected.writes_harq_out) continue;
+    auto found = harq_images.find(job.job.harq_out_addr);
+    if (found != harq_images.end() && found->second == job.expected.harq_out) harq_images.erase(found);
   }
   if (flush) {
     state.flushing = true;
     state.paused = true;
     state.resume_pending = false;
   }
+}
+
+unsigned Env::pending_offset(unsigned q, unsigned head) const {
+  const QueueState& state = queues[q];
+  unsigned wrap = 2 * state.sq_entries();
+  unsigned n = (head + wrap - state.first_index()) % wrap;
+  return n > state.pending.size() ? 0u : n;
 }
 
 // Once every record of a flush is in, flush busy must clear; the queue stays paused unless a resume waits

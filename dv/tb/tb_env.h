@@ -109,6 +109,7 @@ struct PendingJob {
   unsigned expect_reason = 0;
   Stopped stopped = Stopped::kNo;
   uint64_t abort_cycle = 0;
+  uint64_t stop_command = 0;
   std::vector<uint8_t> harq_old;  // HARQ-out buffer before this job, for harq_partial
   int expect_partial = -1;        // harq_partial of an expected ABORTED record, -1 for either
   bool must_finish = false;       // retiring when aborted, so never ABORTED
@@ -191,7 +192,9 @@ class Env {
   void wait_idle(uint64_t limit);
   void wait_cycles(uint64_t count);
   void service();
-  void mark_stopped(unsigned q, bool flush, unsigned head_before, unsigned head_after);
+  void begin_stop(unsigned q, bool flush, unsigned head_before);
+  void end_stop(unsigned q, bool flush, unsigned head_after, bool refused);
+  unsigned pending_offset(unsigned q, unsigned head) const;
   void settle_flush(unsigned q, bool wait);
   uint64_t retire_bound(const PendingJob& job) const;
   bool ring_has_room(unsigned q) const;
@@ -240,6 +243,14 @@ class Env {
   bool apb_error_ = false;
   uint64_t assertion_errors_ = 0;
   uint64_t assertion_failures_ = 0;
+  struct SavedStop {
+    Stopped stopped;
+    uint64_t abort_cycle;
+    uint64_t stop_command;
+  };
+  std::vector<SavedStop> stop_saved_;
+  bool stop_ignored_ = false;
+  uint64_t stop_command_ = 0;
 };
 
 std::string status_name(unsigned status);
