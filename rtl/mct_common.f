@@ -9,8 +9,10 @@ rtl/mct_cb_buffer.sv
 rtl/mct_decoder.sv
 rtl/mct_desc_ctx.sv
 rtl/mct_desc_ctx_check.sv
+rtl/mct_desc_ctx_enc.sv
 rtl/mct_desc_ctx_fetch.sv
 rtl/mct_desc_ctx_jobs.sv
+rtl/mct_desc_ctx_retire.sv
 rtl/mct_desc_ctx_setup.sv
 rtl/mct_dma_rd_buffer.sv
 rtl/mct_dma_read.sv
@@ -33,8 +35,13 @@ rtl/mct_ram_1p.sv
 rtl/mct_ram_1r1w.sv
 rtl/mct_rate_recovery.sv
 rtl/mct_regs_cpl.sv
+rtl/mct_regs_flush.sv
 rtl/mct_regs_irq.sv
+rtl/mct_regs_perf.sv
 rtl/mct_regs_queues.sv
+rtl/mct_regs_ring.sv
+rtl/mct_regs_stats.sv
+rtl/mct_regs_tables.sv
 rtl/mct_regs_wrr.sv
 rtl/mct_reset_sync.sv
 rtl/mct_rr_buffer.sv
