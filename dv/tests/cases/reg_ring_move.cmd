@@ -12,7 +12,7 @@ queue 0 disable
 write CQ_SIZE(0) 3 err
 wait idle
 poll Q_STATUS(0) mask=0x1 value=0x1
-write CQ_SIZE(0) 3
+queue 0 setup sq=3 cq=3 enable=0
 
 # A paused queue holds a prefetched head, which a flush must drop before the ring moves
 queue 0 enable
