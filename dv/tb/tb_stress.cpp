@@ -100,13 +100,17 @@ void CommandRunner::stress(const Args& args, TestOutcome& outcome) {
     } else if (action < 79) {
       if (stops) run("queue " + queue_name(q) + " flush");
     } else if (action < 83) {
-      // Fence a part of the array, or lift every fence
+      // Fence a part of the array, refused when no engine would stay unfenced, or lift every fence
       unsigned engines = env_.build.num_siso;
       if (pick(2)) {
         unsigned first = pick(engines);
         unsigned last = first + pick(engines - first);
         if (first == 0 && last == engines - 1) last--;
-        run("fence siso=" + std::to_string(first) + "-" + std::to_string(last) + (pick(3) ? "" : " wait_ack=1"));
+        uint32_t all = (1u << engines) - 1;
+        uint32_t range = ((2u << last) - 1) & ~((1u << first) - 1);
+        bool refused = ((env_.read_ok(reg::kFenceMask) | range) & all) == all;
+        run("fence siso=" + std::to_string(first) + "-" + std::to_string(last) +
+            (refused ? " err" : pick(3) ? "" : " wait_ack=1"));
       } else {
         run("unfence siso=0-" + std::to_string(engines - 1));
       }
@@ -155,6 +159,21 @@ void CommandRunner::stress(const Args& args, TestOutcome& outcome) {
     run("queue " + queue_name(q) + " resume");
   }
   run("wait idle");
+
+  // Totals before the final snapshot, to show which paths the seed reached
+  QueueStats total;
+  for (unsigned q = 0; q < queues; q++) {
+    const QueueStats& stats = env_.queues[q].stats;
+    total.ok += stats.ok;
+    total.crc_fail += stats.crc_fail;
+    total.invalid += stats.invalid;
+    total.aborted += stats.aborted;
+    total.flushed += stats.flushed;
+    total.early_stop += stats.early_stop;
+  }
+  std::printf("  stress seed %llu: ok %u crc_fail %u invalid %u aborted %u flushed %u early_stop %u\n",
+              static_cast<unsigned long long>(get_number(args, "seed", 1)), total.ok, total.crc_fail,
+              total.invalid, total.aborted, total.flushed, total.early_stop);
   run("qstat check");
 }
 
