@@ -113,7 +113,8 @@ fence_decode          one block unfenced, fenced mid half-iteration and on one e
 axi_interleave        read data of different IDs interleaved beat by beat
 irq                   interrupt count threshold
 throughput            back-to-back K = 6,144 blocks, HARQ combine, 6 iterations
-reconfig              mixed sequence with K, f1, f2, algorithm and P changing
+reconfig              mixed sequence with K, f1, f2, algorithm and P changing, and no
+                      idle gap with the next block ready above 64 cycles
 encode                encode jobs (the encoder is not built yet)
 ====================  ===============================================================
 
