@@ -90,16 +90,23 @@ that is open is also a known issue in the README.
      - serious
      - Ring base and size writes are accepted only while the queue is
        drained.
-     - top ``reg_ring_move``
-     - open: the refusal is built, but the test fails at its flush step because flush is not built
+     - top ``reg_ring_move`` and ``ring_move_busy``: ring writes are refused
+       while the queue is enabled, disabled with a doorbell rung, has a job
+       in flight, holds a head or is flushing (``flush_writes``), and accepted
+       once drained; the stress runs also try refused ring writes
+     - covered, passes
    * - R9
      - A flush with one free completion slot and nine visible descriptors had
        nowhere to write its completions and blocked every queue.
      - serious
-     - FLUSHED completions take slots one at a time. Flush busy is visible
+     - FLUSHED completions take slots one at a time through flush
+       acceptances, each with a free completion slot. Flush busy is visible
        and resume waits for it.
-     - top ``flush`` and ``flush_paused``
-     - open: flush is not built; ``flush_paused`` fails and ``flush`` passes only because the testbench accepts a normal completion for a flushed job
+     - top ``flush_one_slot``: nine descriptors flushed into a one-slot
+       completion ring held full while queue 0 completes twelve jobs, flush
+       busy held until CQ_HEAD moves; also ``flush`` and ``flush_paused``
+       with every outcome checked by stage
+     - covered, passes
    * - R10
      - The sequence 6,144, 40, 40, 6,144 idled the array about 800 cycles
        because the second long block could not load early.
@@ -107,7 +114,9 @@ that is open is also a known issue in the README.
      - Job table of 8 decode jobs, two shadow slots, and a code block pool
        allocated by block size. Idle cycles are counted with the next block
        ready and not ready.
-     - top ``reconfig`` (mean idle per boundary; no per-boundary maximum yet)
+     - top ``reconfig``: mean idle per boundary reported, and the test fails
+       when PERF_IDLE_MAX (the longest single idle gap with the next block
+       ready) exceeds 64 cycles
      - covered, passes
    * - R11
      - A literal two-level Log-MAP tree in the one-cycle ACS loop put about
@@ -144,8 +153,12 @@ that is open is also a known issue in the README.
        harq_out, left a half-combined buffer that software could not detect.
      - minor
      - The completion flags a partly written HARQ buffer.
-     - not yet (abort is not built); ``harq_partial`` for DMA errors is checked in the ``rr`` bench
-     - open
+     - top ``abort_harq_partial``: aborts after 300 HARQ-out beats of a
+       two-pass K=6,144 combine and after 100 beats of a one-pass one, both
+       with harq_in equal to harq_out, give ABORTED with harq_partial set;
+       ``rr`` bench ``abort_r15_partial``; every ABORTED record of the top
+       tests is checked against its HARQ-out buffer
+     - covered, passes
    * - R16
      - A completely full ring read as empty, and a doorbell past the consumer
        index went unnoticed.
@@ -179,8 +192,10 @@ that is open is also a known issue in the README.
      - serious
      - Drained also requires SQ_HEAD = SQ_TAIL, no held head and no
        descriptor read outstanding.
-     - top ``reg_ring_move``
-     - open: the drained rule is built, but flush, which must drop a held head, is not, and the test fails
+     - top ``ring_move_flush`` and ``reg_ring_move``: a held head and a
+       descriptor read in flight at the flush are dropped, and the moved
+       ring's first jobs complete with their own tags
+     - covered, passes
    * - S4
      - K=6,104 (P=14) needs word 195 of an extrinsic bank of 192 words, 6,272
        hard-decision bits, and K=6,040 needs 20 boundary words a bank.
