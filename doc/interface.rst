@@ -370,7 +370,8 @@ encode job                          the next burst boundary of its input read or
 ==================================  ==============================================================
 
 A job that has already seen a response error completes with DMA_ERROR rather
-than ABORTED. The harq_partial flag of an aborted job is set when HARQ-out
+than ABORTED, and an accepted descriptor that failed validation or could not
+be read keeps its INVALID or FETCH_ERROR record, because it moves no data. The harq_partial flag of an aborted job is set when HARQ-out
 writing began and did not finish. The job's code block region and every other
 resource it held are freed. Jobs accepted after the abort write are not
 affected, and an abort of a queue with no job in the block changes nothing.
