@@ -53,11 +53,6 @@ std::vector<unsigned> lte_sizes() {
   return sizes;
 }
 
-const char* stop_name(int stop) {
-  static const char* names[] = {"any", "the normal one", "the normal one or ABORTED", "ABORTED", "FLUSHED"};
-  return names[stop];
-}
-
 }  // namespace
 
 EncodeSupport::EncodeSupport(Env& env, LineRunner run_line) : env_(env), run_line_(std::move(run_line)) {
@@ -160,45 +155,46 @@ void EncodeSupport::note_submit(const Args& args, const PendingJob& pending, con
 
 // Abort and flush
 
-void EncodeSupport::before_stop(unsigned q) { stop_head_[q] = env_.read_ok(reg::queue(q, reg::kSqHead)); }
-
-void EncodeSupport::after_stop(unsigned q, bool flush) {
+// Encode rules, from SQ_HEAD read just before the Q_CMD write; the general rules are the scoreboard's
+void EncodeSupport::before_stop(unsigned q, unsigned head_before) {
   const QueueState& state = env_.queues[q];
   unsigned wrap = 2 * state.sq_entries();
-  unsigned head_after = env_.read_ok(reg::queue(q, reg::kSqHead));
-  unsigned first = (state.sq_tail_base + state.completed) % wrap;
-  unsigned accepted_before = (stop_head_[q] + wrap - first) % wrap;
-  unsigned accepted_after = (head_after + wrap - first) % wrap;
-
-  unsigned index = 0;
-  unsigned counts[5] = {};
+  size_t accepted = (head_before + wrap - state.first_index()) % wrap;
+  planned_.clear();
+  encode_in_queue_ = false;
+  size_t index = 0;
   for (const PendingJob& job : state.pending) {
-    Stop stop = Stop::kOkOrAborted;
     auto found = records_.find(job.serial);
-    bool encode = found != records_.end();
-    if (index < accepted_before && encode) {
-      const std::vector<uint8_t>& written = found->second.written;
-      if (std::all_of(written.begin(), written.end(), [](uint8_t byte) { return byte != 0; })) {
-        stop = Stop::kOkOnly;
-      } else if (abort_tags_.erase(job.job.tag)) {
-        stop = Stop::kAbortedOnly;
-      }
-    } else if (index >= accepted_after) {
-      stop = flush ? Stop::kFlushedOnly : Stop::kOkOnly;
+    if (found != records_.end()) encode_in_queue_ = true;
+    if (index++ >= accepted || found == records_.end() || job.kind != Expect::kModel) continue;
+    const std::vector<uint8_t>& written = found->second.written;
+    if (std::all_of(written.begin(), written.end(), [](uint8_t byte) { return byte != 0; })) {
+      planned_[job.serial] = Stop::kNormal;
+    } else if (abort_tags_.erase(job.job.tag)) {
+      planned_[job.serial] = Stop::kAborted;
     }
-    if (job.kind == Expect::kModel) stops_[job.serial] = stop;
-    counts[static_cast<int>(stop)]++;
-    index++;
   }
-  std::printf("  %s of queue %u: %u jobs may end normally or ABORTED, %u must end normally, %u ABORTED, %u FLUSHED\n",
-              flush ? "flush" : "abort", q, counts[static_cast<int>(Stop::kOkOrAborted)],
-              counts[static_cast<int>(Stop::kOkOnly)], counts[static_cast<int>(Stop::kAbortedOnly)],
-              counts[static_cast<int>(Stop::kFlushedOnly)]);
+}
+
+void EncodeSupport::after_stop(unsigned q, bool flush, bool refused) {
+  unsigned normal = 0;
+  unsigned aborted = 0;
+  if (!refused) {
+    for (const auto& [serial, stop] : planned_) {
+      stops_[serial] = stop;
+      (stop == Stop::kNormal ? normal : aborted)++;
+    }
+  }
+  if (encode_in_queue_) {
+    std::printf("  %s of queue %u: %u encode jobs must complete normally, %u must be ABORTED\n",
+                flush ? "flush" : "abort", q, normal, aborted);
+  }
   for (unsigned tag : abort_tags_) {
     checks.fail("harness: tag " + std::to_string(tag) + " was to be stopped, but it was not accepted before the " +
                 (flush ? "flush" : "abort"));
   }
   abort_tags_.clear();
+  planned_.clear();
 }
 
 // Output bytes committed by their B response
@@ -228,19 +224,12 @@ void EncodeSupport::on_completion(unsigned q, const PendingJob& job, const uint3
 
   auto stop = stops_.find(job.serial);
   if (stop != stops_.end()) {
-    // Normal is what the model expects, which is INVALID for a descriptor that breaks a rule
     bool normal = status == job.expected.status;
-    bool allowed = true;
-    switch (stop->second) {
-      case Stop::kOkOnly: allowed = normal; break;
-      case Stop::kOkOrAborted: allowed = normal || status == mct::kStatusAborted; break;
-      case Stop::kAbortedOnly: allowed = status == mct::kStatusAborted; break;
-      case Stop::kFlushedOnly: allowed = status == mct::kStatusFlushed; break;
-      case Stop::kNone: break;
+    if (stop->second == Stop::kNormal && !normal) {
+      checks.fail(who + status_name(status) + ", but its output was completely written before the abort");
     }
-    if (!allowed) {
-      checks.fail(who + status_name(status) + " where the abort and flush rules allow only " +
-                  stop_name(static_cast<int>(stop->second)));
+    if (stop->second == Stop::kAborted && status != mct::kStatusAborted) {
+      checks.fail(who + status_name(status) + ", but it was accepted and its output could not be complete");
     }
     stops_.erase(stop);
   }
@@ -253,7 +242,7 @@ void EncodeSupport::on_completion(unsigned q, const PendingJob& job, const uint3
   encode.submit_cycle = job.submit_cycle;
   encode.done_cycle = cycle_count;
   // A wrong status is reported by the scoreboard, so we check the fields of the statuses an encode job can have
-  if (job.kind == Expect::kAny || status == mct::kStatusInvalid || status == mct::kStatusFetchError) return;
+  if (status == mct::kStatusInvalid || status == mct::kStatusFetchError) return;
 
   // Fields of an encode record
   char text[160];

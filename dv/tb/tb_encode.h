@@ -27,15 +27,15 @@ class EncodeSupport {
   void note_submit(const Args& args, const PendingJob& pending, const mct::JobImages& images);
 
   // Around the Q_CMD write of an abort or a flush
-  void before_stop(unsigned q);
-  void after_stop(unsigned q, bool flush);
+  void before_stop(unsigned q, unsigned head_before);
+  void after_stop(unsigned q, bool flush, bool refused);
 
   // The "enc" command
   void command(const std::vector<std::string>& words, const Args& args, TestOutcome& outcome);
 
  private:
-  // What a completion of a job caught by an abort or a flush may be
-  enum class Stop { kNone, kOkOnly, kOkOrAborted, kAbortedOnly, kFlushedOnly };
+  // How an encode job accepted before an abort or a flush must complete
+  enum class Stop { kNormal, kAborted };
 
   struct EncodeRecord {
     mct::Job job;
@@ -77,10 +77,11 @@ class EncodeSupport {
   std::map<uint64_t, EncodeRecord> records_;  // by serial
   std::map<uint64_t, Stop> stops_;            // by serial
   std::set<unsigned> abort_tags_;             // tags that the next abort must stop
-  std::map<unsigned, unsigned> stop_head_;    // SQ_HEAD read before the Q_CMD write
+  std::map<uint64_t, Stop> planned_;          // by serial, until the Q_CMD write is accepted
   std::map<std::string, PerfSnapshot> saved_;
   LoopBack pending_loop_back_;
   bool have_loop_back_ = false;
+  bool encode_in_queue_ = false;
 };
 
 }  // namespace tb
