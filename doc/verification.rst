@@ -145,10 +145,10 @@ specification puts them, and no hang.
 
 The two mixed-traffic tests fail when decode bits per clock fall by more than
 2 % beside the encode queue. Both runs start from the same memory seed, but
-the encode traffic changes the latencies the decode jobs see. Over six memory
-seeds in the large build the change ranged from -2.4 % to +2.0 % at three
-iterations and from -0.4 % to +1.5 % at six, so at three iterations the limit
-lies within that spread.
+the encode traffic changes the latencies the decode jobs see. In the large build
+the change ranged from -2.4 % to +2.0 % over six memory seeds at three
+iterations, and from -0.4 % to +1.5 % over three seeds at six, so at three
+iterations the limit lies within that spread.
 
 The longer variants (``make -C dv/tb long``), including four longer stress
 seeds with K up to 6,144, run outside CI. Among them, ``encode_sizes_long``
