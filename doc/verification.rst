@@ -131,6 +131,8 @@ encode_abort          abort and flush of a queue of encode jobs at several stage
                       with other queues running
 encode_cycles         encoder cycles per job for K = 6,144 and E = 18,444 behind the
                       100-cycle memory, printed
+encode_tables         encode jobs under identity and reversed column permutations, one
+                      job accepted before APPLY keeping the old one, with loop-back
 ====================  ===============================================================
 
 Every test also compares the per-queue statistics with the records it saw
