@@ -120,7 +120,8 @@ throughput            back-to-back K = 6,144 blocks, HARQ combine, 6 iterations
 reconfig              mixed sequence with K, f1, f2, algorithm and P changing, and no
                       idle gap with the next block ready above 64 cycles
 encode                encode jobs across K, every rv, E from K to repetition past Kw,
-                      Ncb below Kw, filler up to K-1, an INVALID encode record
+                      Ncb below Kw, filler up to K-1, INVALID encode records, and
+                      the decode fields an encode job ignores
 encode_dma            SLVERR and DECERR on the encoder's input read and output write
 encode_loopback       encode output sent through an AWGN channel into decode jobs of
                       the same block, which must pass their CRC with the same bits

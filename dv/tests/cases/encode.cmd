@@ -29,3 +29,10 @@ submit q=3 op=enc k=48 f1=7 f2=12 e=48 rv=3
 submit q=3 op=enc k=256 f1=15 f2=32 e=799 rv=0 filler=255
 submit q=3 op=enc k=4096 f1=31 f2=64 e=12300 rv=3 filler=8
 submit q=3 op=enc k=36 f1=3 f2=10 e=132 expect=invalid:2
+submit q=3 op=enc k=512 f1=31 f2=64 e=500 expect=invalid:7
+submit q=3 op=enc k=512 f1=31 f2=64 e=1600 rsvd=3:25 expect=invalid:8
+submit q=3 op=enc k=512 f1=31 f2=64 e=1600 ncb=504 expect=invalid:10
+submit q=3 op=enc k=512 f1=31 f2=64 e=1600 out=0x7100010 expect=invalid:13
+
+# Fields an encode job ignores: rules 11 and 12, HARQ mode and buffers, algorithm, CRC and stop
+submit q=1 op=enc k=1024 f1=31 f2=64 e=3200 rv=2 it_max=0 it_min=15 scale=31 algo=maxlog crc=poly2 stop=either harq=combine harq_in=0x7000004 harq_out=0x7000044
