@@ -156,7 +156,7 @@ iterations the limit lies within that spread.
 The longer variants (``make -C dv/tb long``), including four longer stress
 seeds with K up to 6,144, run outside CI. Among them, ``encode_sizes_long``
 sends every LTE block size through the encoder twice, with rv, E, Ncb and
-filler varied.
+filler varied, and ``encode_large_e`` runs two jobs with the largest E.
 
 Mutants
 -------
