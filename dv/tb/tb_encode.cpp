@@ -2,9 +2,9 @@
 //
 // We keep a record of every encode job: its information bits, which of its
 // output bytes have been committed, and how it completed. The records let a
-// decode job take its LLRs from an encode job's output (loop-back), let an
-// abort or flush say exactly which completion each job of the queue may have,
-// and give the encoder's cycles per job.
+// decode job take its LLRs from an encode job's output (loop-back), require a
+// normal end of an aborted job whose output was already complete, and give the
+// encoder's cycles per job.
 #include "tb_encode.h"
 
 #include <algorithm>
