@@ -16,7 +16,6 @@ namespace tb {
 
 namespace {
 
-constexpr uint32_t kPerfIdleMax = 0x0D8;
 constexpr int kNoiselessLlr = 20;
 constexpr double kDefaultEbN0 = 1.5;
 constexpr uint32_t kEncodeBit = 1u << 24;
@@ -321,7 +320,7 @@ EncodeSupport::PerfSnapshot EncodeSupport::read_perf() {
   snapshot.blocks = env_.read_ok(reg::kPerfBlocks);
   snapshot.idle_ready = env_.read_ok(reg::kPerfIdleReady);
   snapshot.idle_not_ready = env_.read_ok(reg::kPerfIdleNotReady);
-  snapshot.idle_max = env_.read_ok(kPerfIdleMax);
+  snapshot.idle_max = env_.read_ok(reg::kPerfIdleMax);
   return snapshot;
 }
 
