@@ -150,8 +150,9 @@ The two mixed-traffic tests fail when decode bits per clock fall by more than
 2 % beside the encode queue. Both runs start from the same memory seed, but
 the encode traffic changes the latencies the decode jobs see. In the large build
 the change ranged from -2.4 % to +2.0 % over six memory seeds at three
-iterations, and from -0.4 % to +1.5 % over three seeds at six, so at three
-iterations the limit lies within that spread.
+iterations, and from -0.4 % to +1.5 % over three seeds at six. At three
+iterations the limit lies within that spread, so ``encode_mixed_fast`` runs in
+the long list rather than in CI.
 
 The longer variants (``make -C dv/tb long``), including four longer stress
 seeds with K up to 6,144, run outside CI. Among them, ``encode_sizes_long``

@@ -31,10 +31,10 @@ CI_TESTS := registers reg_tables reg_doorbell reg_ring_move reg_fence \
   reset_traffic fence_decode axi_interleave irq throughput reconfig encode \
   abort_stages abort_harq_partial queue_retire flush_one_slot flush_writes ring_move_busy ring_move_flush \
   decode_harq_m128 qstat stress_1 stress_2 stress_3 \
-  encode_dma encode_loopback encode_mixed encode_mixed_fast encode_abort encode_cycles encode_tables
+  encode_dma encode_loopback encode_mixed encode_abort encode_cycles encode_tables
 LONG_TESTS := decode_sizes_long validation_qpp_long queues_long throughput_long reconfig_long \
   stress_long_4 stress_long_5 stress_long_6 stress_long_7 encode_sizes_long \
-  encode_large_e
+  encode_large_e encode_mixed_fast
 TESTS ?= $(CI_TESTS)
 
 SIM := $(BUILD_DIR)/Vmct_top
