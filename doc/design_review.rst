@@ -56,8 +56,12 @@ that is open is also a known issue in the README.
      - serious
      - Every queue's head is prefetched and validated, and a queue is
        eligible only when the pipeline its head needs has room.
-     - top ``queues`` (decode queues only)
-     - open: the encoder is not built, so an encode head completes as INVALID and the mixed case cannot run
+     - top ``encode_mixed``: eight K=6,144 decode jobs at six iterations,
+       alone and again beside a queue of 24 K=6,144 encode jobs that keeps an
+       encode head waiting; decode bits per clock must stay within 2 % and
+       PERF_IDLE_MAX at most 64 in both runs (``encode_mixed_fast`` does the
+       same at three iterations in the long list)
+     - covered, passes
    * - R5
      - K=6,136, f1=1, f2=2 passed the parity checks but π reached only 1,680
        positions.
@@ -176,8 +180,14 @@ that is open is also a known issue in the README.
        deinterleaver and the model. The deinterleave pass keeps column 31 of
        the previous row. The model is checked against hand-derived LTE
        positions.
-     - model self-check of hand-derived LTE positions (for K=6,144, v2 position 193 carries y2(17)); ``rr`` bench; every top-level decode test
-     - covered for rate recovery and the model, passes; the encoder is not built
+     - model self-check of hand-derived LTE positions (for K=6,144, v2
+       position 193 carries y2(17), v2(3,093) carries d2(134) beside d0(133),
+       d2(0) sits at w(16,599)), tail placement of a hand-stepped K=40 block
+       and k0 per rv; ``rr`` bench; ``encoder`` bench and top ``encode``,
+       ``encode_tables`` bit-exact against the model; top
+       ``encode_loopback`` decodes the encoder's own output through rate
+       recovery and must pass its CRC
+     - covered, passes
    * - S2
      - Job B combined with harq_in equal to job A's harq_out could read the
        old buffer, because A's writes had no response yet.
