@@ -26,6 +26,7 @@ rtl/mct_enc_matrix.sv
 rtl/mct_enc_output.sv
 rtl/mct_enc_select.sv
 rtl/mct_enc_setup.sv
+rtl/mct_enc_staging.sv
 rtl/mct_enc_trellis.sv
 rtl/mct_encoder.sv
 rtl/mct_ext_mem.sv

@@ -2,8 +2,10 @@
 //
 // The block arrives as K/8 bytes, and byte j lands in word j of the store, so
 // bit t of the word is bit 8j + t and bank t of the store is bit t of every
-// word. The store is flops because the encoder reads one whole word and eight
-// single bits in distinct banks every cycle. Reads stop at a request boundary
+// word. Each job table entry has its own store, so the next job reads its
+// input while the previous one encodes. The stores are flops because the
+// encoder reads one whole word and eight single bits in distinct banks every
+// cycle. Reads stop at a request boundary
 // after an abort or an error response, and the beats already asked for are
 // taken and dropped.
 module mct_enc_input
@@ -15,6 +17,8 @@ module mct_enc_input
     input  logic                                  clk,
     input  logic                                  rst_n,
     input  logic                                  start,
+    input  logic                                  start_store,
+    input  logic                                  read_store,
     input  logic [     AddrW-1:0]                 start_addr,
     input  logic [        KW-1:0]                 start_k,
     input  logic                                  job_abort,
@@ -129,21 +133,28 @@ module mct_enc_input
     end
   end
 
-  // Bit store
-  logic [StoreBytes-1:0][7:0] store_q;
+  // Bit stores
+  logic store_q;
+  logic [1:0][StoreBytes-1:0][7:0] bits_q;
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      store_q <= start_store;
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int beat = 0; beat < StoreBeats; beat++) begin
       if (beat_fire && (beat_q == CountW'(beat))) begin
-        store_q[beat*BeatBytes+:BeatBytes] <= dma_enc_in_data;
+        bits_q[store_q][beat*BeatBytes+:BeatBytes] <= dma_enc_in_data;
       end
     end
   end
 
   always_comb begin
-    nat_byte = store_q[nat_word];
+    nat_byte = bits_q[read_store][nat_word];
     for (int bank = 0; bank < EncLanes; bank++) begin
-      bank_bit[bank] = store_q[bank_word[bank]][bank];
+      bank_bit[bank] = bits_q[read_store][bank_word[bank]][bank];
     end
   end
 

@@ -35,13 +35,12 @@ package mct_enc_pkg;
     logic [KW-1:0] qpp_grow;
   } enc_setup_t;
 
-  // One write into the sub-block interleaver matrices: eight values of each
-  // stream from a base position, index 0 for streams 0 and 1 and index 1 for
-  // stream 2, whose positions sit one place lower
+  // Eight values of each stream from a base column, index 0 for streams 0
+  // and 1 and index 1 for stream 2, whose positions sit one place lower. The
+  // row is that of stream 2, whose row always closes last.
   typedef struct packed {
     logic valid;
-    logic [1:0][RowsW-1:0] row;
-    logic [1:0][RowsW-1:0] row_next;
+    logic [RowsW-1:0] row;
     logic [1:0][ColW-1:0] col;
     logic [2:0][EncLanes-1:0] data;
     logic [EncLanes-1:0] mask;

@@ -3,8 +3,8 @@
 // Every cycle we read word j of the bit store for constituent 1 and the eight
 // bits at pi(8j) to pi(8j+7) for constituent 2, whose banks are distinct
 // because pi keeps its residue modulo 8 fixed for each lane. The next cycle
-// runs both trellises over the eight bits and writes d0, d1 and d2 into the
-// interleaver matrices at the running base position. One more write after the
+// runs both trellises over the eight bits and writes d0, d1 and d2 to the
+// staging at the running base position. One more write after the
 // last word places the twelve tail bits.
 module mct_enc_trellis
   import mct_pkg::*;
@@ -21,7 +21,6 @@ module mct_enc_trellis
     input  enc_lanes_t                                   cfg_qpp_step,
     input  logic        [        KW-1:0]                 cfg_qpp_grow,
     output logic                                         busy,
-    output logic                                         store_free,
     output logic                                         done,
     output logic        [StoreWordW-1:0]                 nat_word,
     input  logic        [           7:0]                 nat_byte,
@@ -220,8 +219,6 @@ module mct_enc_trellis
     end
   end
 
-  assign store_free = c1_valid_q && c1_last_q;
-
   // Trellis stage
   logic [EncLanes-1:0] info;
   logic [EncLanes-1:0] info_int;
@@ -259,21 +256,20 @@ module mct_enc_trellis
 
   // Matrix writes and their base positions
   // Stream 2 sits one position lower, so with ND = 0 its first value lands at
-  // the last position of the matrix and the write wraps to row 0.
-  logic [1:0][RowsW-1:0] base_row_q;
-  logic [1:0][ ColW-1:0] base_col_q;
-  logic [1:0][RowsW-1:0] base_row_next;
-  logic [1:0][RowsW-1:0] advance_row;
-  logic [1:0][ ColW-1:0] advance_col;
+  // the last position of the matrix and the write wraps to row 0. Only the
+  // row of stream 2 goes out, because the staging closes rows on it.
+  logic [RowsW-1:0] base_row_q;
+  logic [1:0][ColW-1:0] base_col_q;
+  logic [RowsW-1:0] base_row_next;
+  logic [RowsW-1:0] advance_row;
+  logic [1:0][ColW-1:0] advance_col;
 
   always_comb begin
+    base_row_next = (base_row_q == rows_q - RowsW'(1)) ? '0 : base_row_q + RowsW'(1);
     for (int side = 0; side < 2; side++) begin
-      base_row_next[side] = (base_row_q[side] == rows_q - RowsW'(1)) ? '0 :
-          base_row_q[side] + RowsW'(1);
       advance_col[side] = base_col_q[side] + ColW'(EncLanes);
-      advance_row[side] = (advance_col[side] < base_col_q[side]) ? base_row_next[side] :
-          base_row_q[side];
     end
+    advance_row = (advance_col[1] < base_col_q[1]) ? base_row_next : base_row_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -286,17 +282,15 @@ module mct_enc_trellis
       mat_wr.valid <= 1'b0;
       done <= 1'b0;
       if (start && state_q == T_IDLE) begin
-        base_row_q[0] <= '0;
         base_col_q[0] <= ColW'(cfg_nd);
-        base_row_q[1] <= (cfg_nd == '0) ? cfg_rows - RowsW'(1) : '0;
+        base_row_q <= (cfg_nd == '0) ? cfg_rows - RowsW'(1) : '0;
         base_col_q[1] <= (cfg_nd == '0) ? ColW'(LastCol) : ColW'(cfg_nd - NdW'(1));
       end else if (c1_valid_q || tail_q) begin
         mat_wr.valid <= 1'b1;
-        mat_wr.row <= base_row_q;
-        mat_wr.row_next <= base_row_next;
-        mat_wr.col <= base_col_q;
-        base_row_q <= advance_row;
-        base_col_q <= advance_col;
+        mat_wr.row   <= base_row_q;
+        mat_wr.col   <= base_col_q;
+        base_row_q   <= advance_row;
+        base_col_q   <= advance_col;
         if (tail_q) begin
           mat_wr.data[0] <= EncLanes'({tail2[4], tail2[0], tail1[4], tail1[0]});
           mat_wr.data[1] <= EncLanes'({tail2[2], tail2[3], tail1[2], tail1[3]});

@@ -1,12 +1,11 @@
 // Turbo encoder and rate matcher
 //
-// Jobs move in order through four stages: input read into the bit store,
-// encoding into the interleaver matrices, bit selection into the output
-// buffer, and output writes. The store and the matrices are single, so the
-// next job reads its input while the previous one selects and writes, and
-// encodes once the matrices are free. A job stopped during its input read
-// skips the later stages. Results go back in job order once every write
-// response of the job is in.
+// Jobs move in order through five stages: input read into the bit store,
+// encoding into the staging RAM, the copy into the interleaver matrices, bit
+// selection into the output buffer, and output writes. The next job encodes
+// into the staging RAM while the previous one selects from the matrices. A job
+// stopped during its input read skips the later stages. Results go back in
+// job order once every write response of the job is in.
 module mct_encoder
   import mct_pkg::*;
   import mct_enc_pkg::*;
@@ -57,7 +56,9 @@ module mct_encoder
   entry_flags_t setup_done_q;
   entry_flags_t in_done_q;
   entry_flags_t skip_q;
+  entry_flags_t enc_go_q;
   entry_flags_t enc_done_q;
+  entry_flags_t copy_done_q;
   entry_flags_t sel_done_q;
   entry_flags_t wr_done_q;
   entry_flags_t cut_q;
@@ -69,10 +70,11 @@ module mct_encoder
   logic head_q;
   logic in_ptr_q;
   logic enc_ptr_q;
+  logic copy_ptr_q;
   logic sel_ptr_q;
   logic wr_ptr_q;
   logic setup_ptr_q;
-  logic store_busy_q;
+  logic staging_busy_q;
   logic matrix_busy_q;
 
   // Acceptance and setup
@@ -121,8 +123,8 @@ module mct_encoder
   enc_job_t in_job;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign in_job = job_q[in_ptr_q];
-  assign in_start = valid_q[in_ptr_q] && !in_done_q[in_ptr_q] && !in_busy && !in_done && !store_busy_q;
+  assign in_job   = job_q[in_ptr_q];
+  assign in_start = valid_q[in_ptr_q] && !in_done_q[in_ptr_q] && !in_busy && !in_done;
 
   // Encoder and matrices
   logic [StoreWordW-1:0] nat_word;
@@ -136,6 +138,8 @@ module mct_encoder
       .clk                 (clk),
       .rst_n               (rst_n),
       .start               (in_start),
+      .start_store         (in_ptr_q),
+      .read_store          (enc_ptr_q),
       .start_addr          (in_job.in_addr),
       .start_k             (in_job.k),
       .job_abort           (ctx_enc_abort[in_job.slot]),
@@ -164,7 +168,6 @@ module mct_encoder
   logic enc_start;
   logic enc_skip;
   logic enc_done;
-  logic store_free;
   enc_mat_wr_t mat_wr;
   // Each stage reads only its own fields of the entry
   /* verilator lint_off UNUSEDSIGNAL */
@@ -177,7 +180,7 @@ module mct_encoder
   assign enc_ready = valid_q[enc_ptr_q] && in_done_q[enc_ptr_q] && setup_done_q[enc_ptr_q] &&
       !enc_done_q[enc_ptr_q] && !enc_busy && !enc_done;
   assign enc_skip = enc_ready && skip_q[enc_ptr_q];
-  assign enc_start = enc_ready && !skip_q[enc_ptr_q] && !matrix_busy_q;
+  assign enc_start = enc_ready && !skip_q[enc_ptr_q] && !staging_busy_q;
 
   mct_enc_trellis u_trellis (
       .clk         (clk),
@@ -191,7 +194,6 @@ module mct_encoder
       .cfg_qpp_step(enc_setup.qpp_step),
       .cfg_qpp_grow(enc_setup.qpp_grow),
       .busy        (enc_busy),
-      .store_free  (store_free),
       .done        (enc_done),
       .nat_word    (nat_word),
       .nat_byte    (nat_byte),
@@ -200,14 +202,51 @@ module mct_encoder
       .mat_wr      (mat_wr)
   );
 
+  // Staging and the copy into the matrices
+  logic copy_busy;
+  logic copy_ready;
+  logic copy_start;
+  logic copy_skip;
+  logic copy_done;
+  logic row_wr_valid;
+  logic [RowsW-1:0] row_wr_row;
+  logic [2:0][SubblockCols-1:0] row_wr_data;
+  // Each stage reads only its own fields of the entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  enc_setup_t copy_setup;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign copy_setup = setup_q[copy_ptr_q];
+  assign copy_ready = valid_q[copy_ptr_q] && !copy_done_q[copy_ptr_q] && !copy_busy && !copy_done;
+  assign copy_skip  = copy_ready && enc_done_q[copy_ptr_q] && skip_q[copy_ptr_q];
+  assign copy_start = copy_ready && enc_go_q[copy_ptr_q] && !matrix_busy_q;
+
+  mct_enc_staging u_staging (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wr_start    (enc_start),
+      .wr_rows     (enc_setup.rows),
+      .mat_wr      (mat_wr),
+      .mat_wr_last (enc_done),
+      .copy_start  (copy_start),
+      .copy_rows   (copy_setup.rows),
+      .copy_busy   (copy_busy),
+      .copy_done   (copy_done),
+      .row_wr_valid(row_wr_valid),
+      .row_wr_row  (row_wr_row),
+      .row_wr_data (row_wr_data)
+  );
+
   logic [ColW-1:0] mat_rd_col;
   logic [2:0][RowsMax-1:0] mat_rd_data;
 
   mct_enc_matrix u_matrix (
-      .clk    (clk),
-      .mat_wr (mat_wr),
-      .rd_col (mat_rd_col),
-      .rd_data(mat_rd_data)
+      .clk         (clk),
+      .row_wr_valid(row_wr_valid),
+      .row_wr_row  (row_wr_row),
+      .row_wr_data (row_wr_data),
+      .rd_col      (mat_rd_col),
+      .rd_data     (mat_rd_data)
   );
 
   // Bit selection
@@ -231,7 +270,7 @@ module mct_encoder
 
   assign sel_job = job_q[sel_ptr_q];
   assign sel_setup = setup_q[sel_ptr_q];
-  assign sel_ready = valid_q[sel_ptr_q] && enc_done_q[sel_ptr_q] && !sel_done_q[sel_ptr_q] &&
+  assign sel_ready = valid_q[sel_ptr_q] && copy_done_q[sel_ptr_q] && !sel_done_q[sel_ptr_q] &&
       !sel_busy && !sel_done;
   assign sel_skip = sel_ready && skip_q[sel_ptr_q];
   assign sel_start = sel_ready && !skip_q[sel_ptr_q];
@@ -344,7 +383,9 @@ module mct_encoder
       setup_done_q <= '0;
       in_done_q <= '0;
       skip_q <= '0;
+      enc_go_q <= '0;
       enc_done_q <= '0;
+      copy_done_q <= '0;
       sel_done_q <= '0;
       wr_done_q <= '0;
       cut_q <= '0;
@@ -355,10 +396,11 @@ module mct_encoder
       head_q <= 1'b0;
       in_ptr_q <= 1'b0;
       enc_ptr_q <= 1'b0;
+      copy_ptr_q <= 1'b0;
       sel_ptr_q <= 1'b0;
       wr_ptr_q <= 1'b0;
       setup_ptr_q <= 1'b0;
-      store_busy_q <= 1'b0;
+      staging_busy_q <= 1'b0;
       matrix_busy_q <= 1'b0;
     end else begin
       if (accept) begin
@@ -366,7 +408,9 @@ module mct_encoder
         setup_done_q[tail_q] <= 1'b0;
         in_done_q[tail_q] <= 1'b0;
         skip_q[tail_q] <= 1'b0;
+        enc_go_q[tail_q] <= 1'b0;
         enc_done_q[tail_q] <= 1'b0;
+        copy_done_q[tail_q] <= 1'b0;
         sel_done_q[tail_q] <= 1'b0;
         wr_done_q[tail_q] <= 1'b0;
         cut_q[tail_q] <= 1'b0;
@@ -380,16 +424,12 @@ module mct_encoder
       end
 
       // Input
-      if (in_start) begin
-        store_busy_q <= 1'b1;
-      end
       if (in_done) begin
         in_done_q[in_ptr_q] <= 1'b1;
         in_ptr_q <= !in_ptr_q;
         if (in_cut || in_error) begin
           skip_q[in_ptr_q] <= 1'b1;
           cut_q[in_ptr_q]  <= 1'b1;
-          store_busy_q     <= 1'b0;
         end
         if (in_error) begin
           error_q[in_ptr_q]  <= 1'b1;
@@ -399,14 +439,27 @@ module mct_encoder
 
       // Encoding
       if (enc_start) begin
-        matrix_busy_q <= 1'b1;
-      end
-      if (store_free) begin
-        store_busy_q <= 1'b0;
+        enc_go_q[enc_ptr_q] <= 1'b1;
       end
       if (enc_skip || enc_done) begin
         enc_done_q[enc_ptr_q] <= 1'b1;
         enc_ptr_q <= !enc_ptr_q;
+      end
+
+      // Copy
+      // The copy reads a row a cycle and the writer takes four for one, so
+      // the next job may write the staging RAM once the copy has started.
+      if (enc_start) begin
+        staging_busy_q <= 1'b1;
+      end else if (copy_start) begin
+        staging_busy_q <= 1'b0;
+      end
+      if (copy_start) begin
+        matrix_busy_q <= 1'b1;
+      end
+      if (copy_skip || copy_done) begin
+        copy_done_q[copy_ptr_q] <= 1'b1;
+        copy_ptr_q <= !copy_ptr_q;
       end
 
       // Selection

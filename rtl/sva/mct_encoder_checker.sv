@@ -37,7 +37,14 @@ module mct_encoder_checker
     input logic                              entry_head,
     input logic                              entry_writing,
     input logic                              writer_busy,
-    input logic        [           1:0][9:0] entry_pending
+    input logic        [           1:0][9:0] entry_pending,
+    input logic                              staging_overlap,
+    input logic                              staging_all_ready,
+    input logic                              staging_ram_wr,
+    input logic        [     RowsW-1:0]      staging_ram_wr_row,
+    input logic        [     RowsW-1:0]      staging_copy_row,
+    input logic                              matrix_wr,
+    input logic                              select_busy
 );
 
   localparam int unsigned ByteShift = $clog2(AxiDataW / 8);
@@ -125,6 +132,19 @@ module mct_encoder_checker
   a_store_banks_distinct :
   assert property (@(posedge clk) disable iff (!checks_on_q) store_issue |-> &banks_hit);
 
+  // Staging RAM and matrices
+  // A writer a job ahead of the copy only writes rows the copy has read, and
+  // the copy then no longer looks at the writer's row count.
+  a_staging_write_behind_copy :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+      staging_overlap && staging_ram_wr |-> staging_ram_wr_row < staging_copy_row);
+
+  a_staging_overlap_all_ready :
+  assert property (@(posedge clk) disable iff (!checks_on_q) staging_overlap |-> staging_all_ready);
+
+  a_matrix_free_for_copy :
+  assert property (@(posedge clk) disable iff (!checks_on_q) matrix_wr |-> !select_busy);
+
   // Read client
   a_in_req_hold :
   assert property (@(posedge clk) disable iff (!checks_on_q)
@@ -184,11 +204,18 @@ bind mct_encoder mct_encoder_checker #(
     .AxiDataW(AxiDataW)
 ) u_encoder_checker (
     .*,
-    .store_issue    (u_trellis.issue),
-    .store_lane_bank(u_trellis.lane_bank),
-    .entry_valid    (valid_q),
-    .entry_head     (head_q),
-    .entry_writing  (wr_ptr_q),
-    .writer_busy    (wr_busy),
-    .entry_pending  (pending_q)
+    .store_issue       (u_trellis.issue),
+    .store_lane_bank   (u_trellis.lane_bank),
+    .entry_valid       (valid_q),
+    .entry_head        (head_q),
+    .entry_writing     (wr_ptr_q),
+    .writer_busy       (wr_busy),
+    .entry_pending     (pending_q),
+    .staging_overlap   (u_staging.overlap_q),
+    .staging_all_ready (u_staging.all_ready_q),
+    .staging_ram_wr    (u_staging.ram_wr_q),
+    .staging_ram_wr_row(u_staging.ram_wr_row_q),
+    .staging_copy_row  (u_staging.copy_row_q),
+    .matrix_wr         (row_wr_valid),
+    .select_busy       (sel_busy)
 );

@@ -26,6 +26,9 @@ constexpr uint64_t kTimeout = 4000000;
 constexpr int kAbortMargin = 2;
 constexpr int kChannelIn = 5;
 constexpr int kChannelOut = 6;
+// K=6144, E=18444 jobs in a stream, cycles a job, and selected values a cycle
+constexpr uint64_t kStreamCyclesMax = 800;
+constexpr double kSelectRateMin = 24.0;
 
 class Random {
  public:
@@ -719,11 +722,53 @@ int main(int argc, char** argv) {
     const auto& done = bench.report_cycles;
     const auto& accepted = bench.accept_cycles;
     if (done.size() == 4) {
+      uint64_t stream = (done[3] - done[0]) / 3;
       std::printf("  K=6144 E=18444: %llu cycles from acceptance to report for one job, %llu cycles a job in a stream\n",
-                  static_cast<unsigned long long>(done[0] - accepted[0]),
-                  static_cast<unsigned long long>((done[3] - done[0]) / 3));
+                  static_cast<unsigned long long>(done[0] - accepted[0]), static_cast<unsigned long long>(stream));
+      if (stream > kStreamCyclesMax) {
+        std::printf("  stream of %llu cycles a job, more than %llu\n", static_cast<unsigned long long>(stream),
+                    static_cast<unsigned long long>(kStreamCyclesMax));
+        failures++;
+      }
+    } else {
+      failures++;
     }
     report("throughput", failures);
+    bench.set_latency(20, true);
+  }
+
+  // Bit selection rate for a pass over the whole buffer, E = 3(K+4). More
+  // passes add only selection cycles, so the rate is the extra values over the
+  // extra cycles between a one-pass job and a many-pass job.
+  if (only.empty() || std::string("select_rate").find(only) != std::string::npos) {
+    bench.set_latency(100, false);
+    int failures = 0;
+    double worst = 1e9;
+    unsigned worst_k = 0;
+    for (unsigned k : {40u, 48u, 56u, 64u, 72u, 96u, 104u, 128u, 136u, 256u, 512u, 1024u, 1056u, 2048u, 6144u}) {
+      unsigned pass = 3 * (k + 4);
+      unsigned passes = 1 + std::max(1u, 24000u / pass);
+      uint64_t latency[2] = {0, 0};
+      for (int run_index = 0; run_index < 2; run_index++) {
+        JobSpec job = cases.make(k, run_index == 0 ? pass : pass * passes, 0);
+        cases.prepare(job);
+        failures += bench.run({job}, "select_rate");
+        if (bench.report_cycles.size() == 1) latency[run_index] = bench.report_cycles[0] - bench.accept_cycles[0];
+      }
+      if (latency[1] <= latency[0]) {
+        failures++;
+        continue;
+      }
+      double rate = static_cast<double>(pass) * (passes - 1) / static_cast<double>(latency[1] - latency[0]);
+      std::printf("  K=%u: %.1f selected values a cycle\n", k, rate);
+      if (rate < worst) {
+        worst = rate;
+        worst_k = k;
+      }
+      if (rate < kSelectRateMin) failures++;
+    }
+    std::printf("  slowest K=%u at %.1f values a cycle\n", worst_k, worst);
+    report("select_rate", failures);
     bench.set_latency(20, true);
   }
 
