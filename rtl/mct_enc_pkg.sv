@@ -9,9 +9,22 @@ package mct_enc_pkg;
   localparam int unsigned StoreWordW = $clog2(StoreBytes);
   localparam int unsigned NdW = 5;
   localparam int unsigned ColW = 5;
+  localparam int unsigned LowPorts = 16;
   /* verilator lint_on UNUSEDPARAM */
 
   typedef logic [EncLanes-1:0][KW-1:0] enc_lanes_t;
+
+  // Rows that low column port p (1 to LowPorts) can reach in a selection
+  // window of the given number of rows. The port's column starts at least
+  // (p - 1)·R + 1 rows into the window, which bounds R and so its rows.
+  function automatic int unsigned low_rows(int unsigned port, int unsigned window);
+    int unsigned reach;
+    if (port == 1) begin
+      return window - 1;
+    end
+    reach = (window - 2) / (port - 1);
+    return (reach >= 2) ? reach : 0;
+  endfunction
 
   // Where bit selection starts: a run begins at circular buffer position n0,
   // in column slot col and row, and skips its first value when half is set

@@ -1,10 +1,10 @@
 // Bit selection over the circular buffer and packing of the output beats
 //
-// The walk moves in runs down one column of the matrices: up to 32 rows of
-// v0, or up to 16 rows of v1 and v2 interleaved, and never past Ncb, where
-// it wraps to position 0. Each run becomes 32 slots with a keep mask that
-// drops nulls, values outside the run and the skipped first value of an odd
-// start. The next stage compacts the kept values, and the packer appends them
+// The walk moves in windows of up to 32 rows of v0, or up to 16 rows of v1
+// and v2 interleaved, that run on across column ends but never past the end
+// of v0 or past Ncb, where the walk wraps to position 0. Each window becomes
+// 32 slots with a keep mask that drops nulls, values outside the window and
+// the skipped first value of an odd start. The next stage compacts the kept values, and the packer appends them
 // to the beat under construction and stops after exactly E values. A flush
 // ends the job at once with one last beat, which the writer drops.
 module mct_enc_select
@@ -13,27 +13,29 @@ module mct_enc_select
 #(
     parameter int unsigned AxiDataW = 256
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      start,
-    input  logic      [       RowsW-1:0]              cfg_rows,
-    input  logic      [          KW-1:0]              cfg_kpi,
-    input  logic      [         NdW-1:0]              cfg_nd,
-    input  logic      [          KW-1:0]              cfg_filler,
-    input  logic      [        NcbW-1:0]              cfg_ncb,
-    input  logic      [          EW-1:0]              cfg_e,
-    input  enc_walk_t                                 cfg_walk,
-    input  logic      [SubblockCols-1:0][   ColW-1:0] cfg_colperm,
-    input  logic                                      flush,
-    output logic                                      busy,
-    output logic                                      done,
-    output logic      [        ColW-1:0]              rd_col,
-    input  logic      [             2:0][RowsMax-1:0] rd_data,
-    input  logic                                      push_ready,
-    output logic                                      push_valid,
-    output logic      [    AxiDataW-1:0]              push_data,
-    output logic      [  AxiDataW/8-1:0]              push_strb,
-    output logic                                      push_last
+    input  logic                                                        clk,
+    input  logic                                                        rst_n,
+    input  logic                                                        start,
+    input  logic      [       RowsW-1:0]                                cfg_rows,
+    input  logic      [          KW-1:0]                                cfg_kpi,
+    input  logic      [         NdW-1:0]                                cfg_nd,
+    input  logic      [          KW-1:0]                                cfg_filler,
+    input  logic      [        NcbW-1:0]                                cfg_ncb,
+    input  logic      [          EW-1:0]                                cfg_e,
+    input  enc_walk_t                                                   cfg_walk,
+    input  logic      [SubblockCols-1:0][   ColW-1:0]                   cfg_colperm,
+    input  logic                                                        flush,
+    output logic                                                        busy,
+    output logic                                                        done,
+    output logic      [        ColW-1:0]                                rd_col,
+    input  logic      [             2:0][RowsMax-1:0]                   rd_data,
+    output logic      [      LowPorts:1][   ColW-1:0]                   low_col,
+    input  logic      [      LowPorts:1][        2:0][SubblockCols-1:0] low_data,
+    input  logic                                                        push_ready,
+    output logic                                                        push_valid,
+    output logic      [    AxiDataW-1:0]                                push_data,
+    output logic      [  AxiDataW/8-1:0]                                push_strb,
+    output logic                                                        push_last
 );
 
   localparam int unsigned Slots = 32;
@@ -43,7 +45,9 @@ module mct_enc_select
   localparam int unsigned BeatBytes = AxiDataW / 8;
   localparam int unsigned WideW = AxiDataW + Slots;
   localparam int unsigned PosW = RowsW + ColW;
-  localparam int unsigned LastSlot = SubblockCols - 1;
+  localparam int unsigned LastCol = SubblockCols - 1;
+  localparam int unsigned OffW = 8;
+  localparam int unsigned OffMax = 2 ** OffW - 1;
 
   function automatic logic [BeatBytes-1:0] strobe_for(input logic [FillW-1:0] bits);
     logic [FillW-1:0] bytes;
@@ -66,17 +70,36 @@ module mct_enc_select
   assign busy = active_q;
 
   // Job constants
+  // Null positions of a stream are those below a bound N, so column c has
+  // floor(N/32) null rows, plus one more when c is below N mod 32.
   logic [RowsW-1:0] rows_q;
+  logic [Slots-1:0] row_mask_q;
+  logic [LowPorts:1][OffW-1:0] multiple_q;
   logic [PosW-1:0] last_pos_q;
   logic [NcbW-1:0] ncb_q;
   logic [KW-1:0] null01_q;
   logic [KW-1:0] null2_q;
   logic nd_any_q;
   logic [SubblockCols-1:0][ColW-1:0] colperm_q;
+  logic [LowPorts:1][OffW-1:0] start_multiple;
+  logic [LowPorts:1][OffW-1:0] start_offset;
+
+  always_comb begin
+    for (int port = 1; port <= LowPorts; port++) begin
+      logic [OffW+ColW-1:0] product;
+      product = (OffW + ColW)'(cfg_rows) * (OffW + ColW)'(port);
+      start_multiple[port] = (product > (OffW + ColW)'(OffMax)) ? OffW'(OffMax) : OffW'(product);
+      start_offset[port] = start_multiple[port] - OffW'(cfg_walk.row);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (start) begin
       rows_q <= cfg_rows;
+      for (int r = 0; r < Slots; r++) begin
+        row_mask_q[r] <= (RowsW'(r) < cfg_rows);
+      end
+      multiple_q <= start_multiple;
       last_pos_q <= PosW'(cfg_kpi - KW'(1));
       ncb_q <= cfg_ncb;
       null01_q <= KW'(cfg_nd) + cfg_filler;
@@ -87,81 +110,182 @@ module mct_enc_select
   end
 
   // Walk state
+  // A window takes up to 32 rows of v0 or 16 rows of v1 and v2. Its first
+  // column is read whole, and the low ports read the columns after it, port p
+  // starting offset_q[p] rows into the window.
   logic walking_q;
   logic region_q;
   logic [ColW-1:0] slot_q;
   logic [RowsW-1:0] row_q;
   logic [ColW-1:0] col_q;
+  logic [LowPorts:1][ColW-1:0] low_col_q;
+  logic [LowPorts:1][OffW-1:0] offset_q;
   logic [NcbW-1:0] n0_q;
   logic half_q;
 
-  assign rd_col = col_q;
+  assign rd_col  = col_q;
+  assign low_col = low_col_q;
 
-  // One run
+  // Window extent
   logic [RowsW-1:0] rows_left;
-  logic [SlotW-1:0] span;
+  logic [OffW-1:0] span_max;
+  logic [ColW:0] ports_left;
+  logic [OffW-1:0] region_span;
+  logic region_end;
+  logic [OffW-1:0] span;
   logic [SlotW-1:0] run_slots;
   logic [NcbW-1:0] room;
   logic wrap;
-  logic column_end;
-  logic [2:0][RowsMax-1:0] shifted;
-  logic [Slots-1:0] run_data;
-  logic [Slots-1:0] run_keep;
+  logic [LowPorts:1] crossed;
+  logic [ColW-1:0] cross_count;
 
   always_comb begin
     rows_left = rows_q - row_q;
-    if (region_q) begin
-      span = (rows_left > RowsW'(HalfSlots)) ? SlotW'(HalfSlots) : SlotW'(rows_left);
-      run_slots = span << 1;
-    end else begin
-      span = (rows_left > RowsW'(Slots)) ? SlotW'(Slots) : SlotW'(rows_left);
-      run_slots = span;
+    span_max = region_q ? OffW'(HalfSlots) : OffW'(Slots);
+    ports_left = (ColW + 1)'(SubblockCols) - (ColW + 1)'(slot_q);
+    region_span = OffW'(OffMax);
+    for (int port = 1; port <= LowPorts; port++) begin
+      if (ports_left == (ColW + 1)'(port)) begin
+        region_span = offset_q[port];
+      end
     end
+    region_end = (region_span <= span_max);
+    span = region_end ? region_span : span_max;
+    run_slots = region_q ? SlotW'(span << 1) : SlotW'(span);
     room = ncb_q - n0_q;
     wrap = (room <= NcbW'(run_slots));
-    column_end = (RowsW'(span) == rows_left);
+    for (int port = 1; port <= LowPorts; port++) begin
+      crossed[port] = (offset_q[port] <= span);
+    end
+    cross_count = ColW'($countones(crossed));
+  end
+
+  // First column
+  logic [2:0][RowsMax-1:0] shifted;
+  logic [Slots-1:0] first_data;
+  logic [Slots-1:0] first_keep;
+
+  always_comb begin
     for (int stream = 0; stream < 3; stream++) begin
       shifted[stream] = rd_data[stream] >> row_q;
     end
     for (int i = 0; i < Slots; i++) begin
-      logic [RowsW-1:0] row;
+      logic [RowsW-1:0] step;
       logic [PosW-1:0] pos;
-      logic in_run;
       logic null_value;
-      row = row_q + RowsW'(region_q ? i / 2 : i);
-      pos = {row, col_q};
-      in_run = (SlotW'(i) < run_slots) && (NcbW'(i) < room) && !(half_q && i == 0);
+      logic value;
+      step = RowsW'(region_q ? i / 2 : i);
+      pos  = {row_q + step, col_q};
       if (!region_q) begin
-        null_value  = (KW'(pos) < null01_q);
-        run_data[i] = shifted[0][i];
+        null_value = (KW'(pos) < null01_q);
+        value = shifted[0][i];
       end else if (i % 2 == 0) begin
-        null_value  = (KW'(pos) < null01_q);
-        run_data[i] = shifted[1][i/2];
+        null_value = (KW'(pos) < null01_q);
+        value = shifted[1][i/2];
       end else begin
-        null_value  = (KW'(pos) < null2_q) || (nd_any_q && pos == last_pos_q);
-        run_data[i] = shifted[2][i/2];
+        null_value = (KW'(pos) < null2_q) || (nd_any_q && pos == last_pos_q);
+        value = shifted[2][i/2];
       end
-      run_keep[i] = in_run && !null_value;
+      first_data[i] = value && (step < rows_left);
+      first_keep[i] = (step < rows_left) && !null_value;
+    end
+  end
+
+  // Low ports, each placed at its offset in the window
+  logic [LowPorts:1][Slots-1:0] port_data;
+  logic [LowPorts:1][Slots-1:0] port_keep;
+
+  always_comb begin
+    for (int port = 1; port <= LowPorts; port++) begin
+      logic [ColW-1:0] col;
+      logic [RowsW-1:0] null01_rows;
+      logic [RowsW-1:0] null2_rows;
+      logic last2;
+      logic [Slots-1:0] keep0;
+      logic [Slots-1:0] keep1;
+      logic [Slots-1:0] keep2;
+      logic [Slots-1:0] data;
+      logic [Slots-1:0] keep;
+      logic [SlotW-1:0] place;
+      col = low_col_q[port];
+      null01_rows = RowsW'(null01_q >> ColW) + RowsW'(col < ColW'(null01_q));
+      null2_rows = RowsW'(null2_q >> ColW) + RowsW'(col < ColW'(null2_q));
+      last2 = nd_any_q && (col == ColW'(LastCol));
+      for (int r = 0; r < Slots; r++) begin
+        keep0[r] = row_mask_q[r] && (RowsW'(r) >= null01_rows);
+        keep1[r] = keep0[r];
+        keep2[r] = row_mask_q[r] && (RowsW'(r) >= null2_rows) &&
+            !(last2 && RowsW'(r) == rows_q - RowsW'(1));
+      end
+      if (!region_q) begin
+        data  = low_data[port][0] & row_mask_q;
+        keep  = keep0;
+        place = SlotW'(offset_q[port]);
+      end else begin
+        for (int r = 0; r < HalfSlots; r++) begin
+          data[2*r]   = low_data[port][1][r] && row_mask_q[r];
+          data[2*r+1] = low_data[port][2][r] && row_mask_q[r];
+          keep[2*r]   = keep1[r];
+          keep[2*r+1] = keep2[r];
+        end
+        place = SlotW'(offset_q[port] << 1);
+      end
+      if (offset_q[port] < span) begin
+        port_data[port] = data << place;
+        port_keep[port] = keep << place;
+      end else begin
+        port_data[port] = '0;
+        port_keep[port] = '0;
+      end
+    end
+  end
+
+  // Whole window
+  logic [Slots-1:0] run_data;
+  logic [Slots-1:0] run_keep;
+
+  always_comb begin
+    run_data = first_data;
+    run_keep = first_keep;
+    for (int port = 1; port <= LowPorts; port++) begin
+      run_data = run_data | port_data[port];
+      run_keep = run_keep | port_keep[port];
+    end
+    for (int i = 0; i < Slots; i++) begin
+      run_keep[i] = run_keep[i] && (SlotW'(i) < run_slots) && (NcbW'(i) < room) &&
+          !(half_q && i == 0);
     end
   end
 
   // Walk
-  logic [ColW-1:0] slot_next;
   logic region_next;
+  logic [ColW-1:0] slot_next;
+  logic [RowsW-1:0] row_next;
+  logic [OffW-1:0] cross_offset;
 
   always_comb begin
-    slot_next   = slot_q;
-    region_next = region_q;
-    if (wrap) begin
-      slot_next   = '0;
-      region_next = 1'b0;
-    end else if (column_end) begin
-      if (!region_q && slot_q == ColW'(LastSlot)) begin
-        slot_next   = '0;
-        region_next = 1'b1;
-      end else begin
-        slot_next = slot_q + 1'b1;
+    cross_offset = '0;
+    for (int port = 1; port <= LowPorts; port++) begin
+      if (cross_count == ColW'(port)) begin
+        cross_offset = offset_q[port];
       end
+    end
+    if (wrap) begin
+      region_next = 1'b0;
+      slot_next   = '0;
+      row_next    = '0;
+    end else if (region_end) begin
+      region_next = 1'b1;
+      slot_next   = '0;
+      row_next    = '0;
+    end else if (cross_count == '0) begin
+      region_next = region_q;
+      slot_next   = slot_q;
+      row_next    = row_q + RowsW'(span);
+    end else begin
+      region_next = region_q;
+      slot_next   = slot_q + cross_count;
+      row_next    = RowsW'(span - cross_offset);
     end
   end
 
@@ -172,6 +296,8 @@ module mct_enc_select
       slot_q <= '0;
       row_q <= '0;
       col_q <= '0;
+      low_col_q <= '0;
+      offset_q <= '0;
       n0_q <= '0;
       half_q <= 1'b0;
     end else if (start) begin
@@ -180,6 +306,10 @@ module mct_enc_select
       slot_q <= cfg_walk.col;
       row_q <= cfg_walk.row;
       col_q <= cfg_colperm[cfg_walk.col];
+      for (int port = 1; port <= LowPorts; port++) begin
+        low_col_q[port] <= cfg_colperm[cfg_walk.col+ColW'(port)];
+      end
+      offset_q <= start_offset;
       n0_q <= cfg_walk.n0;
       half_q <= cfg_walk.half;
     end else if (stop_walk) begin
@@ -187,15 +317,14 @@ module mct_enc_select
     end else if (walking_q && go) begin
       region_q <= region_next;
       slot_q <= slot_next;
+      row_q <= row_next;
       col_q <= colperm_q[slot_next];
-      half_q <= 1'b0;
-      if (wrap) begin
-        row_q <= '0;
-        n0_q  <= '0;
-      end else begin
-        row_q <= column_end ? '0 : row_q + RowsW'(span);
-        n0_q  <= n0_q + NcbW'(run_slots);
+      for (int port = 1; port <= LowPorts; port++) begin
+        low_col_q[port] <= colperm_q[slot_next+ColW'(port)];
+        offset_q[port]  <= multiple_q[port] - OffW'(row_next);
       end
+      n0_q   <= wrap ? '0 : n0_q + NcbW'(run_slots);
+      half_q <= 1'b0;
     end
   end
 

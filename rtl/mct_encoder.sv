@@ -239,6 +239,8 @@ module mct_encoder
 
   logic [ColW-1:0] mat_rd_col;
   logic [2:0][RowsMax-1:0] mat_rd_data;
+  logic [LowPorts:1][ColW-1:0] mat_low_col;
+  logic [LowPorts:1][2:0][SubblockCols-1:0] mat_low_data;
 
   mct_enc_matrix u_matrix (
       .clk         (clk),
@@ -246,7 +248,9 @@ module mct_encoder
       .row_wr_row  (row_wr_row),
       .row_wr_data (row_wr_data),
       .rd_col      (mat_rd_col),
-      .rd_data     (mat_rd_data)
+      .rd_data     (mat_rd_data),
+      .low_col     (mat_low_col),
+      .low_data    (mat_low_data)
   );
 
   // Bit selection
@@ -295,6 +299,8 @@ module mct_encoder
       .done       (sel_done),
       .rd_col     (mat_rd_col),
       .rd_data    (mat_rd_data),
+      .low_col    (mat_low_col),
+      .low_data   (mat_low_data),
       .push_ready (push_ready),
       .push_valid (push_valid),
       .push_data  (push_data),

@@ -372,7 +372,10 @@ class Bench {
         uint64_t limit = owner->spec.out_addr + static_cast<uint64_t>(owner->total_beats) * kBeatBytes;
         if (out_addr + static_cast<uint64_t>(out_beats) * kBeatBytes > limit) fail("output request beyond E");
         WriteRequest request;
-        request.job = static_cast<int>(owner - &open_[0]) + jobs_done_;
+        // Deque elements need not be contiguous, so find the index by search
+        int index = 0;
+        while (&open_[index] != owner) index++;
+        request.job = index + jobs_done_;
         request.addr = out_addr;
         request.beats = out_beats;
         request.resp =
