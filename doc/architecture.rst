@@ -389,14 +389,14 @@ Turbo encoder
 -------------
 
 ``mct_encoder`` takes encode jobs from the context unit and moves each one
-through four stages in job order. The input stage reads the K information
-bits into the bit store. The trellis stage runs both constituent encoders at
-eight bits a cycle and writes d0, d1 and d2 into the sub-block interleaver
-matrices. Bit selection walks the circular buffer from k0 and packs E bits
-into output beats, and the output stage writes them. The bit store and the
-matrices are single, so while one job selects and writes, the next one reads
-its input, and it starts encoding as soon as the matrices are free. Two jobs
-can be in the unit at once (EncSlots).
+through five stages in job order. The input stage reads the K information
+bits into the job's bit store. The trellis stage runs both constituent
+encoders at eight bits a cycle and writes d0, d1 and d2 row by row into a
+staging RAM. A copy moves the rows into the sub-block interleaver matrices
+once they are free. Bit selection walks the circular buffer from k0 and packs
+E bits into output beats, and the output stage writes them. While one job
+selects and writes, the next one reads its input and encodes into the
+staging RAM. Two jobs can be in the unit at once (EncSlots).
 
 =======================  ==========  ==========================================================
 port                     direction   meaning
@@ -424,11 +424,13 @@ for sixteen cycles. That gives π(0) to π(7) and the steps of eight
 δ8(t) = π(t + 8) - π(t). In the same cycles 2·f2 is doubled six times to
 128·f2 mod K, the amount by which every δ8 grows per step of eight.
 
-**Input and bit store.** The input is K/8 bytes, read in requests of eight
+**Input and bit stores.** The input is K/8 bytes, read in requests of eight
 beats with at most 16 beats outstanding, which is the client's share of the
-DMA read buffer. Byte j goes to word j of a flop store of 768 bytes, so bank t
-of the store (bit t of every word) holds the bits x with x mod 8 = t. Beats
-past K/8 bytes land in unused words. The filler is applied when the store is
+DMA read buffer. Each of the two job table entries has a flop store of 768
+bytes. Byte j goes to word j of the entry's store, so bank t of the store
+(bit t of every word) holds the bits x with x mod 8 = t. Beats past K/8 bytes
+land in unused words. With a store per entry the next job's input read never
+waits for the encoding of the job before it. The filler is applied when the store is
 read, so the first F bits enter the encoder as 0 whatever memory holds.
 
 **Encoding.** Every cycle the trellis stage reads word j for constituent 1
@@ -441,37 +443,62 @@ each ``cmd_forward`` adds δ8 to every position and 128·f2 to every δ8, one
 modular add per register, and ``state`` carries the eight positions. The
 decoder part of the unit runs beside it in natural order with P = 1 and
 M = K and is not used. The next cycle applies eight steps of both trellises
-(the chain is eight XOR stages deep) and writes eight values of each stream.
-One more write after the last word places the twelve tail bits at k = K to
-K+3 as in the placement table. A K = 6,144 block takes 768 cycles plus about
+(the chain is eight XOR stages deep) and writes eight values of each stream
+to the staging. One more write after the last word places the twelve tail
+bits at k = K to K+3 as in the placement table. A K = 6,144 block takes 768 cycles plus about
 five of pipeline.
 
-**Interleaver matrices.** Each stream has a flop matrix of RowsMax rows of 32
-columns, 18,528 flops in all. Value d(k) of streams 0 and 1 is written at
-position k + ND, row (k + ND)/32 and column (k + ND) mod 32, from a base
-position that moves by eight per cycle and may run into the next row. Stream
-2 is written one position lower, at (k + ND - 1) mod Kπ, so that column C of
+**Staging and interleaver matrices.** Each stream has a flop matrix of
+RowsMax rows of 32 columns, 18,528 flops in all. Value d(k) of streams 0 and
+1 belongs at position k + ND, row (k + ND)/32 and column (k + ND) mod 32, from
+a base position that moves by eight per cycle and may run into the next row.
+Stream 2 goes one position lower, at (k + ND - 1) mod Kπ, so that column C of
 its matrix holds exactly the values that v2 takes with the one-position
 offset. With ND = 0 its first value lands in the last position of the matrix.
+
+The trellis does not write the matrices directly. A row buffer per stream
+collects the eight values of each write, and when a row of stream 2 closes,
+the row of all three streams goes into a staging RAM (``mct_ram_1r1w``,
+RowsMax words of 96 bits). Stream 2 closes its rows at most one write after
+streams 0 and 1, so their rows wait in a holding register for it. With
+ND = 0 the first value of stream 2 belongs in the last row, and that bit is
+held back and merged into the last row at the end of the job, because the
+RAM has no bit enables and the previous job's copy may still have to read
+that row. The copy starts when bit selection of the previous job is done. It
+reads one row a cycle and writes it whole into the matrices, waiting for rows
+the trellis has not closed yet, so a copy that starts while its job still
+encodes ends a few cycles after the encoding. The next job may start writing
+the staging RAM as soon as the copy has started, because the copy reads a row
+a cycle and the trellis needs four cycles to close one.
+
 Nulls are never stored. Bit selection recognises them from the position
 alone: in streams 0 and 1 a position below ND + F is null, and in stream 2 a
 position below ND - 1, or the last position when ND is not 0.
 
-**Bit selection.** The walk moves in runs down one column slot at a time. In
-the v0 part of the circular buffer a run covers up to 32 rows of the column
-C(slot) of stream 0. In the interleaved v1 and v2 part it covers up to 16 rows
-of streams 1 and 2, which is 32 positions. A run never passes the end of a
-column or Ncb. At Ncb the walk wraps to position 0, and a run that starts at
-an odd position of the v1 and v2 part skips its first value. Each run gives
-32 slots with a keep mask that drops nulls and positions outside the run. The
+**Bit selection.** The walk moves in windows of 32 positions. In the v0 part
+of the circular buffer a window covers up to 32 rows of stream 0, and in the
+interleaved v1 and v2 part up to 16 rows of streams 1 and 2. A window runs on
+across column ends, so for small R it covers several columns. Its first
+column is read whole from the starting row. Sixteen low column ports read
+the first rows of the next sixteen column slots, and port p starts
+p·R - r0 rows into the window, where r0 is the starting row. Port p can only
+be inside a window when (p - 1)·R + 1 is below the window length, so it
+needs only the first 30/(p - 1) rows of stream 0 and 14/(p - 1) rows of
+streams 1 and 2 (31 and 15 for port 1). The offsets p·R - r0 are kept in
+registers and the next window's offsets come from the products p·R, taken
+once per job, so no division is needed. A window never passes the end of v0
+or Ncb. At Ncb the walk wraps to position 0, and a window that starts at an
+odd position of the v1 and v2 part skips its first value. Each window gives
+32 slots with a keep mask that drops nulls and positions outside the window.
+For a low port the null rows of column c in streams 0 and 1 are the first
+floor(N/32) rows, plus one when c is below N mod 32, with N = ND + F. The
 next stage compacts the kept values, each slot counting the kept slots below
 it on its own. The packer appends the values to the beat under construction,
 pushes a beat into the output buffer whenever it is full, and stops after
 exactly E values. The last beat is padded with zero bits, and its strobes
 cover ceil(E/8) bytes of the output in total. Every stage holds while the
 output buffer is full. For K = 6,144 a pass over the whole buffer of 18,528
-positions takes 640 cycles, less than the encoding, because R = 193 gives
-seven runs per column of v0 and thirteen per column of v1 and v2.
+positions takes about 580 cycles, less than the encoding.
 
 **Output writes.** The output buffer is a ``mct_ram_1r1w`` of 32 beats with a
 three-entry prefetch queue in front of the write client. A request of up to
@@ -492,22 +519,31 @@ reports reason 6, both plus 128 for DECERR. A job reports either aborted or
 dma_error, never both.
 
 **Throughput.** On the unit bench, with a memory of 100 cycles of latency
-and no backpressure, a K = 6,144, E = 18,444 job takes 1,751 cycles from
-acceptance to its report in the large build and 1,877 in the small one, and
-a stream of such jobs completes one every 1,417 cycles in both builds. That
-is about the encoding (768 cycles) plus bit selection (640 cycles), because
-the next job's encoding waits for the matrices. Small blocks select fewer
-values a cycle, because a run stops at the end of its column. R = 2 (K = 40)
-gives only three positions a cycle, and below R = 48 the rate stays under 24
-values a cycle. A full pass over the buffer of a K = 40 job takes 64 cycles.
+and no backpressure, a K = 6,144, E = 18,444 job takes 1,696 cycles from
+acceptance to its report in the large build and 1,822 in the small one. A
+stream of such jobs completes one every 826 cycles in the large build and
+868 in the small one, against about 775 cycles of encoding. The gap comes
+from the two encoder slots. The third job is accepted only when the first
+reports, so two periods must cover one job's input read, encoding, bit
+selection and last write response.
 
-======================================  =====================================
+Bit selection takes 32 positions a cycle except where a window stops at the
+end of v0 or at Ncb. Nulls use up some of the positions, so for E = 3(K + 4)
+the rate cannot exceed D/R values a cycle. The bench measures 21.7 values a
+cycle for K = 40 (R = 2, ND = 20) and 22.4 for K = 64 (R = 3, ND = 28), the
+two block sizes it found below 24. The other sizes it measures select
+between 24.7 (K = 96) and 31.9 values a cycle.
+
+======================================  ==============================================
 storage                                 implementation
-======================================  =====================================
-bit store, 6,144 bits                   flops, one word and eight bank reads
-interleaver matrices, 3 × 193 × 32      flops, one column of each a cycle
+======================================  ==============================================
+bit stores, 2 × 6,144 bits              flops, one word and eight bank reads
+staging, 193 rows × 96 bits             ``mct_ram_1r1w``, one row write and one row
+                                        read a cycle
+interleaver matrices, 3 × 193 × 32      flops, one whole column and sixteen low
+                                        columns a cycle
 output buffer, 32 beats                 ``mct_ram_1r1w`` and a prefetch queue
-======================================  =====================================
+======================================  ==============================================
 
 Unit interfaces
 ---------------

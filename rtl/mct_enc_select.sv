@@ -136,17 +136,16 @@ module mct_enc_select
   logic [SlotW-1:0] run_slots;
   logic [NcbW-1:0] room;
   logic wrap;
-  logic [LowPorts:1] crossed;
-  logic [ColW-1:0] cross_count;
+  logic [LowPorts+1:1] crossed;
 
   always_comb begin
     rows_left = rows_q - row_q;
     span_max = region_q ? OffW'(HalfSlots) : OffW'(Slots);
     ports_left = (ColW + 1)'(SubblockCols) - (ColW + 1)'(slot_q);
-    region_span = OffW'(OffMax);
+    region_span = (ports_left > (ColW + 1)'(LowPorts)) ? OffW'(OffMax) : '0;
     for (int port = 1; port <= LowPorts; port++) begin
       if (ports_left == (ColW + 1)'(port)) begin
-        region_span = offset_q[port];
+        region_span = region_span | offset_q[port];
       end
     end
     region_end = (region_span <= span_max);
@@ -157,7 +156,7 @@ module mct_enc_select
     for (int port = 1; port <= LowPorts; port++) begin
       crossed[port] = (offset_q[port] <= span);
     end
-    cross_count = ColW'($countones(crossed));
+    crossed[LowPorts+1] = 1'b0;
   end
 
   // First column
@@ -261,13 +260,18 @@ module mct_enc_select
   logic region_next;
   logic [ColW-1:0] slot_next;
   logic [RowsW-1:0] row_next;
+  logic [ColW-1:0] cross_count;
   logic [OffW-1:0] cross_offset;
 
+  // Offsets grow with the port, so the crossed ports form a run from port 1
+  // and the last of them gives the new column and row.
   always_comb begin
+    cross_count  = '0;
     cross_offset = '0;
     for (int port = 1; port <= LowPorts; port++) begin
-      if (cross_count == ColW'(port)) begin
-        cross_offset = offset_q[port];
+      if (crossed[port] && !crossed[port+1]) begin
+        cross_count  = cross_count | ColW'(port);
+        cross_offset = cross_offset | offset_q[port];
       end
     end
     if (wrap) begin
