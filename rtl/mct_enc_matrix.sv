@@ -10,17 +10,17 @@ module mct_enc_matrix
   import mct_pkg::*;
   import mct_enc_pkg::*;
 (
-    input  logic                                                  clk,
-    input  logic                                                  row_wr_valid,
-    input  logic [ RowsW-1:0]                                     row_wr_row,
-    input  logic [       2:0][SubblockCols-1:0]                   row_wr_data,
-    input  logic [  ColW-1:0]                                     rd_col,
-    output logic [       2:0][     RowsMax-1:0]                   rd_data,
-    input  logic [LowPorts:1][        ColW-1:0]                   low_col,
-    output logic [LowPorts:1][             2:0][SubblockCols-1:0] low_data
+    input  logic                                                clk,
+    input  logic                                                row_wr_valid,
+    input  logic [ RowsW-1:0]                                   row_wr_row,
+    input  logic [       2:0][SubblockCols-1:0]                 row_wr_data,
+    input  logic [  ColW-1:0]                                   rd_col,
+    output logic [       2:0][     RowsMax-1:0]                 rd_data,
+    input  logic [LowPorts:1][        ColW-1:0]                 low_col,
+    output logic [LowPorts:1][             2:0][WindowRows-1:0] low_data
 );
 
-  localparam int unsigned HalfCols = SubblockCols / 2;
+  localparam int unsigned HalfRows = WindowRows / 2;
 
   logic [2:0][RowsMax-1:0][SubblockCols-1:0] y_q;
 
@@ -45,10 +45,10 @@ module mct_enc_matrix
 
   // Low ports, rows they can never reach read as zero
   for (genvar port = 1; port <= LowPorts; port++) begin : g_low
-    localparam int unsigned Rows0 = low_rows(port, SubblockCols);
-    localparam int unsigned Rows12 = low_rows(port, HalfCols);
+    localparam int unsigned Rows0 = low_rows(port, WindowRows);
+    localparam int unsigned Rows12 = low_rows(port, HalfRows);
 
-    for (genvar r = 0; r < SubblockCols; r++) begin : g_low_row
+    for (genvar r = 0; r < WindowRows; r++) begin : g_low_row
       if (r < Rows0) begin : g_systematic
         assign low_data[port][0][r] = y_q[0][r][low_col[port]];
       end else begin : g_systematic_none

@@ -10,6 +10,7 @@ package mct_enc_pkg;
   localparam int unsigned NdW = 5;
   localparam int unsigned ColW = 5;
   localparam int unsigned LowPorts = 16;
+  localparam int unsigned WindowRows = 64;
   /* verilator lint_on UNUSEDPARAM */
 
   typedef logic [EncLanes-1:0][KW-1:0] enc_lanes_t;

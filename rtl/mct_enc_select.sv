@@ -1,9 +1,9 @@
 // Bit selection over the circular buffer and packing of the output beats
 //
-// The walk moves in windows of up to 32 rows of v0, or up to 16 rows of v1
+// The walk moves in windows of up to 64 rows of v0, or up to 32 rows of v1
 // and v2 interleaved, that run on across column ends but never past the end
 // of v0 or past Ncb, where the walk wraps to position 0. Each window becomes
-// 32 slots with a keep mask that drops nulls, values outside the window and
+// 64 slots with a keep mask that drops nulls, values outside the window and
 // the skipped first value of an odd start. The next stage compacts the kept values, and the packer appends them
 // to the beat under construction and stops after exactly E values. A flush
 // ends the job at once with one last beat, which the writer drops.
@@ -13,32 +13,32 @@ module mct_enc_select
 #(
     parameter int unsigned AxiDataW = 256
 ) (
-    input  logic                                                        clk,
-    input  logic                                                        rst_n,
-    input  logic                                                        start,
-    input  logic      [       RowsW-1:0]                                cfg_rows,
-    input  logic      [          KW-1:0]                                cfg_kpi,
-    input  logic      [         NdW-1:0]                                cfg_nd,
-    input  logic      [          KW-1:0]                                cfg_filler,
-    input  logic      [        NcbW-1:0]                                cfg_ncb,
-    input  logic      [          EW-1:0]                                cfg_e,
-    input  enc_walk_t                                                   cfg_walk,
-    input  logic      [SubblockCols-1:0][   ColW-1:0]                   cfg_colperm,
-    input  logic                                                        flush,
-    output logic                                                        busy,
-    output logic                                                        done,
-    output logic      [        ColW-1:0]                                rd_col,
-    input  logic      [             2:0][RowsMax-1:0]                   rd_data,
-    output logic      [      LowPorts:1][   ColW-1:0]                   low_col,
-    input  logic      [      LowPorts:1][        2:0][SubblockCols-1:0] low_data,
-    input  logic                                                        push_ready,
-    output logic                                                        push_valid,
-    output logic      [    AxiDataW-1:0]                                push_data,
-    output logic      [  AxiDataW/8-1:0]                                push_strb,
-    output logic                                                        push_last
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    input  logic                                                      start,
+    input  logic      [       RowsW-1:0]                              cfg_rows,
+    input  logic      [          KW-1:0]                              cfg_kpi,
+    input  logic      [         NdW-1:0]                              cfg_nd,
+    input  logic      [          KW-1:0]                              cfg_filler,
+    input  logic      [        NcbW-1:0]                              cfg_ncb,
+    input  logic      [          EW-1:0]                              cfg_e,
+    input  enc_walk_t                                                 cfg_walk,
+    input  logic      [SubblockCols-1:0][   ColW-1:0]                 cfg_colperm,
+    input  logic                                                      flush,
+    output logic                                                      busy,
+    output logic                                                      done,
+    output logic      [        ColW-1:0]                              rd_col,
+    input  logic      [             2:0][RowsMax-1:0]                 rd_data,
+    output logic      [      LowPorts:1][   ColW-1:0]                 low_col,
+    input  logic      [      LowPorts:1][        2:0][WindowRows-1:0] low_data,
+    input  logic                                                      push_ready,
+    output logic                                                      push_valid,
+    output logic      [    AxiDataW-1:0]                              push_data,
+    output logic      [  AxiDataW/8-1:0]                              push_strb,
+    output logic                                                      push_last
 );
 
-  localparam int unsigned Slots = 32;
+  localparam int unsigned Slots = WindowRows;
   localparam int unsigned HalfSlots = Slots / 2;
   localparam int unsigned SlotW = $clog2(Slots) + 1;
   localparam int unsigned FillW = $clog2(AxiDataW) + 1;
@@ -46,8 +46,9 @@ module mct_enc_select
   localparam int unsigned WideW = AxiDataW + Slots;
   localparam int unsigned PosW = RowsW + ColW;
   localparam int unsigned LastCol = SubblockCols - 1;
-  localparam int unsigned OffW = 8;
+  localparam int unsigned OffW = 9;
   localparam int unsigned OffMax = 2 ** OffW - 1;
+  localparam int unsigned Reach = LowPorts + 1;
 
   function automatic logic [BeatBytes-1:0] strobe_for(input logic [FillW-1:0] bits);
     logic [FillW-1:0] bytes;
@@ -74,18 +75,18 @@ module mct_enc_select
   // floor(N/32) null rows, plus one more when c is below N mod 32.
   logic [RowsW-1:0] rows_q;
   logic [Slots-1:0] row_mask_q;
-  logic [LowPorts:1][OffW-1:0] multiple_q;
+  logic [Reach:1][OffW-1:0] multiple_q;
   logic [PosW-1:0] last_pos_q;
   logic [NcbW-1:0] ncb_q;
   logic [KW-1:0] null01_q;
   logic [KW-1:0] null2_q;
   logic nd_any_q;
   logic [SubblockCols-1:0][ColW-1:0] colperm_q;
-  logic [LowPorts:1][OffW-1:0] start_multiple;
-  logic [LowPorts:1][OffW-1:0] start_offset;
+  logic [Reach:1][OffW-1:0] start_multiple;
+  logic [Reach:1][OffW-1:0] start_offset;
 
   always_comb begin
-    for (int port = 1; port <= LowPorts; port++) begin
+    for (int port = 1; port <= Reach; port++) begin
       logic [OffW+ColW-1:0] product;
       product = (OffW + ColW)'(cfg_rows) * (OffW + ColW)'(port);
       start_multiple[port] = (product > (OffW + ColW)'(OffMax)) ? OffW'(OffMax) : OffW'(product);
@@ -110,16 +111,17 @@ module mct_enc_select
   end
 
   // Walk state
-  // A window takes up to 32 rows of v0 or 16 rows of v1 and v2. Its first
+  // A window takes up to 64 rows of v0 or 32 rows of v1 and v2. Its first
   // column is read whole, and the low ports read the columns after it, port p
-  // starting offset_q[p] rows into the window.
+  // starting offset_q[p] rows into the window. The column after the last
+  // port bounds the window, which matters only for R up to 3.
   logic walking_q;
   logic region_q;
   logic [ColW-1:0] slot_q;
   logic [RowsW-1:0] row_q;
   logic [ColW-1:0] col_q;
   logic [LowPorts:1][ColW-1:0] low_col_q;
-  logic [LowPorts:1][OffW-1:0] offset_q;
+  logic [Reach:1][OffW-1:0] offset_q;
   logic [NcbW-1:0] n0_q;
   logic half_q;
 
@@ -132,31 +134,33 @@ module mct_enc_select
   logic [ColW:0] ports_left;
   logic [OffW-1:0] region_span;
   logic region_end;
+  logic [OffW-1:0] span_cap;
   logic [OffW-1:0] span;
   logic [SlotW-1:0] run_slots;
   logic [NcbW-1:0] room;
   logic wrap;
-  logic [LowPorts+1:1] crossed;
+  logic [Reach+1:1] crossed;
 
   always_comb begin
     rows_left = rows_q - row_q;
     span_max = region_q ? OffW'(HalfSlots) : OffW'(Slots);
     ports_left = (ColW + 1)'(SubblockCols) - (ColW + 1)'(slot_q);
-    region_span = (ports_left > (ColW + 1)'(LowPorts)) ? OffW'(OffMax) : '0;
-    for (int port = 1; port <= LowPorts; port++) begin
+    region_span = (ports_left > (ColW + 1)'(Reach)) ? OffW'(OffMax) : '0;
+    for (int port = 1; port <= Reach; port++) begin
       if (ports_left == (ColW + 1)'(port)) begin
         region_span = region_span | offset_q[port];
       end
     end
-    region_end = (region_span <= span_max);
-    span = region_end ? region_span : span_max;
+    span_cap = (offset_q[Reach] < span_max) ? offset_q[Reach] : span_max;
+    region_end = (region_span <= span_cap);
+    span = region_end ? region_span : span_cap;
     run_slots = region_q ? SlotW'(span << 1) : SlotW'(span);
     room = ncb_q - n0_q;
     wrap = (room <= NcbW'(run_slots));
-    for (int port = 1; port <= LowPorts; port++) begin
+    for (int port = 1; port <= Reach; port++) begin
       crossed[port] = (offset_q[port] <= span);
     end
-    crossed[LowPorts+1] = 1'b0;
+    crossed[Reach+1] = 1'b0;
   end
 
   // First column
@@ -268,7 +272,7 @@ module mct_enc_select
   always_comb begin
     cross_count  = '0;
     cross_offset = '0;
-    for (int port = 1; port <= LowPorts; port++) begin
+    for (int port = 1; port <= Reach; port++) begin
       if (crossed[port] && !crossed[port+1]) begin
         cross_count  = cross_count | ColW'(port);
         cross_offset = cross_offset | offset_q[port];
@@ -325,7 +329,9 @@ module mct_enc_select
       col_q <= colperm_q[slot_next];
       for (int port = 1; port <= LowPorts; port++) begin
         low_col_q[port] <= colperm_q[slot_next+ColW'(port)];
-        offset_q[port]  <= multiple_q[port] - OffW'(row_next);
+      end
+      for (int port = 1; port <= Reach; port++) begin
+        offset_q[port] <= multiple_q[port] - OffW'(row_next);
       end
       n0_q   <= wrap ? '0 : n0_q + NcbW'(run_slots);
       half_q <= 1'b0;
@@ -355,23 +361,34 @@ module mct_enc_select
   end
 
   // Compaction stage
-  // Each slot counts the kept slots below it on its own, so the place of a
-  // value never waits on a chain of 32 additions.
+  // Each half of the window is compacted on its own, every slot counting the
+  // kept slots below it so that no place waits on a chain of additions. The
+  // upper half then moves down to follow the lower one.
+  logic [1:0][HalfSlots-1:0] half_bits;
+  logic [1:0][SlotW-1:0] half_count;
   logic [Slots-1:0] packed_bits;
   logic [SlotW-1:0] packed_count;
-  logic [Slots-1:0][SlotW-1:0] place;
 
   always_comb begin
-    for (int i = 0; i < Slots; i++) begin
-      place[i] = SlotW'($countones(s1_keep_q & ((Slots'(1) << i) - Slots'(1))));
-    end
-    for (int j = 0; j < Slots; j++) begin
-      packed_bits[j] = 1'b0;
-      for (int i = j; i < Slots; i++) begin
-        packed_bits[j] = packed_bits[j] | (s1_keep_q[i] && s1_data_q[i] && place[i] == SlotW'(j));
+    for (int half = 0; half < 2; half++) begin
+      logic [HalfSlots-1:0] keep;
+      logic [HalfSlots-1:0] data;
+      logic [HalfSlots-1:0][SlotW-1:0] place;
+      keep = s1_keep_q[half*HalfSlots+:HalfSlots];
+      data = s1_data_q[half*HalfSlots+:HalfSlots];
+      for (int i = 0; i < HalfSlots; i++) begin
+        place[i] = SlotW'($countones(keep & ((HalfSlots'(1) << i) - HalfSlots'(1))));
       end
+      for (int j = 0; j < HalfSlots; j++) begin
+        half_bits[half][j] = 1'b0;
+        for (int i = j; i < HalfSlots; i++) begin
+          half_bits[half][j] = half_bits[half][j] | (keep[i] && data[i] && place[i] == SlotW'(j));
+        end
+      end
+      half_count[half] = SlotW'($countones(keep));
     end
-    packed_count = SlotW'($countones(s1_keep_q));
+    packed_bits  = Slots'(half_bits[0]) | (Slots'(half_bits[1]) << half_count[0]);
+    packed_count = half_count[0] + half_count[1];
   end
 
   logic s2_valid_q;

@@ -240,7 +240,7 @@ module mct_encoder
   logic [ColW-1:0] mat_rd_col;
   logic [2:0][RowsMax-1:0] mat_rd_data;
   logic [LowPorts:1][ColW-1:0] mat_low_col;
-  logic [LowPorts:1][2:0][SubblockCols-1:0] mat_low_data;
+  logic [LowPorts:1][2:0][WindowRows-1:0] mat_low_data;
 
   mct_enc_matrix u_matrix (
       .clk         (clk),

@@ -688,7 +688,7 @@ int main(int argc, char** argv) {
     a.abort_after = 5;
     a.expect_abort = 1;
     auto b = cases.make(6144, 40000, 1);
-    b.abort_after = 1800;
+    b.abort_after = 1300;
     b.expect_abort = 1;
     auto c = cases.make(40, 132, 2);
     c.abort_after = 3000;
