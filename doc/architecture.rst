@@ -430,8 +430,9 @@ DMA read buffer. Each of the two job table entries has a flop store of 768
 bytes. Byte j goes to word j of the entry's store, so bank t of the store
 (bit t of every word) holds the bits x with x mod 8 = t. Beats past K/8 bytes
 land in unused words. With a store per entry the next job's input read never
-waits for the encoding of the job before it. The filler is applied when the store is
-read, so the first F bits enter the encoder as 0 whatever memory holds.
+waits for the encoding of the job before it. The filler is applied when the
+store is read, so the first F bits enter the encoder as 0 whatever memory
+holds.
 
 **Encoding.** Every cycle the trellis stage reads word j for constituent 1
 and the eight bits at π(8j) to π(8j+7) for constituent 2. Because f1 is odd,
@@ -445,8 +446,8 @@ decoder part of the unit runs beside it in natural order with P = 1 and
 M = K and is not used. The next cycle applies eight steps of both trellises
 (the chain is eight XOR stages deep) and writes eight values of each stream
 to the staging. One more write after the last word places the twelve tail
-bits at k = K to K+3 as in the placement table. A K = 6,144 block takes 768 cycles plus about
-five of pipeline.
+bits at k = K to K+3 as in the placement table. A K = 6,144 block takes 768
+cycles plus about five of pipeline.
 
 **Staging and interleaver matrices.** Each stream has a flop matrix of
 RowsMax rows of 32 columns, 18,528 flops in all. Value d(k) of streams 0 and
@@ -475,30 +476,33 @@ Nulls are never stored. Bit selection recognises them from the position
 alone: in streams 0 and 1 a position below ND + F is null, and in stream 2 a
 position below ND - 1, or the last position when ND is not 0.
 
-**Bit selection.** The walk moves in windows of 32 positions. In the v0 part
-of the circular buffer a window covers up to 32 rows of stream 0, and in the
-interleaved v1 and v2 part up to 16 rows of streams 1 and 2. A window runs on
+**Bit selection.** The walk moves in windows of 64 positions. In the v0 part
+of the circular buffer a window covers up to 64 rows of stream 0, and in the
+interleaved v1 and v2 part up to 32 rows of streams 1 and 2. A window runs on
 across column ends, so for small R it covers several columns. Its first
-column is read whole from the starting row. Sixteen low column ports read
+column is read whole from the starting row r0. Sixteen low column ports read
 the first rows of the next sixteen column slots, and port p starts
-p·R - r0 rows into the window, where r0 is the starting row. Port p can only
-be inside a window when (p - 1)·R + 1 is below the window length, so it
-needs only the first 30/(p - 1) rows of stream 0 and 14/(p - 1) rows of
-streams 1 and 2 (31 and 15 for port 1). The offsets p·R - r0 are kept in
-registers and the next window's offsets come from the products p·R, taken
-once per job, so no division is needed. A window never passes the end of v0
-or Ncb. At Ncb the walk wraps to position 0, and a window that starts at an
-odd position of the v1 and v2 part skips its first value. Each window gives
-32 slots with a keep mask that drops nulls and positions outside the window.
-For a low port the null rows of column c in streams 0 and 1 are the first
-floor(N/32) rows, plus one when c is below N mod 32, with N = ND + F. The
-next stage compacts the kept values, each slot counting the kept slots below
-it on its own. The packer appends the values to the beat under construction,
-pushes a beat into the output buffer whenever it is full, and stops after
-exactly E values. The last beat is padded with zero bits, and its strobes
-cover ceil(E/8) bytes of the output in total. Every stage holds while the
-output buffer is full. For K = 6,144 a pass over the whole buffer of 18,528
-positions takes about 580 cycles, less than the encoding.
+p·R - r0 rows into the window. Port p can only be inside a window when
+(p - 1)·R + 1 is below the window length, so it needs only the first
+62/(p - 1) rows of stream 0 and 30/(p - 1) rows of streams 1 and 2 (63 and
+31 for port 1). The column after port 16 also ends a window, which limits
+only R = 2 and 3 in v0. The offsets p·R - r0 are kept in registers, and the
+next window's offsets come from the products p·R, taken once per job, so no
+division is needed. A window never passes the end of v0 or Ncb. At Ncb the
+walk wraps to position 0, and a window that starts at an odd position of the
+v1 and v2 part skips its first value.
+
+Each window gives 64 slots with a keep mask that drops nulls and positions
+outside the window. For a low port the null rows of column c in streams 0
+and 1 are the first floor(N/32) rows, plus one when c is below N mod 32, with
+N = ND + F. The next stage compacts each half of 32 slots on its own, each
+slot counting the kept slots below it, and then moves the upper half down to
+follow the lower one. The packer appends up to 64 values to the beat under
+construction, pushes a beat into the output buffer whenever it is full, and
+stops after exactly E values. The last beat is padded with zero bits, and its
+strobes cover ceil(E/8) bytes of the output in total. Every stage holds while
+the output buffer is full. For K = 6,144 a pass over the whole buffer of
+18,528 positions takes about 290 cycles, well under the encoding.
 
 **Output writes.** The output buffer is a ``mct_ram_1r1w`` of 32 beats with a
 three-entry prefetch queue in front of the write client. A request of up to
@@ -519,20 +523,18 @@ reports reason 6, both plus 128 for DECERR. A job reports either aborted or
 dma_error, never both.
 
 **Throughput.** On the unit bench, with a memory of 100 cycles of latency
-and no backpressure, a K = 6,144, E = 18,444 job takes 1,696 cycles from
-acceptance to its report in the large build and 1,822 in the small one. A
-stream of such jobs completes one every 826 cycles in the large build and
-868 in the small one, against about 775 cycles of encoding. The gap comes
-from the two encoder slots. The third job is accepted only when the first
-reports, so two periods must cover one job's input read, encoding, bit
-selection and last write response.
+and no backpressure, a K = 6,144, E = 18,444 job takes 1,407 cycles from
+acceptance to its report in the large build and 1,533 in the small one. A
+stream of such jobs completes one every 773 cycles in both builds, which is
+the encoding. Bit selection has to run at about twice the encoding rate for
+this, because only two jobs can be in the unit. The third job is accepted
+when the first reports, so two periods must cover one job's input read,
+encoding, bit selection and last write response.
 
-Bit selection takes 32 positions a cycle except where a window stops at the
-end of v0 or at Ncb. Nulls use up some of the positions, so for E = 3(K + 4)
-the rate cannot exceed D/R values a cycle. The bench measures 21.7 values a
-cycle for K = 40 (R = 2, ND = 20) and 22.4 for K = 64 (R = 3, ND = 28), the
-two block sizes it found below 24. The other sizes it measures select
-between 24.7 (K = 96) and 31.9 values a cycle.
+Nulls use up some of the positions of a window, so for E = 3(K + 4) small
+blocks select fewer values a cycle than large ones. The bench measures
+32.4 values a cycle for K = 40 (R = 2, ND = 20) in the large build, the
+slowest block size it tries, and between 38 and 64 for the others.
 
 ======================================  ==============================================
 storage                                 implementation
@@ -540,8 +542,8 @@ storage                                 implementation
 bit stores, 2 × 6,144 bits              flops, one word and eight bank reads
 staging, 193 rows × 96 bits             ``mct_ram_1r1w``, one row write and one row
                                         read a cycle
-interleaver matrices, 3 × 193 × 32      flops, one whole column and sixteen low
-                                        columns a cycle
+interleaver matrices, 3 × 193 × 32      flops, one whole column and the first
+                                        rows of sixteen more columns a cycle
 output buffer, 32 beats                 ``mct_ram_1r1w`` and a prefetch queue
 ======================================  ==============================================
 
