@@ -4,9 +4,10 @@
 // and v2 interleaved, that run on across column ends but never past the end
 // of v0 or past Ncb, where the walk wraps to position 0. Each window becomes
 // 64 slots with a keep mask that drops nulls, values outside the window and
-// the skipped first value of an odd start. The next stage compacts the kept values, and the packer appends them
-// to the beat under construction and stops after exactly E values. A flush
-// ends the job at once with one last beat, which the writer drops.
+// the skipped first value of an odd start. The next stage compacts the kept
+// values, and the packer appends them to the beat under construction and
+// stops after exactly E values. A flush ends the job at once with one last
+// beat, which the writer drops.
 module mct_enc_select
   import mct_pkg::*;
   import mct_enc_pkg::*;
@@ -117,6 +118,7 @@ module mct_enc_select
   // port bounds the window, which matters only for R up to 3.
   logic walking_q;
   logic region_q;
+  logic wide_q;
   logic [ColW-1:0] slot_q;
   logic [RowsW-1:0] row_q;
   logic [ColW-1:0] col_q;
@@ -129,6 +131,8 @@ module mct_enc_select
   assign low_col = low_col_q;
 
   // Window extent
+  // The walk's next state uses its own inverted copy of the region, so it
+  // stays off the large fan-out of region_q into the window slots.
   logic [RowsW-1:0] rows_left;
   logic [OffW-1:0] span_max;
   logic [ColW:0] ports_left;
@@ -143,7 +147,7 @@ module mct_enc_select
 
   always_comb begin
     rows_left = rows_q - row_q;
-    span_max = region_q ? OffW'(HalfSlots) : OffW'(Slots);
+    span_max = wide_q ? OffW'(Slots) : OffW'(HalfSlots);
     ports_left = (ColW + 1)'(SubblockCols) - (ColW + 1)'(slot_q);
     region_span = (ports_left > (ColW + 1)'(Reach)) ? OffW'(OffMax) : '0;
     for (int port = 1; port <= Reach; port++) begin
@@ -154,7 +158,7 @@ module mct_enc_select
     span_cap = (offset_q[Reach] < span_max) ? offset_q[Reach] : span_max;
     region_end = (region_span <= span_cap);
     span = region_end ? region_span : span_cap;
-    run_slots = region_q ? SlotW'(span << 1) : SlotW'(span);
+    run_slots = wide_q ? SlotW'(span) : SlotW'(span << 1);
     room = ncb_q - n0_q;
     wrap = (room <= NcbW'(run_slots));
     for (int port = 1; port <= Reach; port++) begin
@@ -301,6 +305,7 @@ module mct_enc_select
     if (!rst_n) begin
       walking_q <= 1'b0;
       region_q <= 1'b0;
+      wide_q <= 1'b1;
       slot_q <= '0;
       row_q <= '0;
       col_q <= '0;
@@ -311,6 +316,7 @@ module mct_enc_select
     end else if (start) begin
       walking_q <= 1'b1;
       region_q <= cfg_walk.region;
+      wide_q <= !cfg_walk.region;
       slot_q <= cfg_walk.col;
       row_q <= cfg_walk.row;
       col_q <= cfg_colperm[cfg_walk.col];
@@ -324,6 +330,7 @@ module mct_enc_select
       walking_q <= 1'b0;
     end else if (walking_q && go) begin
       region_q <= region_next;
+      wide_q <= !region_next;
       slot_q <= slot_next;
       row_q <= row_next;
       col_q <= colperm_q[slot_next];
