@@ -1,38 +1,42 @@
 # Microcline-TDEC
 
-Microcline-TDEC is a turbo decoder subsystem for LTE shared channels, written
-in SystemVerilog. Software posts 64-byte descriptors in per-queue rings, rings
-a doorbell over APB4, and finds a completion record in the queue's completion
-ring. Decode jobs pass through rate recovery into a banked code block buffer
-and run on up to 16 radix-4 SISO engines with QPP interleaving.
+Microcline-TDEC is a turbo encoder and decoder subsystem for LTE shared
+channels, written in SystemVerilog. Software posts 64-byte descriptors in
+per-queue rings, rings a doorbell over APB4, and finds a completion record in
+the queue's completion ring. Decode jobs pass through rate recovery into a
+banked code block buffer and run on up to 16 radix-4 SISO engines with QPP
+interleaving. Encode jobs run on their own encoder and rate matcher beside
+them.
 
 ```
-            APB4                                   AXI4 master (256 or 128 bits)
-              |                                          |
-   +----------v-----------+   heads, accepts   +---------v---------+
-   | mct_regs_queues      |<------------------>| mct_axi_dma       |
-   | registers, rings,    |   completions      | read clients with |
-   | WRR, completions,    |<-------+           | own IDs, writes   |
-   | interrupt, counters  |        |           +--+----+----+----+-+
-   +----------+-----------+        |              |    |    |    |
-              |              +-----+--------------v+   |    |    |
-              |              | mct_desc_ctx        |   |    |    |
-              |              | fetch, validation,  |   |    |    |
-              |              | setup, job table,   |   |    |    |
-              |              | shadow slots        |   |    |    |
-              |              +--+--------------+---+   |    |    |
-              |                 | jobs         | commit|    |    |
-              |        +--------v---------+    |       |    |    |
-              |        | mct_rate_recovery|<---+-------+    |    |
-              |        | combine, HARQ,   |    |            |    |
-              |        | deinterleave     |    |            |    |
-              |        +--------+---------+    |            |    |
-              |                 |              |            |    |
-              |        +--------v---------+  +-v------------v-+  |
-              |        | mct_cb_buffer    |->| mct_decoder     |  |
-              |        | banked LLR pool  |  | SISO array, QPP,|  |
-              |        +------------------+  | networks, CRC   |  |
-              +--fence, counters------------>+-----------------+  |
+   APB4                                            AXI4 master (256 or 128 bits)
+     |                                                  |
++----v-----------------+   completion records  +-------+------------------+
+| mct_regs_queues      |---------------------->| mct_axi_dma              |
+| registers, rings,    |                       | one read ID per client,  |
+| WRR, flush, stats,   |                       | write clients; carries   |
+| interrupt, counters  |                       | the memory traffic of    |
++----+-------------+---+                       | every unit below         |
+     |             ^ |                         +--------------------------+
+     |  completions| | heads, accepts, abort, flush
+     |           +-+-v------------------+
+     |           | mct_desc_ctx         |
+     |           | fetch, validation,   |
+     |           | job tables, shadow   |
+     |           | slots, retirement    |
+     |           +--+-----------+----+--+
+     |       decode |    commit |    | encode
+     |  +-----------v------+    |  +-v-------------+
+     |  | mct_rate_recovery|    |  | mct_encoder   |
+     |  | combine, HARQ,   |    |  | PCCC, QPP,    |
+     |  | deinterleave     |    |  | interleaver,  |
+     |  +--------+---------+    |  | bit selection |
+     |           |              |  +---------------+
+     |  +--------v---------+ +--v---------------+
+     |  | mct_cb_buffer    |>| mct_decoder      |
+     |  | banked LLR pool  | | SISO array, QPP, |
+     |  +------------------+ | networks, CRC    |
+     +--fence, counters----->+------------------+
 ```
 
 ## Builds
@@ -58,29 +62,41 @@ The build is selected by the file list (`rtl/mct_large.f` or
 The test command is:
 
 ```
-make lint test elab mutants
+make -j4 lint test elab mutants MUTANT_JOBS=3
 ```
 
 `make lint` runs Verible's format check, Verilator `-Wall` and slang on both
 builds with the checkers bound. `make test` runs the unit and top-level
-suites listed in `dv/suites/` and ends with one `N passed, N failed` line.
-`make elab` elaborates both builds with Yosys and fails on a latch, a
-combinational loop, an undriven or a multiply driven net. `make mutants`
-applies the deliberate test bugs of `dv/mutants/mutants.tsv` to copies of the
-tree and fails if one survives. `make accuracy` (about 23 minutes) and
-`make synth-smu` run outside CI. Verilator 5.052, slang, Yosys with
-`read_slang`, Verible and g++ are needed; `.ci/run` installs what Debian
-provides.
+suites listed in `dv/suites/` side by side and ends with one
+`N passed, N failed` line. `make elab` elaborates both builds with Yosys and
+fails on a latch, a combinational loop, an undriven or a multiply driven net.
+`make mutants` applies the deliberate test bugs of `dv/mutants/mutants.tsv`
+to copies of the tree and fails if one survives. Verilator 5.052, slang,
+Yosys with `read_slang`, Verible and g++ are needed, and `.ci/run` installs
+what Debian provides.
+
+These run outside CI: `make -C dv/tb long BUILD=large` (longer top-level
+tests), `make accuracy` (about 23 minutes), `make formal`, `make coverage`,
+`make synth BUILD=large` and `BUILD=small` (whole-design synthesis and
+timing), `make synth-smu` and `make synth-qpp`.
 
 ## Features in this release
 
 - APB4 register file with the full register map of the interface
   specification, 8 (4) descriptor and completion rings with wrap-bit indices
   and doorbell checks, weighted round-robin, pause and resume, interrupt
-  coalescing, completion counters and performance counters.
+  coalescing, per-queue statistics read through a snapshot (completions by
+  status, decoded bits, iterations, early stops), and performance counters
+  including the longest idle gap of the array.
+- Queue abort and flush at the defined points of the interface
+  specification: an aborted job stops at its next defined point in whatever
+  stage it is and completes ABORTED, a flush pauses the queue, aborts its jobs
+  and completes every unaccepted descriptor FLUSHED as completion slots free
+  up, and other queues run on bit-exact.
 - Head prefetch and validation for every queue, with every rule of the error
   table including the QPP permutation check, context capture of the live
-  tables, an 8-entry job table and two shadow slots.
+  tables, an 8-entry decode job table, two shadow slots, a 2-entry encode
+  table, and completions retired per queue, so no queue waits for another.
 - AXI4 DMA master with one read ID per client, 32 outstanding read bursts,
   buffer space reserved before issue, and response errors mapped to job errors.
 - Rate recovery from any redundancy version with repetition, filler and
@@ -90,6 +106,12 @@ provides.
   job, P from 1 to S, QPP address units, banked extrinsic memory and
   permutation networks, sliding windows, CRC and stability stops, iteration
   counts, and lanes run in passes over the unfenced engines.
+- Turbo encoder and rate matcher: the 8-state PCCC at 8 information bits a
+  cycle in both constituents, with interleaved addresses from the QPP address
+  unit in its encoder mode, LTE trellis termination, sub-block interleaving
+  with the parity-2 offset, and bit selection of 64 circular-buffer positions
+  a cycle with null skipping, limited buffers and repetition. The next job
+  encodes while the previous one selects.
 
 ## Test status
 
