@@ -68,3 +68,8 @@ accuracy:
 
 clean:
 	rm -rf $(OUT)
+
+# Formal proofs, each harness also run with its assertions in Verilator
+.PHONY: formal
+formal:
+	@TMPDIR=/tmp scripts/run_formal.py --out $(OUT)/formal --jobs $(JOBS)

@@ -1,0 +1,156 @@
+#!/usr/bin/env python3
+"""Run the SymbiYosys proofs in formal/proofs.txt and each harness's assertions in Verilator."""
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+PROOF_TIMEOUT = 1800
+SIM_TIMEOUT = 600
+
+
+def read_manifest(path):
+    rows = []
+    with open(path) as manifest:
+        for line in manifest:
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            fields = [field.strip() for field in line.split("|")]
+            if len(fields) != 4:
+                sys.exit(f"bad line in {path}: {line}")
+            rows.append(dict(name=fields[0], sby=fields[1], task=fields[2], params=fields[3]))
+    return rows
+
+
+def sby_sections(path):
+    sections = {}
+    current = None
+    with open(path) as sby:
+        for line in sby:
+            line = line.rstrip("\n")
+            match = re.match(r"^\[(\w+)\]\s*$", line)
+            if match:
+                current = match.group(1)
+                sections[current] = []
+            elif current and line.strip():
+                sections[current].append(line.strip())
+    return sections
+
+
+def task_lines(lines, task):
+    # Lines prefixed with "name:" only apply to that task
+    picked = []
+    for line in lines:
+        match = re.match(r"^([\w ]+):\s*(.*)$", line)
+        if match and not line.startswith("--"):
+            if task in match.group(1).split():
+                picked.append(match.group(2))
+        else:
+            picked.append(line)
+    return picked
+
+
+def proof_kind(sections, task):
+    options = dict(line.split(None, 1) for line in task_lines(sections.get("options", []), task))
+    engine = " ".join(task_lines(sections.get("engines", []), task))
+    mode = options.get("mode", "prove")
+    depth = options.get("depth", "20")
+    if mode == "bmc":
+        return f"bounded, depth {depth}, {engine}"
+    if engine.startswith("abc pdr"):
+        return "unbounded, abc pdr"
+    return f"unbounded, k-induction depth {depth}, {engine}"
+
+
+def run_proof(row, out):
+    sby_file = os.path.join("formal", row["sby"] + ".sby")
+    workdir = os.path.join(out, row["name"])
+    kind = proof_kind(sby_sections(sby_file), row["task"])
+    start = time.time()
+    try:
+        subprocess.run(["sby", "-f", sby_file, "-d", workdir, row["task"]], cwd=ROOT,
+                       stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
+                       timeout=PROOF_TIMEOUT, check=False)
+        status_path = os.path.join(ROOT, workdir, "status")
+        status = open(status_path).read().split()[0] if os.path.exists(status_path) else "ERROR"
+    except subprocess.TimeoutExpired:
+        status = "TIMEOUT"
+    elapsed = time.time() - start
+    if status == "PASS":
+        return True, f"PASS {row['name']} ({kind}, {elapsed:.1f} s)"
+    return False, f"FAIL {row['name']}: sby status {status} ({kind}, {elapsed:.1f} s, log in {workdir})"
+
+
+def run_sim(row, out, cycles):
+    sections = sby_sections(os.path.join(ROOT, "formal", row["sby"] + ".sby"))
+    sources = [line for line in sections.get("files", [])]
+    harness = "mct_fv_" + row["sby"]
+    name = "sim_" + row["name"]
+    mdir = os.path.join(out, name)
+    build = ["verilator", "--binary", "--timing", "-j", "1", "--assert", "--x-initial", "unique",
+             "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+             "--top-module", "mct_fv_tb", f"-GCycles={cycles}", f"-DFV_HARNESS={harness}",
+             f"-DFV_PARAMS={row['params']}", f'-DFV_NAME="{name}"', "--Mdir", mdir,
+             "-o", "sim"] + sources + ["formal/mct_fv_tb.sv"]
+    start = time.time()
+    os.makedirs(os.path.join(ROOT, mdir), exist_ok=True)
+    log = os.path.join(ROOT, mdir, "run.log")
+    with open(log, "w") as log_file:
+        built = subprocess.run(build, cwd=ROOT, stdout=log_file, stderr=subprocess.STDOUT)
+        if built.returncode != 0:
+            return False, f"FAIL {name}: Verilator build failed (log in {mdir}/run.log)"
+        try:
+            ran = subprocess.run([os.path.join(mdir, "sim"), "+verilator+rand+reset+2",
+                                  "+verilator+seed+1"], cwd=ROOT, stdout=subprocess.PIPE,
+                                 stderr=subprocess.STDOUT, text=True, timeout=SIM_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            return False, f"FAIL {name}: simulation timed out"
+        log_file.write(ran.stdout)
+    elapsed = time.time() - start
+    if ran.returncode != 0 or not re.search(rf"^PASS {name}$", ran.stdout, re.M):
+        first = next((line for line in ran.stdout.splitlines() if "rror" in line), "no PASS line")
+        return False, f"FAIL {name}: {first.strip()}"
+    return True, f"PASS {name} ({cycles} cycles with assertions, {elapsed:.1f} s)"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", default="build/formal")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--cycles", type=int, default=200000)
+    parser.add_argument("names", nargs="*")
+    args = parser.parse_args()
+    for tool in ("sby", "yosys", "verilator"):
+        if subprocess.run(["which", tool], stdout=subprocess.DEVNULL).returncode != 0:
+            print(f"FAIL formal: missing tool {tool}")
+            print("0 passed, 1 failed")
+            return 1
+    rows = read_manifest(os.path.join(ROOT, "formal", "proofs.txt"))
+    if args.names:
+        rows = [row for row in rows if row["name"] in args.names]
+    os.makedirs(os.path.join(ROOT, args.out), exist_ok=True)
+
+    # Every proof, then one simulation per harness configuration
+    sims = {}
+    for row in rows:
+        sims.setdefault((row["sby"], row["params"]), row)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        jobs = [pool.submit(run_proof, row, args.out) for row in rows]
+        jobs += [pool.submit(run_sim, row, args.out, args.cycles) for row in sims.values()]
+        results = []
+        for job in jobs:
+            passed, line = job.result()
+            print(line, flush=True)
+            results.append(passed)
+    passed = sum(results)
+    print(f"{passed} passed, {len(results) - passed} failed")
+    return 0 if passed == len(results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
