@@ -73,3 +73,18 @@ clean:
 .PHONY: formal
 formal:
 	@TMPDIR=/tmp scripts/run_formal.py --out $(OUT)/formal --jobs $(JOBS)
+
+# Line and branch coverage of the large build over the top-level CI list
+COVERAGE_DIR := $(abspath $(OUT))/coverage
+.PHONY: coverage
+coverage:
+	$(MAKE) -C dv/tb build BUILD=large BUILD_DIR=$(COVERAGE_DIR)/large \
+	  EXTRA_VERILATOR_FLAGS="--coverage-line --coverage-user"
+	@rm -rf $(COVERAGE_DIR)/data
+	@mkdir -p $(COVERAGE_DIR)/data
+	-$(MAKE) -s -C dv/tb ci BUILD=large BUILD_DIR=$(COVERAGE_DIR)/large \
+	  EXTRA_VERILATOR_FLAGS="--coverage-line --coverage-user" \
+	  EXTRA_RUN_FLAGS=+coverage_dir=$(COVERAGE_DIR)/data > $(COVERAGE_DIR)/tests.log 2>&1
+	scripts/coverage_report.py --data $(COVERAGE_DIR)/data --out $(COVERAGE_DIR) \
+	  --tests-log $(COVERAGE_DIR)/tests.log --exclusions dv/coverage/exclusions.txt \
+	  --plan doc/verification.rst --tb-makefile dv/tb/Makefile

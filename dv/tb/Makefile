@@ -24,6 +24,10 @@ VERILATOR_FLAGS := --cc --exe --build -j 2 --top-module mct_top --threads 1 -y r
   -CFLAGS "-O2 -std=c++17 -I$(CURDIR) -I$(MODEL) $(BUILD_DEFINES) -DBUILD_NAME='\"$(BUILD)\"'"
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 
+# Extra options, used by the coverage build
+EXTRA_VERILATOR_FLAGS ?=
+EXTRA_RUN_FLAGS ?=
+
 # CI list, about a minute of simulation per build; the long list runs outside CI
 CI_TESTS := registers reg_tables reg_doorbell reg_ring_move reg_fence \
   decode_k40 decode_sizes decode_rv decode_filler decode_algo decode_stop decode_harq \
@@ -41,12 +45,12 @@ build: $(SIM)
 $(SIM): $(TB_SOURCES) $(wildcard *.h) $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/sva/*.sv $(ROOT)/rtl/*.f) \
     $(wildcard $(MODEL)/*.cpp) $(MODEL)/mct_model.h
 	@mkdir -p $(BUILD_DIR)
-	cd $(ROOT) && verilator $(VERILATOR_FLAGS) --Mdir $(BUILD_DIR) -o Vmct_top \
+	cd $(ROOT) && verilator $(VERILATOR_FLAGS) $(EXTRA_VERILATOR_FLAGS) --Mdir $(BUILD_DIR) -o Vmct_top \
 	  -f rtl/mct_$(BUILD).f $(SVA_LIST) \
 	  $(addprefix $(CURDIR)/,$(TB_SOURCES)) $(addprefix $(MODEL)/,$(MODEL_SOURCES))
 
 run: $(SIM)
-	cd $(ROOT) && $(SIM) $(RUN_FLAGS) --cases $(CASES) $(TESTS)
+	cd $(ROOT) && $(SIM) $(RUN_FLAGS) $(EXTRA_RUN_FLAGS) --cases $(CASES) $(TESTS)
 
 ci: TESTS = $(CI_TESTS)
 ci: run

@@ -52,6 +52,12 @@ int run_test(int argc, char** argv, const std::string& cases, const std::string&
   }
   if (context->gotFinish()) tb::checks.fail("simulation finished early ($finish or $fatal)");
   top->final();
+#if VM_COVERAGE
+  // Each test runs in its own process, so each writes its own coverage file
+  std::string coverage_dir = context->commandArgsPlusMatch("coverage_dir=");
+  coverage_dir = coverage_dir.empty() ? "." : coverage_dir.substr(std::strlen("+coverage_dir="));
+  context->coveragep()->write((coverage_dir + "/" + name + ".dat").c_str());
+#endif
 
   unsigned long long cycles = tb::cycle_count;
   if (tb::checks.failures() == 0) {

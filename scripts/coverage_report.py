@@ -1,0 +1,219 @@
+#!/usr/bin/env python3
+"""Merge the top-level coverage files, apply the exclusions and report line and branch coverage."""
+import argparse
+import collections
+import glob
+import os
+import re
+import subprocess
+import sys
+
+KINDS = ("line", "branch")
+
+
+def fields(key):
+    return dict(part.split("\x02", 1) for part in key.split("\x01") if "\x02" in part)
+
+
+def read_points(path):
+    header, points = [], []
+    with open(path, encoding="utf-8", errors="replace") as data:
+        for text in data:
+            if not text.startswith("C '"):
+                header.append(text)
+                continue
+            key, count = text[3:].rsplit("' ", 1)
+            points.append((text, fields(key), int(count)))
+    return header, points
+
+
+def read_exclusions(path):
+    rules, errors = [], []
+    with open(path) as listing:
+        for number, text in enumerate(listing, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            where, _, reason = text.partition("|")
+            match = re.fullmatch(r"\s*(\S+):(\d+)(?:-(\d+))?\s*", where)
+            if not match or not reason.strip():
+                errors.append(f"{path}:{number}: expected 'file:line[-line] | reason'")
+                continue
+            first = int(match.group(2))
+            last = int(match.group(3) or first)
+            rules.append(dict(file=match.group(1), first=first, last=last, line=number, used=0))
+    return rules, errors
+
+
+def excluded(rules, point):
+    line = int(point.get("l", 0))
+    for rule in rules:
+        if point.get("f") == rule["file"] and rule["first"] <= line <= rule["last"]:
+            rule["used"] += 1
+            return True
+    return False
+
+
+def ci_tests(makefile):
+    text = open(makefile).read().replace("\\\n", " ")
+    match = re.search(r"^CI_TESTS\s*:=\s*(.*)$", text, re.M)
+    return match.group(1).split() if match else []
+
+
+def plan_cover_points(plan):
+    # Names in the first column of the table under a "Cover points" heading
+    lines = open(plan).read().splitlines()
+    names, inside, rules = [], False, 0
+    for index, text in enumerate(lines):
+        if index + 1 < len(lines) and re.fullmatch(r"-{3,}", lines[index + 1].strip()):
+            inside = text.strip().lower() == "cover points"
+            rules = 0
+            continue
+        if not inside:
+            continue
+        if re.fullmatch(r"[= ]+", text) and text.strip():
+            rules += 1
+            continue
+        if rules == 2 and text.strip() and not text.startswith(" "):
+            names.append(text.split()[0].strip("`"))
+    return names
+
+
+def unit_of(point):
+    parts = point.get("h", "").split(".")
+    return parts[2] if len(parts) > 2 and parts[1] == "mct_top" else parts[-1]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--data", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--plan", required=True)
+    parser.add_argument("--tb-makefile", required=True)
+    parser.add_argument("--tests-log")
+    parser.add_argument("--threshold", type=float, default=90.0)
+    args = parser.parse_args()
+    failures = []
+    checks = 0
+
+    # Every CI test must have left its coverage file
+    tests = ci_tests(args.tb_makefile)
+    files = sorted(glob.glob(os.path.join(args.data, "*.dat")))
+    found = {os.path.basename(path)[:-4] for path in files}
+    missing = [test for test in tests if test not in found]
+    checks += 1
+    if not tests or missing:
+        failures.append(f"coverage.tests: no coverage file from {' '.join(missing) or 'the CI list'}")
+    if args.tests_log and os.path.exists(args.tests_log):
+        summary = [text.strip() for text in open(args.tests_log) if re.match(r"^\d+ passed", text)]
+        failed = [text.strip() for text in open(args.tests_log) if text.startswith("FAIL ")]
+        print(f"tests run with coverage: {summary[-1] if summary else 'no summary line'}")
+        for text in failed:
+            print(f"  {text}")
+    if not files:
+        print("FAIL coverage.tests: no coverage files")
+        print("0 passed, 1 failed")
+        return 1
+
+    merged = os.path.join(args.out, "merged.dat")
+    subprocess.run(["verilator_coverage", "--write", merged] + files, check=True)
+    header, points = read_points(merged)
+    rules, errors = read_exclusions(args.exclusions)
+    checks += 1
+    for error in errors:
+        failures.append(f"coverage.exclusions: {error}")
+
+    # RTL points only; the bound checkers are not part of the design
+    kept, dropped = [], []
+    for text, point, count in points:
+        if not point.get("f", "").startswith("rtl/") or point["f"].startswith("rtl/sva/"):
+            continue
+        if point.get("t") not in KINDS and point.get("t") != "user":
+            continue
+        (dropped if point.get("t") in KINDS and excluded(rules, point) else kept).append(
+            (text, point, count))
+    for rule in rules:
+        if not rule["used"]:
+            failures.append(f"coverage.exclusions: line {rule['line']} matches no coverage point")
+
+    filtered = os.path.join(args.out, "filtered.dat")
+    with open(filtered, "w") as out:
+        out.writelines(header)
+        out.writelines(text for text, _, _ in kept)
+    summary = subprocess.run(["verilator_coverage", filtered], stdout=subprocess.PIPE, text=True,
+                             check=True).stdout
+    subprocess.run(["verilator_coverage", "--annotate", os.path.join(args.out, "annotate"),
+                    filtered], stdout=subprocess.DEVNULL, check=True)
+
+    # Per unit, counted per coverage point as verilator_coverage counts them
+    table = collections.defaultdict(lambda: {kind: [0, 0] for kind in KINDS})
+    uncovered = []
+    for _, point, count in kept:
+        kind = point.get("t")
+        if kind not in KINDS:
+            continue
+        cell = table[unit_of(point)][kind]
+        cell[1] += 1
+        if count:
+            cell[0] += 1
+        else:
+            uncovered.append(f"{point['f']}:{point.get('l')} {kind} {point.get('o', '')} "
+                             f"{point.get('h', '')}")
+    with open(os.path.join(args.out, "uncovered.txt"), "w") as out:
+        out.write("\n".join(sorted(uncovered)) + "\n")
+
+    def percent(cell):
+        return 100.0 * cell[0] / cell[1] if cell[1] else 100.0
+
+    print(f"{'unit':<24}{'line':>20}{'branch':>20}")
+    totals = {kind: [0, 0] for kind in KINDS}
+    for unit in sorted(table):
+        row = table[unit]
+        for kind in KINDS:
+            totals[kind][0] += row[kind][0]
+            totals[kind][1] += row[kind][1]
+        print(f"{unit:<24}" + "".join(
+            f"{percent(row[kind]):>9.1f}% {row[kind][0]:>4}/{row[kind][1]:<4}" for kind in KINDS))
+    print(f"{'total':<24}" + "".join(
+        f"{percent(totals[kind]):>9.1f}% {totals[kind][0]:>4}/{totals[kind][1]:<4}" for kind in KINDS))
+    print(f"{len(dropped)} points excluded by {len(rules)} entries of {args.exclusions}")
+    print("verilator_coverage on the kept points:")
+    print("\n".join(text for text in summary.splitlines() if re.search(r"line|branch", text)))
+
+    for kind in KINDS:
+        checks += 1
+        match = re.search(rf"{kind}\s*:\s*([\d.]+)%", summary)
+        figure = float(match.group(1)) if match else 0.0
+        if figure < args.threshold:
+            failures.append(f"coverage.{kind}: {figure:.1f}% is below {args.threshold:.0f}%")
+        else:
+            print(f"PASS coverage.{kind} ({figure:.1f}%)")
+
+    # Cover points named by the test plan
+    names = plan_cover_points(args.plan)
+    if not names:
+        print(f"{args.plan} names no cover points")
+    user = collections.defaultdict(int)
+    for _, point, count in kept:
+        if point.get("t") == "user":
+            user[point.get("o", "")] += count
+    for name in names:
+        checks += 1
+        hits = [count for comment, count in user.items() if comment.split(".")[-1] == name]
+        if not hits:
+            failures.append(f"coverage.cover.{name}: cover point not found in the design")
+        elif not sum(hits):
+            failures.append(f"coverage.cover.{name}: never hit")
+        else:
+            print(f"PASS coverage.cover.{name} ({sum(hits)} hits)")
+
+    for failure in failures:
+        print(f"FAIL {failure}")
+    failed = min(len(failures), checks)
+    print(f"{checks - failed} passed, {failed} failed")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
