@@ -2,6 +2,7 @@ rtl/mct_pkg.sv
 rtl/mct_desc_ctx_pkg.sv
 rtl/mct_iter_pkg.sv
 rtl/mct_rr_pkg.sv
+rtl/mct_enc_pkg.sv
 rtl/mct_axi_dma.sv
 rtl/mct_bmu.sv
 rtl/mct_bnd_store.sv
@@ -9,8 +10,10 @@ rtl/mct_cb_buffer.sv
 rtl/mct_decoder.sv
 rtl/mct_desc_ctx.sv
 rtl/mct_desc_ctx_check.sv
+rtl/mct_desc_ctx_enc.sv
 rtl/mct_desc_ctx_fetch.sv
 rtl/mct_desc_ctx_jobs.sv
+rtl/mct_desc_ctx_retire.sv
 rtl/mct_desc_ctx_setup.sv
 rtl/mct_dma_rd_buffer.sv
 rtl/mct_dma_read.sv
@@ -18,6 +21,13 @@ rtl/mct_dma_rr_arb.sv
 rtl/mct_dma_slice.sv
 rtl/mct_dma_splitter.sv
 rtl/mct_dma_write.sv
+rtl/mct_enc_input.sv
+rtl/mct_enc_matrix.sv
+rtl/mct_enc_output.sv
+rtl/mct_enc_select.sv
+rtl/mct_enc_setup.sv
+rtl/mct_enc_trellis.sv
+rtl/mct_encoder.sv
 rtl/mct_ext_mem.sv
 rtl/mct_fifo.sv
 rtl/mct_iter_crc.sv
@@ -33,8 +43,13 @@ rtl/mct_ram_1p.sv
 rtl/mct_ram_1r1w.sv
 rtl/mct_rate_recovery.sv
 rtl/mct_regs_cpl.sv
+rtl/mct_regs_flush.sv
 rtl/mct_regs_irq.sv
+rtl/mct_regs_perf.sv
 rtl/mct_regs_queues.sv
+rtl/mct_regs_ring.sv
+rtl/mct_regs_stats.sv
+rtl/mct_regs_tables.sv
 rtl/mct_regs_wrr.sv
 rtl/mct_reset_sync.sv
 rtl/mct_rr_buffer.sv
