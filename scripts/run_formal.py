@@ -4,12 +4,13 @@ import argparse
 import concurrent.futures
 import os
 import re
+import signal
 import subprocess
 import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-PROOF_TIMEOUT = 1800
+PROOF_TIMEOUT = 900
 SIM_TIMEOUT = 600
 
 
@@ -72,13 +73,17 @@ def run_proof(row, out):
     workdir = os.path.join(out, row["name"])
     kind = proof_kind(sby_sections(sby_file), row["task"])
     start = time.time()
+    # sby leaves its solvers running when it is killed alone, so it gets its own process group
+    proof = subprocess.Popen(["sby", "-f", sby_file, "-d", workdir, row["task"]], cwd=ROOT,
+                             stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
+                             start_new_session=True)
     try:
-        subprocess.run(["sby", "-f", sby_file, "-d", workdir, row["task"]], cwd=ROOT,
-                       stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
-                       timeout=PROOF_TIMEOUT, check=False)
+        proof.wait(timeout=PROOF_TIMEOUT)
         status_path = os.path.join(ROOT, workdir, "status")
         status = open(status_path).read().split()[0] if os.path.exists(status_path) else "ERROR"
     except subprocess.TimeoutExpired:
+        os.killpg(proof.pid, signal.SIGKILL)
+        proof.wait()
         status = "TIMEOUT"
     elapsed = time.time() - start
     if status == "PASS":
