@@ -36,13 +36,36 @@ def read_exclusions(path):
                 continue
             where, _, reason = text.partition("|")
             match = re.fullmatch(r"\s*(\S+):(\d+)(?:-(\d+))?\s*", where)
+            named = re.fullmatch(r"\s*(\S+):function\s+(\w+)\s*", where)
+            if named and reason.strip():
+                span = function_lines(named.group(1), named.group(2))
+                if not span:
+                    errors.append(f"{path}:{number}: no function {named.group(2)} in {named.group(1)}")
+                    continue
+                rules.append(dict(file=named.group(1), first=span[0], last=span[1], line=number,
+                                  used=0))
+                continue
             if not match or not reason.strip():
-                errors.append(f"{path}:{number}: expected 'file:line[-line] | reason'")
+                errors.append(f"{path}:{number}: expected 'file:line[-line] | reason' or "
+                              "'file:function name | reason'")
                 continue
             first = int(match.group(2))
             last = int(match.group(3) or first)
             rules.append(dict(file=match.group(1), first=first, last=last, line=number, used=0))
     return rules, errors
+
+
+def function_lines(path, name):
+    # Lines from the function's header to its endfunction, so entries survive edits elsewhere
+    if not os.path.exists(path):
+        return None
+    first = None
+    for number, text in enumerate(open(path), 1):
+        if first is None and re.search(rf"\bfunction\b.*\b{name}\s*\(", text):
+            first = number
+        elif first is not None and re.search(r"\bendfunction\b", text):
+            return first, number
+    return None
 
 
 def excluded(rules, point):
