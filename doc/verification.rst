@@ -115,9 +115,137 @@ test or a stopped simulation counts as a kill. The last full run killed 27,
 waived 2 as equivalent with their reasons, and left one (M27) as a known issue
 that still needs a test that reaches its path.
 
+Formal proofs
+-------------
+
+``make formal`` proves properties of the small units that the top-level
+tests reach only by chance: order, nothing lost or duplicated, exclusive
+grants and progress within a bound. Each harness in ``formal/`` instantiates
+one unit at a small size and turns free inputs into legal stimulus by masking
+(no pop when empty, no write beyond the client's share, commands only inside
+the lane), so the only assumption is reset in the first cycle. Data carried
+through a buffer is a sequence number, which is enough because the buffers
+never look at their data. Yosys takes an assertion of one expression, so every
+property is written twice in its harness: once in that form for SymbiYosys,
+and once as concurrent SVA that a Verilator build drives with random stimulus
+for 200,000 cycles. ``formal/proofs.txt`` lists the proofs, and the target
+prints one line per proof and per simulation and ends with ``N passed, N
+failed``. A failed, undecided or timed-out proof (15 minutes) fails the
+target.
+
+The last run of ``make formal`` gave these results. Run times are for one
+proof, with the machine shared with other builds. The whole target, with the
+13 proofs and 13 Verilator runs one at a time (``JOBS=1``), took 13 minutes.
+
+======================  ==============================================  ==============  ====================  ======  =====
+module                  properties                                      size            proof                 result  time
+======================  ==============================================  ==============  ====================  ======  =====
+``mct_fifo``            every pop returns the oldest entry, occupancy   depth 3         abc pdr, unbounded    pass    2 s
+                        equals pushes minus pops, never full and
+                        empty together, count at most the depth
+``mct_fifo``            the same                                        depth 4         abc pdr, unbounded    pass    6 s
+``mct_dma_rr_arb``      grant only to a requester, one grant at most,   3 requesters    abc pdr, unbounded    pass    1 s
+                        a grant whenever there is a request, the last
+                        winner has the lowest priority, a waiting
+                        requester is passed over at most
+                        (requesters - 1) times
+``mct_dma_rr_arb``      the same                                        4 requesters    abc pdr, unbounded    pass    1 s
+``mct_dma_splitter``    burst length 1 to 16, no burst crosses a 4 KB   32-byte beat    k-induction, depth 8  pass    3 s
+                        page, bursts continue the request in address
+                        order and end on its last beat with the last
+                        flag, idle exactly when nothing is owed,
+                        output held while not ready, at most one
+                        bubble cycle
+``mct_dma_splitter``    the same                                        16-byte beat    k-induction, depth 8  pass    3 s
+``mct_dma_rd_buffer``   beats leave in write order, nothing lost or     3 words         abc pdr, unbounded    pass    11 s
+                        duplicated, valid only with data held, empty
+                        exactly when nothing is held, a held beat is
+                        offered within two cycles
+``mct_dma_rd_buffer``   the same                                        4 words         abc pdr, unbounded    pass    10 s
+``mct_regs_wrr``        accepts only a queue that was eligible, at      3 queues        abc pdr, unbounded    pass    33 s
+                        most weight acceptances in a row while
+                        another queue is eligible, at most five
+                        cycles without an acceptance while a queue is
+                        eligible, a queue that stays eligible is
+                        passed over at most 15 (queues - 1) times
+``mct_regs_wrr``        the same                                        4 queues        abc pdr, unbounded    pass    107 s
+``mct_qpp_agu``         row and sub-block index of both steps of        K 120, P 3      abc pdr, unbounded    pass    87 s
+                        every lane equal pi, for any order of init,
+                        forward, backward and load inside the lane,
+                        distinct sub-blocks across the lanes, a
+                        forward followed by a backward restores the
+                        state
+``mct_qpp_agu``         the same                                        K 104, P 2      abc pdr, unbounded    pass    228 s
+``mct_dma_read``        every client's credit at most its share,        32-bit bus      BMC, depth 16         pass    33 s
+                        credit plus beats granted and not yet taken
+                        equals the share
+======================  ==============================================  ==============  ====================  ======  =====
+
+The splitter proof reads four internal registers in helper assertions, so
+that induction closes. The read engine is too large for an unbounded proof,
+and a run to depth 24 was still solving step 17 after seven minutes, so its
+proof is bounded at 16 cycles, enough for a request to pass from the client
+to the memory and back. Its memory model answers bursts in address order and
+does not interleave IDs. The QPP unit is proved for two interleaved
+configurations and not for natural order.
+
+To check that the checks can fail, one property of every harness was broken
+on purpose (and once the page limit was removed from a copy of the
+splitter), and both the proof and the simulation failed each time. In those
+runs Verilator 5.052 never reported a sequence over several cycles whose terms
+were written inline (``(a && !b) [*2] |=> c``), while the same sequence over
+named signals fired, so the harnesses name every term of such a sequence.
+A failing ``abc pdr`` proof ends in ``ERROR`` rather than ``FAIL``, because
+Yosys cannot turn its counterexample into a trace. The runner counts both as
+failures, and a trace can be had by running the same task with ``smtbmc``.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench for the large build with
+Verilator line and user coverage in ``build/coverage``, runs the CI list of
+``dv/tb`` with one coverage file per test, and merges them with
+``verilator_coverage``. Verilator places a line point on every block of
+statements and a branch point on every arm of an ``if``, a ``case`` and a
+conditional operator, and instances of a generate loop share their points.
+The bound checkers are left out. Entries in ``dv/coverage/exclusions.txt``
+remove points by line, line range or function, each with its reason, and an
+entry that matches no point fails the target. The target fails when line or
+branch coverage is below 90 %, when a CI test left no coverage file, or when a
+cover point named in this plan is missing or never hit. It writes the merged
+data, an annotated copy of the sources and the list of points never hit to
+``build/coverage``.
+
+The only exclusions are package functions that are called to compute
+parameters and nothing else. Verilator folds those calls while elaborating,
+so their bodies never run. The last run gave these figures:
+
+=======================  ===================  ===================
+unit                     line                 branch
+=======================  ===================  ===================
+``mct_regs_queues``      98.0 % (147/150)     93.7 % (148/158)
+``mct_desc_ctx``         96.5 % (165/171)     98.1 % (310/316)
+``mct_axi_dma``          90.0 % (63/70)       100 % (200/200)
+``mct_rate_recovery``    97.6 % (205/210)     98.8 % (330/334)
+``mct_cb_buffer``        100 % (6/6)          100 % (18/18)
+``mct_decoder``          97.4 % (305/313)     97.9 % (460/470)
+``mct_encoder``          93.6 % (146/156)     90.0 % (234/260)
+``mct_reset_sync``       100 % (1/1)          100 % (2/2)
+package functions        100 % (5/5)          75.0 % (3/4)
+total                    96.4 % (1043/1082)   96.8 % (1705/1762)
+=======================  ===================  ===================
+
+In that run 20 of the 27 CI tests passed. ``registers``, ``reg_tables``,
+``reg_ring_move``, ``decode_stop``, ``flush``, ``flush_paused`` and
+``encode`` failed, so some paths behind them may be counted as reached
+without being right. Block coverage says nothing about toggles or
+expressions, which were not measured. The small build was not run with
+coverage, and this plan names no cover points yet. On this machine, shared
+with other builds, the coverage build took 43 minutes and the tests one
+minute.
+
 Not run yet
 -----------
 
-Coverage, formal proofs and the gate-level test join once every unit runs at
-the top level, and none of them has been run. Only the state metric engine
-and the QPP address unit have been synthesized and timed, each on its own.
+The gate-level test has not been run. Only the state metric engine and the
+QPP address unit have been synthesized and timed, each on its own.
