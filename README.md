@@ -67,8 +67,12 @@ suites listed in `dv/suites/` and ends with one `N passed, N failed` line.
 `make elab` elaborates both builds with Yosys and fails on a latch, a
 combinational loop, an undriven or a multiply driven net. `make mutants`
 applies the deliberate test bugs of `dv/mutants/mutants.tsv` to copies of the
-tree and fails if one survives. `make accuracy` (about 23 minutes) and
-`make synth-smu` run outside CI. Verilator 5.052, slang, Yosys with
+tree and fails if one survives. `make formal` runs the SymbiYosys proofs of
+`formal/` and the same properties in Verilator, and `make coverage` measures
+line and branch coverage of the large build over the top-level CI list and
+fails below 90 %. `make accuracy` (about 23 minutes), `make synth-smu`,
+`make formal` (about 13 minutes) and `make coverage` (about 45 minutes, most
+of it the Verilator build) run outside CI. Verilator 5.052, slang, Yosys with
 `read_slang`, Verible and g++ are needed; `.ci/run` installs what Debian
 provides.
 
@@ -150,7 +154,11 @@ suites, a missed target or a weakness found so far.
   register; `make synth-qpp`: +1,120 ps register to register and
   +967 ps on every path). No other unit, the whole design, layout or the
   gate-level test has been run.
-- Coverage, formal proofs and the gate-level test are not run yet.
+- The gate-level test has not been run. The formal proofs cover the FIFO,
+  the DMA arbiter, splitter, read buffer and read credits, the queue
+  arbitration and the QPP address unit at small sizes, and the read credits
+  only to a depth of 16 cycles. Coverage (96.4 % of lines, 96.8 % of
+  branches) was measured on the large build only.
 - Two surviving mutants (M05, M20) are waived as equivalent with reasons in
   `dv/mutants/waivers.tsv`; neither was proved with eqy. Mutant M27 (rate
   recovery, the HARQ-out started flag of the job in its deinterleave stage)
