@@ -166,7 +166,7 @@ target.
 
 The last run of ``make formal`` gave these results. Run times are for one
 proof, with the machine shared with other builds. The whole target, with the
-13 proofs and 13 Verilator runs one at a time (``JOBS=1``), took 13 minutes.
+14 proofs and 14 Verilator runs one at a time (``JOBS=1``), took 13 minutes.
 
 ======================  ==============================================  ==============  ====================  ======  =====
 module                  properties                                      size            proof                 result  time
@@ -207,6 +207,11 @@ module                  properties                                      size    
                         forward followed by a backward restores the
                         state
 ``mct_qpp_agu``         the same                                        K 104, P 2      abc pdr, unbounded    pass    228 s
+``mct_dma_slice``       beats leave in order, nothing lost or           one entry       abc pdr, unbounded    pass    1 s
+                        duplicated, valid exactly when data is held,
+                        at most two entries, output held while not
+                        ready, input ready except after a stalled
+                        cycle
 ``mct_dma_read``        every client's credit at most its share,        32-bit bus      BMC, depth 16         pass    33 s
                         credit plus beats granted and not yet taken
                         equals the share

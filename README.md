@@ -155,7 +155,7 @@ suites, a missed target or a weakness found so far.
   +967 ps on every path). No other unit, the whole design, layout or the
   gate-level test has been run.
 - The gate-level test has not been run. The formal proofs cover the FIFO,
-  the DMA arbiter, splitter, read buffer and read credits, the queue
+  the DMA arbiter, splitter, register slice, read buffer and read credits, the queue
   arbitration and the QPP address unit at small sizes, and the read credits
   only to a depth of 16 cycles. Coverage (96.4 % of lines, 96.8 % of
   branches) was measured on the large build only.
