@@ -207,7 +207,7 @@ module                  properties                                      size    
                         forward followed by a backward restores the
                         state
 ``mct_qpp_agu``         the same                                        K 104, P 2      abc pdr, unbounded    pass    228 s
-``mct_dma_slice``       beats leave in order, nothing lost or           one entry       abc pdr, unbounded    pass    1 s
+``mct_dma_slice``       beats leave in order, nothing lost or           4-bit data      abc pdr, unbounded    pass    1 s
                         duplicated, valid exactly when data is held,
                         at most two entries, output held while not
                         ready, input ready except after a stalled
