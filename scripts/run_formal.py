@@ -138,6 +138,10 @@ def main():
     rows = read_manifest(os.path.join(ROOT, "formal", "proofs.txt"))
     if args.names:
         rows = [row for row in rows if row["name"] in args.names]
+    if not rows:
+        print("FAIL formal: no proof selected")
+        print("0 passed, 1 failed")
+        return 1
     os.makedirs(os.path.join(ROOT, args.out), exist_ok=True)
 
     # Every proof, then one simulation per harness configuration
