@@ -248,7 +248,9 @@ The bound checkers are left out. Entries in ``dv/coverage/exclusions.txt``
 remove points by line, line range or function, each with its reason, and an
 entry that matches no point fails the target. The target fails when line or
 branch coverage is below 90 %, when a CI test left no coverage file, or when a
-cover point named in this plan is missing or never hit. It writes the merged
+cover point named in this plan is missing or never hit. A cover point is named
+in the first column of a table under a heading "Cover points" and must match
+the label of a ``cover property`` in the design or its checkers. It writes the merged
 data, an annotated copy of the sources and the list of points never hit to
 ``build/coverage``.
 
