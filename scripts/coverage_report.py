@@ -119,6 +119,7 @@ def main():
     args = parser.parse_args()
     failures = []
     checks = 0
+    os.makedirs(args.out, exist_ok=True)
 
     # Every CI test must have left its coverage file
     tests = ci_tests(args.tb_makefile)
@@ -147,10 +148,12 @@ def main():
     for error in errors:
         failures.append(f"coverage.exclusions: {error}")
 
-    # RTL points only; the bound checkers are not part of the design
+    # RTL points only, and cover points of the bound checkers too
     kept, dropped = [], []
     for text, point, count in points:
-        if not point.get("f", "").startswith("rtl/") or point["f"].startswith("rtl/sva/"):
+        source = point.get("f", "")
+        checker = source.startswith("rtl/sva/")
+        if not source.startswith("rtl/") or (checker and point.get("t") != "user"):
             continue
         if point.get("t") not in KINDS and point.get("t") != "user":
             continue
