@@ -75,10 +75,14 @@ to copies of the tree and fails if one survives. Verilator 5.052, slang,
 Yosys with `read_slang`, Verible and g++ are needed, and `.ci/run` installs
 what Debian provides.
 
+`make formal` runs the SymbiYosys proofs of `formal/` and the same
+properties in Verilator, and `make coverage` measures line and branch
+coverage of the large build over the top-level CI list and fails below 90 %.
 These run outside CI: `make -C dv/tb long BUILD=large` (longer top-level
-tests), `make accuracy` (about 23 minutes), `make formal`, `make coverage`,
-`make synth BUILD=large` and `BUILD=small` (whole-design synthesis and
-timing), `make synth-smu` and `make synth-qpp`.
+tests), `make accuracy` (about 23 minutes), `make formal` (about 13
+minutes), `make coverage` (about 45 minutes, most of it the Verilator
+build), `make synth BUILD=large` and `BUILD=small` (whole-design synthesis
+and timing), `make synth-smu` and `make synth-qpp`.
 
 ## Features in this release
 
@@ -172,7 +176,11 @@ suites, a missed target or a weakness found so far.
   register; `make synth-qpp`: +1,120 ps register to register and
   +967 ps on every path). No other unit, the whole design, layout or the
   gate-level test has been run.
-- Coverage, formal proofs and the gate-level test are not run yet.
+- The gate-level test has not been run. The formal proofs cover the FIFO,
+  the DMA arbiter, splitter, register slice, read buffer and read credits,
+  the queue arbitration and the QPP address unit at small sizes, and the read
+  credits only to a depth of 16 cycles. Coverage (96.4 % of lines, 96.8 % of
+  branches) was measured on the large build only.
 - Two surviving mutants (M05, M20) are waived as equivalent with reasons in
   `dv/mutants/waivers.tsv`; neither was proved with eqy. Mutant M27 (rate
   recovery, the HARQ-out started flag of the job in its deinterleave stage)
