@@ -152,42 +152,37 @@ placement.
 Each line is a feature not yet built, a failing test that stays in the
 suites, a missed target or a weakness found so far.
 
-- The encoder and rate matcher are not built. A valid encode descriptor
-  completes with status INVALID and reason OP, and the top-level `encode` test
-  fails in both builds (listed in `dv/known_failures.txt`).
-- Flush and abort are not built. Q_CMD writes are accepted and change nothing,
-  so the top-level `flush_paused` and `reg_ring_move` tests fail in both builds
-  (listed in `dv/known_failures.txt`), and the design review rows R8, R9, R15
-  and S3 stay open. The `flush` test passes only because the testbench accepts
-  a normal completion for a job that a flush should have stopped.
-- Per-queue statistics beyond the completion and error counters, and power
-  gating of fenced engines, are not built.
-- The mixed encode and decode queue case of design review row R4 cannot run
-  until the encoder exists.
-- Only power-of-two engine counts (2, 4, 8, 16) elaborate.
-- Completions retire in acceptance order across all queues, so an error
-  completion of one queue can wait behind a long decode of another.
+- Layout (`make pnr`) and the gate-level test of the synthesized netlist have
+  not been run.
+- `make formal` and `make coverage` are not part of CI, because they take
+  about 13 and 45 minutes on this machine and CI would pass its time budget.
+- Weighted round-robin follows the interface specification literally: the
+  turn passes as soon as the queue holding it has no validated head. A queue
+  refetches its head after every acceptance, so the weights show only while
+  heads wait for room in the job table, which is when they matter. The
+  top-level `queues` test checks the exact grant order in that situation.
 - The queue manager accepts at most one descriptor every six cycles.
-- The reconfiguration test checks the mean idle time per block boundary, not
-  the largest single gap.
-- The top-level `queues` test checks weighted shares only within ±0.12.
-- Only `mct_smu` and `mct_qpp_agu` have been synthesized and timed, each on
-  its own and before placement (`make synth-smu`: +441 ps register to
-  register; `make synth-qpp`: +1,120 ps register to register and
-  +967 ps on every path). No other unit, the whole design, layout or the
-  gate-level test has been run.
-- The gate-level test has not been run. The formal proofs cover the FIFO,
-  the DMA arbiter, splitter, register slice, read buffer and read credits,
-  the queue arbitration and the QPP address unit at small sizes, and the read
-  credits only to a depth of 16 cycles. Coverage (96.4 % of lines, 96.8 % of
-  branches) was measured on the large build only.
+- Only power-of-two engine counts (2, 4, 8, 16) elaborate.
+- The testbench allows a job accepted before an abort to complete normally
+  only within a bound for its retiring context (K/8 cycles for the final CRC
+  plus the output and record writes behind the memory latency). The
+  specification gives no CRC speed, so that bound is the testbench's own.
+- An abort in the middle of an encode job's output can only be checked for
+  ending normally or ABORTED, because the testbench cannot see which bursts
+  were issued.
+- The CI stress seeds reach few ABORTED outcomes (`stress_1` one in the large
+  build and none in the small one); the long seeds reach 3 to 45 each.
+- The mixed encode and decode test at three iterations (`encode_mixed_fast`)
+  runs in the long list, because its 2 % throughput limit lies within the
+  spread over memory seeds.
+- The encoder holds about 35,400 flops (Yosys generic synthesis of the
+  unit), above the architecture's estimate of about 32,000 for the job table,
+  encoder bit store and interleaver together.
+- The per-queue statistics cost about 20,000 cells in the register file,
+  because every queue has its own counters and adders.
 - Two surviving mutants (M05, M20) are waived as equivalent with reasons in
-  `dv/mutants/waivers.tsv`; neither was proved with eqy. Mutant M27 (rate
-  recovery, the HARQ-out started flag of the job in its deinterleave stage)
-  survives every rate recovery test, including two added for it, and is listed
-  in `dv/known_failures.txt` until a test reaches that path.
-- CI takes about 35 minutes on eight cores, against an aim of ten minutes on
-  two, mostly in Verilator builds of the top level, the decoder benches and
-  the mutant copies.
-- The accuracy run (`make accuracy`) takes about 23 minutes and is not part of
-  CI.
+  `dv/mutants/waivers.tsv`; neither was proved with eqy.
+- CI runs far over the aim of ten minutes on two cores, mostly in Verilator
+  builds of the top level, the decoder and encoder benches and the mutant
+  copies.
+- The accuracy run (`make accuracy`) is not part of CI.
