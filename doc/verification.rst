@@ -261,26 +261,23 @@ so their bodies never run. The last run gave these figures:
 =======================  ===================  ===================
 unit                     line                 branch
 =======================  ===================  ===================
-``mct_regs_queues``      98.0 % (147/150)     93.7 % (148/158)
-``mct_desc_ctx``         96.5 % (165/171)     98.1 % (310/316)
+``mct_regs_queues``      98.7 % (148/150)     98.7 % (156/158)
+``mct_desc_ctx``         96.5 % (165/171)     99.1 % (313/316)
 ``mct_axi_dma``          90.0 % (63/70)       100 % (200/200)
-``mct_rate_recovery``    97.6 % (205/210)     98.8 % (330/334)
+``mct_rate_recovery``    98.1 % (206/210)     99.1 % (331/334)
 ``mct_cb_buffer``        100 % (6/6)          100 % (18/18)
-``mct_decoder``          97.4 % (305/313)     97.9 % (460/470)
+``mct_decoder``          97.8 % (306/313)     98.1 % (461/470)
 ``mct_encoder``          93.6 % (146/156)     90.0 % (234/260)
 ``mct_reset_sync``       100 % (1/1)          100 % (2/2)
 package functions        100 % (5/5)          75.0 % (3/4)
-total                    96.4 % (1043/1082)   96.8 % (1705/1762)
+total                    96.7 % (1046/1082)   97.5 % (1718/1762)
 =======================  ===================  ===================
 
-In that run 20 of the 27 CI tests passed. ``registers``, ``reg_tables``,
-``reg_ring_move``, ``decode_stop``, ``flush``, ``flush_paused`` and
-``encode`` failed, so some paths behind them may be counted as reached
-without being right. Block coverage says nothing about toggles or
-expressions, which were not measured. The small build was not run with
-coverage, and this plan names no cover points yet. On this machine, shared
-with other builds, the coverage build took 43 minutes and the tests one
-minute.
+All 39 tests of the CI list passed in that run. Block coverage says nothing
+about toggles or expressions, which were not measured. The small build was
+not run with coverage, and this plan names no cover points yet. On this
+machine, shared with other builds, the coverage build took 41 minutes (most
+of it compiling one generated file) and the tests two and a half minutes.
 
 Not run yet
 -----------

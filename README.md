@@ -157,7 +157,7 @@ suites, a missed target or a weakness found so far.
 - The gate-level test has not been run. The formal proofs cover the FIFO,
   the DMA arbiter, splitter, register slice, read buffer and read credits,
   the queue arbitration and the QPP address unit at small sizes, and the read
-  credits only to a depth of 16 cycles. Coverage (96.4 % of lines, 96.8 % of
+  credits only to a depth of 16 cycles. Coverage (96.7 % of lines, 97.5 % of
   branches) was measured on the large build only.
 - Two surviving mutants (M05, M20) are waived as equivalent with reasons in
   `dv/mutants/waivers.tsv`; neither was proved with eqy. Mutant M27 (rate
