@@ -245,6 +245,8 @@ void CommandRunner::run_line(const std::string& raw, TestOutcome& outcome) {
     inject(words, args);
   } else if (command == "perf") {
     perf(words, args, outcome);
+  } else if (command == "enc") {
+    encode_.command(words, args, outcome);
   } else if (command == "random_qpp") {
     random_qpp(args);
   } else if (command == "share") {
@@ -321,6 +323,7 @@ void CommandRunner::submit(const std::vector<std::string>& words, const Args& ar
     }
     job.it_min = static_cast<unsigned>(get(args, "it_min", 0));
     job.it_max = static_cast<unsigned>(get(args, "it_max", 8));
+    encode_.adjust_job(args, job);
 
     // Buffers, placed by the testbench when omitted
     bool decode = job.op != mct::kOpEncode;
@@ -340,6 +343,8 @@ void CommandRunner::submit(const std::vector<std::string>& words, const Args& ar
       job.harq_out_addr = env_.allocate(kw);
     }
     job.out_addr = has(args, "out") ? number(args.at("out")) : env_.allocate(out_bytes);
+    // A gap after encode output, so a write past ceil(E/8) bytes never lands in the next buffer
+    if (!decode) env_.allocate(64);
 
     // Raw overrides for the reserved-bit and field-range cases
     mct::DescriptorWords descriptor = mct::pack_descriptor(job);
@@ -404,6 +409,7 @@ void CommandRunner::submit(const std::vector<std::string>& words, const Args& ar
       // Every n-th HARQ input byte at -128, which the block reads as -127
       unsigned stride = static_cast<unsigned>(get(args, "harq_m128", 0));
       for (size_t i = 0; stride && i < images.harq_in.size(); i += stride) images.harq_in[i] = 0x80;
+      encode_.adjust_images(args, job, seed, images);
       if (decode && job.harq == mct::kHarqCombine) {
         auto found = env_.harq_images.find(job.harq_in_addr);
         if (found != env_.harq_images.end()) {
@@ -465,6 +471,7 @@ void CommandRunner::submit(const std::vector<std::string>& words, const Args& ar
     env_.watch_low[1] = job.out_addr;
     env_.watch_high[1] = job.out_addr + out_bytes;
     env_.watch_bytes[1] = 0;
+    encode_.note_submit(args, pending, images);
     env_.submit(pending, images, chained);
   }
 }
@@ -506,10 +513,12 @@ void CommandRunner::queue_command(const std::vector<std::string>& words, const A
     bool flush = action == "flush";
     uint32_t head_before = env_.read_ok(reg::queue(q, reg::kSqHead));
     env_.begin_stop(q, flush, head_before);
+    encode_.before_stop(q, head_before);
     ApbResult result = env_.apb_write(reg::queue(q, reg::kQCmd), flush ? 1 : 2);
     if (result.error != expect_error) checks.fail("Q_CMD " + action + " PSLVERR " + std::to_string(result.error));
     uint32_t head_after = flush ? head_before : env_.read_ok(reg::queue(q, reg::kSqHead));
     env_.end_stop(q, flush, head_after, result.error);
+    encode_.after_stop(q, flush, result.error);
   } else if (action == "hold" || action == "release") {
     state.hold_cq = action == "hold";
   } else if (action == "setup") {

@@ -598,6 +598,7 @@ void Env::check_completion(unsigned q, const uint32_t record[4]) {
   PendingJob job = state.pending.front();
   state.pending.pop_front();
   state.completed++;
+  if (on_completion) on_completion(q, job, record);
 
   unsigned status = record[0] & 0xFF;
   unsigned sq_index = record[1] & 0xFFFF;
