@@ -156,6 +156,12 @@ suites, a missed target or a weakness found so far.
   not been run.
 - `make formal` and `make coverage` are not part of CI, because they take
   about 13 and 45 minutes on this machine and CI would pass its time budget.
+  The proofs cover the FIFO, the DMA arbiter, splitter, register slice, read
+  buffer and read credits, the queue arbitration and the QPP address unit at
+  small sizes, the read credits only to a depth of 16 cycles. Coverage
+  (96.7 % of lines, 97.5 % of branches, `make coverage`) was measured on the
+  large build only, over the CI list as it stood before the last encode
+  tests were added, and the test plan names no cover points yet.
 - Weighted round-robin follows the interface specification literally: the
   turn passes as soon as the queue holding it has no validated head. A queue
   refetches its head after every acceptance, so the weights show only while
