@@ -22,7 +22,8 @@ constexpr int kRespOkay = 0;
 constexpr int kRespSlvErr = 2;
 constexpr int kRespDecErr = 3;
 constexpr int kReadShare = 16;
-constexpr uint64_t kTimeout = 4000000;
+// Cycles without a job report before a run counts as hung
+constexpr uint64_t kStallLimit = 50000;
 constexpr int kAbortMargin = 2;
 constexpr int kChannelIn = 5;
 constexpr int kChannelOut = 6;
@@ -161,14 +162,17 @@ class Bench {
     pending_.assign(jobs.begin(), jobs.end());
     report_cycles.clear();
     accept_cycles.clear();
-    uint64_t start = cycle_;
+    uint64_t progress = cycle_;
     size_t done = 0;
     while (done < jobs.size()) {
-      if (cycle_ - start > kTimeout) {
-        fail("timeout with " + std::to_string(jobs.size() - done) + " jobs open");
+      if (cycle_ - progress > kStallLimit) {
+        fail("no report for " + std::to_string(kStallLimit) + " cycles with " +
+             std::to_string(jobs.size() - done) + " jobs open");
         break;
       }
-      done += step();
+      const int reported = step();
+      if (reported != 0) progress = cycle_;
+      done += reported;
     }
     // Let stray traffic show up
     for (int i = 0; i < 200 && failures_ == 0; i++) step();
