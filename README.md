@@ -187,7 +187,12 @@ suites, a missed target or a weakness found so far.
 - The per-queue statistics cost about 20,000 cells in the register file,
   because every queue has its own counters and adders.
 - Two surviving mutants (M05, M20) are waived as equivalent with reasons in
-  `dv/mutants/waivers.tsv`; neither was proved with eqy.
+  `dv/mutants/waivers.tsv`; neither was proved with eqy. Mutant M36 (encoder,
+  the row reach of the first extra column port of bit selection, 63 rows
+  made 65) survives the encoder bench. We expect it to be equivalent,
+  because selection never addresses a row past the window, so the two extra
+  rows are never read; this is reasoned, not proved, and both waivers are
+  taken, so it is listed in `dv/known_failures.txt`.
 - CI runs far over the aim of ten minutes on two cores, mostly in Verilator
   builds of the top level, the decoder and encoder benches and the mutant
   copies.
