@@ -11,7 +11,7 @@ JOBS ?= 2
 RTL_SV := $(shell sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' rtl/mct_common.f)
 SVA_SV := $(wildcard rtl/sva/*.sv)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top elab mutants synth-smu synth-qpp accuracy clean
+.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top elab mutants synth synth-smu synth-qpp accuracy clean
 
 all: lint test elab
 
@@ -53,6 +53,9 @@ test-top:
 
 mutants:
 	scripts/run_mutants.py dv/mutants/mutants.tsv $(OUT)/mutants $(MUTANT_UNITS)
+
+synth:
+	syn/mct_top/run.sh $(BUILD) $(OUT)/synth_$(BUILD)
 
 synth-smu:
 	syn/mct_smu/run.sh $(OUT)/synth_smu
