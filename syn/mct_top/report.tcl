@@ -77,46 +77,68 @@ foreach unit [lsort [dict keys $cells]] {
     [format %.3f [dict get $area $unit]] [dict_value $macros $unit 0]] "\t"]
 }
 
-# Launch at flop and macro clock pins, capture at flop data pins and at the
-# macro inputs that carry setup checks
+# Launch at flop clock pins and at the macro read clocks, capture at flop data
+# pins and at the macro inputs that carry setup checks
 set macro_cells [get_cells -hierarchical * -filter "ref_name =~ fake*"]
 set launch_pins [concat [all_registers -clock_pins] \
-  [get_pins -of_objects $macro_cells -filter "direction == input && name =~ *clk*"]]
+  [get_pins -of_objects $macro_cells -filter "name == clk"] \
+  [get_pins -of_objects $macro_cells -filter "name == rclk"]]
 set capture_pins [concat [all_registers -data_pins] \
-  [get_pins -of_objects $macro_cells -filter "direction == input && name !~ *clk*"]]
+  [get_pins -of_objects $macro_cells -filter "direction == input && name !~ *clk"]]
 
 set unit_pins [dict create]
 foreach pin $capture_pins {
   dict lappend unit_pins [unit_of [$pin instance]] $pin
 }
 
-puts "== paths"
+# One path group per unit by capture point, so that a single search gives
+# every unit its worst paths. Paths to or from the ports stay in the default
+# groups and are told apart by their ends.
 foreach unit [lsort [dict keys $unit_pins]] {
-  set ends [find_timing_paths -path_delay max -from $launch_pins \
-    -to [dict get $unit_pins $unit] -group_path_count $paths_per_unit \
-    -endpoint_path_count 1 -sort_by_slack]
-  if {[llength $ends] == 0} {
-    puts [join [list unconstrained $unit] "\t"]
+  group_path -name $unit -from $launch_pins -to [dict get $unit_pins $unit]
+}
+
+puts "== paths"
+set unit_ends [dict create]
+foreach end [find_timing_paths -path_delay max -group_path_count $paths_per_unit \
+  -endpoint_path_count 1 -sort_by_slack] {
+  if {![[get_property $end startpoint] is_top_level_port] && ![[$end pin] is_top_level_port]} {
+    dict lappend unit_ends [unit_of [[$end pin] instance]] $end
   }
-  foreach end $ends {
+}
+set reg_wns ""
+foreach unit [lsort [dict keys $unit_pins]] {
+  if {![dict exists $unit_ends $unit]} {
+    puts [join [list unconstrained $unit] "\t"]
+    continue
+  }
+  set slack [get_property [lindex [dict get $unit_ends $unit] 0] slack]
+  if {$reg_wns eq "" || $slack < $reg_wns} {
+    set reg_wns $slack
+  }
+  foreach end [dict get $unit_ends $unit] {
     puts [join [list path $unit [format %.1f [get_property $end slack]] \
       [get_full_name [get_property $end startpoint]] \
       [get_full_name [get_property $end endpoint]]] "\t"]
   }
 }
 
-# Register-to-register totals from every failing endpoint
-set failing [find_timing_paths -path_delay max -from $launch_pins -to $capture_pins \
-  -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]
-set reg_tns 0.0
-foreach end $failing {
-  set reg_tns [expr {$reg_tns + [get_property $end slack]}]
+# Register-to-register totals from every failing endpoint of the unit groups.
+# A new search frees the path ends of the last one, so keep numbers only.
+set failing {}
+foreach end [find_timing_paths -path_delay max -group_path_count 1000000 \
+  -endpoint_path_count 1 -slack_max 0] {
+  if {![[get_property $end startpoint] is_top_level_port] && ![[$end pin] is_top_level_port]} {
+    lappend failing [get_property $end slack]
+  }
 }
-set reg_worst [find_timing_paths -path_delay max -from $launch_pins -to $capture_pins \
-  -group_path_count 1 -endpoint_path_count 1]
+set reg_tns 0.0
+foreach slack $failing {
+  set reg_tns [expr {$reg_tns + $slack}]
+}
 
 puts "== design"
-puts [join [list reg_wns [format %.1f [get_property [lindex $reg_worst 0] slack]]] "\t"]
+puts [join [list reg_wns [format %.1f $reg_wns]] "\t"]
 puts [join [list reg_tns [format %.1f $reg_tns]] "\t"]
 puts [join [list reg_failing [llength $failing]] "\t"]
 report_worst_slack -max -digits 1
