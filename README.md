@@ -131,8 +131,13 @@ rows: 27 killed, 3 that slang rejects (not built), 2 waived as equivalent and
 | figure | large | small | target | measured by |
 |---|---|---|---|---|
 | throughput, back-to-back K=6,144, HARQ combine, 6 iterations, 100-cycle memory with 25 % stalls | 2.325 bits/clock | 0.647 bits/clock | 2.2 / 0.6 | `make test` (top `throughput`) |
-| array idle per block boundary with the next block ready, mixed sequence | 1.1 cycles (mean) | 1.1 cycles (mean) | at most 64 | `make test` (top `reconfig`) |
-| array idle per block boundary with the next block not yet loaded, same sequence | 158.5 cycles (mean) | 353.0 cycles (mean) | reported separately | `make test` (top `reconfig`) |
+| array idle per block boundary with the next block ready, mixed sequence | 1 cycle (largest, PERF_IDLE_MAX), 1.1 (mean) | 1 cycle (largest), 1.1 (mean) | at most 64 | `make test` (top `reconfig`) |
+| array idle per block boundary with the next block not yet loaded, same sequence | 184.6 cycles (mean) | 344.7 cycles (mean) | reported separately | `make test` (top `reconfig`) |
+| array idle from an abort of the active block to the next block's first read | 7 to 10 cycles | 7 to 10 cycles | at most 64 | `make test` (`decoder_large`, `decoder_small`) |
+| decode throughput beside a queue of K=6,144 encode jobs, 6 iterations | 2.335 bits/clock (2.315 alone) | 0.645 (0.640 alone) | unaffected | `make test` (top `encode_mixed`) |
+| encoder, K=6,144, E=18,444, 100-cycle memory with 25 % stalls | 902 cycles a job back to back, 1,620 for one job | 991 and 1,846 | 8 information bits a cycle (768 cycles a job) | `make test` (top `encode_cycles`) |
+| encoder, same job, 100-cycle memory without stalls | 773 cycles a job back to back | 773 | 768 | `make test` (`encoder`) |
+| encoder bit selection, slowest block size (K=40, E=3·(K+4)) | 32.4 values a cycle | 32.6 | 24 | `make test` (`encoder`) |
 | half-iteration, K=6,144, 6 iterations | 221.7 cycles (P=16) | 797.7 cycles (P=4) | 222 / 798 | `make test` (`decoder_smoke_large`, `decoder_smoke_small`) |
 | rate recovery, back-to-back K=6,144 combine jobs, 100-cycle memory with 25 % stalls | 1,728 cycles a job | 3,734 cycles a job | inside the block's decode time | `make test` (`rr`) |
 | fixed-point Log-MAP gap to double-precision Log-MAP at FER 1e-2 | 0.152 dB | same model | 0.25 dB | `make accuracy` |
@@ -181,6 +186,10 @@ suites, a missed target or a weakness found so far.
 - The mixed encode and decode test at three iterations (`encode_mixed_fast`)
   runs in the long list, because its 2 % throughput limit lies within the
   spread over memory seeds.
+- Behind the 100-cycle memory with 25 % stalls on every channel, back-to-back
+  K=6,144 encode jobs take 902 cycles each in the large build and 991 in the
+  small one, against 768 cycles at 8 information bits a cycle. Without
+  stalls they take 773.
 - The encoder holds about 35,400 flops (Yosys generic synthesis of the
   unit), above the architecture's estimate of about 32,000 for the job table,
   encoder bit store and interleaver together.
