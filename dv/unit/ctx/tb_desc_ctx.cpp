@@ -10,6 +10,7 @@
 #include <memory>
 #include <random>
 #include <set>
+#include <stdexcept>
 #include <string>
 #include <vector>
 
@@ -72,6 +73,14 @@ void set_bits(VlWide<N>& target, unsigned lsb, unsigned width, uint64_t value) {
 }
 
 // Field positions of a packed struct, declared from the most significant field down
+// Cycles with jobs outstanding and no completion before a test counts as hung
+constexpr uint64_t kHangCycles = 300000;
+
+// Thrown by the cycle watchdog to end a hung test
+struct Hang : std::runtime_error {
+  using std::runtime_error::runtime_error;
+};
+
 class Layout {
  public:
   Layout(std::initializer_list<std::pair<const char*, unsigned>> fields) {
@@ -293,6 +302,14 @@ class Bench {
     if (errors != assertion_errors_) {
       fail("assertion failed");
       assertion_errors_ = errors;
+    }
+    if (completed_ != progress_count_ || outstanding() == 0) {
+      progress_count_ = completed_;
+      progress_cycle_ = cycle_;
+    } else if (cycle_ - progress_cycle_ > kHangCycles) {
+      fail("watchdog: no completion for " + std::to_string(kHangCycles) + " cycles with " +
+           std::to_string(outstanding()) + " jobs outstanding");
+      throw Hang("hang");
     }
   }
 
@@ -876,6 +893,8 @@ class Bench {
   int failures_ = 0;
   int assertion_errors_ = 0;
   unsigned completed_ = 0;
+  unsigned progress_count_ = 0;
+  uint64_t progress_cycle_ = 0;
   unsigned completed_per_queue_[8] = {};
   unsigned stage_count_[kStages] = {};
   unsigned status_count_[8] = {};
@@ -1428,7 +1447,11 @@ int main(int argc, char** argv) {
     Bench bench(seed);
     if (std::getenv("CTX_TB_PRINT_ALL")) bench.print_limit = 1 << 30;
     bench.reset();
-    body(bench, rng);
+    try {
+      body(bench, rng);
+    } catch (const Hang&) {
+      // Already counted as a failure; the next test starts from a fresh bench
+    }
     const bool ok = bench.failures() == 0 && bench.completed() > 0;
     if (ok) {
       std::printf("PASS %s (%u completions)\n", name, bench.completed());
