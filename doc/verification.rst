@@ -113,6 +113,97 @@ test or a stopped simulation counts as a kill. The last full run killed 27,
 waived 2 as equivalent with their reasons, and left one (M27) as a known issue
 that still needs a test that reaches its path.
 
+Whole-design synthesis
+----------------------
+
+``make synth BUILD=large`` and ``make synth BUILD=small`` synthesize
+``mct_top`` with the OpenROAD flow scripts (Yosys with the slang frontend,
+ASAP7 RVT cells) and time the netlist in OpenSTA at the slow corner against the
+3,125 ps clock. The RAM wrappers map onto the platform's fakeram7 and
+fakeregfile macros, and RAMs of 4,096 bits or fewer stay in flops. Every module
+keeps its own hierarchy, so that cells and paths can be summed per unit, and
+ABC maps with the flow's area script because its speed script took over 20
+minutes on rate recovery alone. The script writes ``build/synth_<build>/report.txt``
+and fails when a unit, a report section or a figure is missing, or when the
+timing output holds a line it does not understand.
+
+Note that this is a netlist before placement. There are no wires, no buffers on
+high-fanout nets and no clock tree, so every slack below is better than the
+placed design will show. For the same reason only data pins are timed, and the
+recovery checks of the asynchronous resets wait for the reset tree. Register to
+register means flop or macro read clock to flop data pin or macro input, and a
+path belongs to the unit that captures it. Cells include the macros, and area
+is the Liberty cell area in square micrometres.
+
+Small build (4 engines, 4 queues, 128-bit AXI):
+
+=============================  =========  ===========  ======  ==================
+unit                           cells      area (µm²)   macros  worst slack (ps)
+=============================  =========  ===========  ======  ==================
+``mct_regs_queues``            22,402     2,711        0       +1,992
+``mct_desc_ctx``               57,009     8,190        0       +1,774
+``mct_axi_dma``                53,097     9,025        6       +2,235
+``mct_rate_recovery``          977,304    136,939      0       +1,408
+``mct_cb_buffer``              10,120     86,969       312     +2,016
+``mct_decoder``, total         445,945    69,629       72      +1,325
+  SISO array                   239,317    29,365       16      +1,325
+  iteration control            128,665    15,590       0       +2,072
+  boundary store               21,697     5,064        8       +2,153
+  QPP units (three)            42,608     4,602        0       +1,407
+  extrinsic memory             1,080      13,322       48      +2,749
+  crossbars (six)              2,464      341          0       +2,657
+  tail betas, window FIFO      3,814      543          0       +2,263
+  own logic                    6,300      802          0       +2,112
+whole design                   1,565,884  313,464      390     +1,325
+=============================  =========  ===========  ======  ==================
+
+The worst register-to-register path of the small build is the alpha metric
+loop of an engine (``fwd_load_s2`` to ``u_smu_alpha/metric_q``). No path has
+negative slack, the worst slack over every data endpoint, ports included, is
++1,249 ps, and the total negative slack is 0.
+
+Rate recovery holds 62 % of the cells. Its buffer has 96 banks of 193 × 8 bits,
+which are below the macro threshold of the RAM wrapper and so become about
+150,000 flops with their read multiplexers.
+
+Large build (16 engines, 8 queues, 256-bit AXI):
+
+=============================  =========  ===========  ======  ==================
+unit                           cells      area (µm²)   macros  worst slack (ps)
+=============================  =========  ===========  ======  ==================
+``mct_regs_queues``            36,859     4,398        0       +1,943
+``mct_desc_ctx``               65,529     9,354        0       +1,659
+``mct_axi_dma``                38,412     9,109        22      +2,235
+``mct_rate_recovery``          1,048,400  145,459      0       +1,365
+``mct_cb_buffer``              1,407,005  193,809      0       +1,993
+``mct_decoder``, total         2,052,117  259,019      64      +528
+  SISO array                   956,406    117,410      64      +1,261
+  iteration control            135,028    16,276       0       +1,316
+  boundary store               508,640    66,322       0       +1,375
+  QPP units (three)            110,344    11,878       0       +528
+  extrinsic memory             277,344    39,722       0       +2,642
+  crossbars (six)              35,088     3,948        0       +2,647
+  tail betas, window FIFO      3,814      543          0       +2,263
+  own logic                    25,453     2,919        0       +1,388
+whole design                   4,648,329  621,148      86      +528
+=============================  =========  ===========  ======  ==================
+
+The worst register-to-register path of the large build runs from the fence
+mask in iteration control (``u_iter_ctrl/fence_mask``) into the sub-block
+index registers of the parity QPP unit (``u_agu_parity/sub_odd``). Here too no
+path has negative slack, the worst slack over every data endpoint is +528 ps,
+and the total negative slack is 0. With 16 banks per half the code block
+buffer, boundary store and extrinsic memory banks all fall below the macro
+threshold, so these three and rate recovery make up 70 % of the cells, almost
+all of them flop RAMs with their read multiplexers.
+
+Placement, routing, the clock tree, hold checks, the fast corner, power and a
+gate-level simulation have not been run. One ``make synth`` runs on one core.
+The small build took about 45 minutes (39 of them in Yosys, 4 in OpenSTA) and
+peaked at 4.3 GB. The large build took about 2 hours 15 minutes (1 hour 58
+minutes in Yosys, 11 minutes in OpenSTA), and OpenSTA peaked near 18 GB, so it
+needs a machine to itself.
+
 Not run yet
 -----------
 
