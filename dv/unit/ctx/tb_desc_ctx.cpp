@@ -74,7 +74,7 @@ void set_bits(VlWide<N>& target, unsigned lsb, unsigned width, uint64_t value) {
 
 // Field positions of a packed struct, declared from the most significant field down
 // Cycles with jobs outstanding and no completion before a test counts as hung
-constexpr uint64_t kHangCycles = 300000;
+constexpr uint64_t kHangCycles = 100000;
 
 // Thrown by the cycle watchdog to end a hung test
 struct Hang : std::runtime_error {
