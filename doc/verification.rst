@@ -406,5 +406,7 @@ needs a machine to itself.
 Not run yet
 -----------
 
-The gate-level test has not been run. Only the state metric engine and the
-QPP address unit have been synthesized and timed, each on its own.
+Layout (``make pnr``) and the gate-level test of the synthesized netlist have
+not been run. ``make formal`` and ``make coverage`` are not part of CI because
+of their run time. The large build has been synthesized only in the state
+described in the synthesis section, before the encoder was added.
