@@ -144,13 +144,17 @@ rows: 27 killed, 3 that slang rejects (not built), 2 waived as equivalent and
 | Max-Log-MAP, scale 0.75, gap at FER 1e-2 | 0.232 dB | same model | 0.4 dB | `make accuracy` |
 | state metric loop slack, ASAP7 slow corner, 3,125 ps, after synthesis | +441 ps | same unit | 0 | `make synth-smu` |
 | QPP address unit worst slack, same conditions | +967 ps (every path) | not run | 0 | `make synth-qpp` |
+| whole design, worst register-to-register slack, same conditions, before placement | +528 ps, TNS 0 | +1,325 ps, TNS 0 | 0 | `make synth BUILD=large`, `BUILD=small` |
+| whole design, cells and area before placement | 4,648,329 cells, 621,148 µm², 86 macros | 1,565,884 cells, 313,464 µm², 390 macros | none | `make synth BUILD=large`, `BUILD=small` |
 
 The idle time with the next block not yet loaded comes from short blocks in
 the mixed sequence, which decode faster than rate recovery can load the next
 one behind a 100-cycle memory. The specification reports it separately from
 the reconfiguration figure. The accuracy figures come from one run of
 `make accuracy` (600 frames a point); the synthesis figures are before
-placement.
+placement. The whole-design figures were taken on the design before the
+encoder, abort, flush and per-queue statistics were added (see the known
+issues).
 
 ## Known issues
 
@@ -159,6 +163,18 @@ suites, a missed target or a weakness found so far.
 
 - Layout (`make pnr`) and the gate-level test of the synthesized netlist have
   not been run.
+- The whole-design synthesis (`make synth`) was run once, on the design before
+  the encoder, abort, flush and per-queue statistics were added, because the
+  large build takes over two hours on one core and OpenSTA then needs about
+  18 GB. No register-to-register path had negative slack in either build, so
+  no path was pipelined. The worst large-build path runs from the fence mask
+  in iteration control into the parity QPP unit (+528 ps) and fans out
+  widely, so it may lose its margin after placement.
+- RAMs of 4,096 bits or fewer stay in flops in the RAM wrappers. Rate
+  recovery's buffer (96 banks of 193 × 8 bits) and, in the large build, the
+  code block buffer, boundary store and extrinsic memory banks therefore
+  become flop arrays, 62 % of the small build's cells and 70 % of the large
+  build's.
 - `make formal` and `make coverage` are not part of CI, because they take
   about 13 and 45 minutes on this machine and CI would pass its time budget.
   The proofs cover the FIFO, the DMA arbiter, splitter, register slice, read
