@@ -119,12 +119,12 @@ and timing), `make synth-smu` and `make synth-qpp`.
 
 ## Test status
 
-A run of `.ci/run` on a fresh clone (eight cores) passed `make lint`,
-`make test` with 356 passed, 0 failed and 6 known failing tests, `make elab`
-on both builds, and `make mutants` over the 30 rows the table had then, in 35
-minutes. Three replacement rows drawn afterwards were run alone. Over all 33
-rows: 27 killed, 3 that slang rejects (not built), 2 waived as equivalent and
-1 known survivor.
+A run of `.ci/run` on a fresh clone with an empty HOME (eight cores) passed
+`make lint`, `make test` with 510 passed, 0 failed and no known failing test,
+`make elab` on both builds, and `make mutants` over the 37 rows of the table,
+in 19 minutes. Of the 37 rows, 30 were killed, 3 are rejected by slang (not
+built), 2 are waived as equivalent, 1 is a known survivor (M36) and 1 has its
+line gone (M15, whose line the context unit's rewrite removed).
 
 ## Measured results
 
@@ -218,7 +218,7 @@ suites, a missed target or a weakness found so far.
   because selection never addresses a row past the window, so the two extra
   rows are never read; this is reasoned, not proved, and both waivers are
   taken, so it is listed in `dv/known_failures.txt`.
-- CI runs far over the aim of ten minutes on two cores, mostly in Verilator
-  builds of the top level, the decoder and encoder benches and the mutant
-  copies.
+- CI takes about 19 minutes on eight cores, far over the aim of ten minutes on
+  two, mostly in Verilator builds of the top level, the decoder and encoder
+  benches and the mutant copies.
 - The accuracy run (`make accuracy`) is not part of CI.
