@@ -2,6 +2,7 @@ rtl/sva/mct_axi_dma_checker.sv
 rtl/sva/mct_cb_buffer_checker.sv
 rtl/sva/mct_decoder_checker.sv
 rtl/sva/mct_desc_ctx_checker.sv
+rtl/sva/mct_desc_ctx_jobs_checker.sv
 rtl/sva/mct_encoder_checker.sv
 rtl/sva/mct_iter_ctrl_checker.sv
 rtl/sva/mct_perm_net_checker.sv

@@ -6,6 +6,7 @@
 #include <set>
 
 #include "Vmct_top.h"
+#include "tb_coverage.h"
 #include "verilated.h"
 
 namespace tb {
@@ -591,6 +592,7 @@ void Env::check_completion(unsigned q, const uint32_t record[4]) {
   stat_done[q]++;
   if ((record[0] & 0xFF) != mct::kStatusOk) stat_error[q]++;
   count_record(q, record);
+  cover_completion(record);
   if (state.pending.empty()) {
     checks.fail("queue " + std::to_string(q) + " wrote a completion with no descriptor outstanding");
     return;

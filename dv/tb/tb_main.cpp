@@ -10,6 +10,7 @@
 
 #include "Vmct_top.h"
 #include "tb_commands.h"
+#include "tb_coverage.h"
 #include "tb_env.h"
 #include "verilated.h"
 
@@ -37,6 +38,7 @@ int run_test(int argc, char** argv, const std::string& cases, const std::string&
   tb::Env env(context.get(), top.get());
   tb::CommandRunner runner(env);
   tb::TestOutcome outcome;
+  tb::cover_register(context.get());
 
   env.memory.latency_mean = kDefaultLatency;
   env.memory.stall_percent = kDefaultStall;

@@ -21,6 +21,8 @@ module mct_axi_dma_checker
     input logic [DmaWriteClients-1:0]                dma_clients_wr_ready,
     input logic [DmaWriteClients-1:0]                clients_dma_wr_last,
     input logic [DmaWriteClients-1:0]                dma_clients_wr_rsp_valid,
+    input logic [ DmaReadClients-1:0][          1:0] dma_clients_rd_resp,
+    input logic [DmaWriteClients-1:0][          1:0] dma_clients_wr_rsp_resp,
     input logic [         AxiIdW-1:0]                m_axi_awid,
     input logic [          AddrW-1:0]                m_axi_awaddr,
     input logic [                7:0]                m_axi_awlen,
@@ -174,6 +176,60 @@ module mct_axi_dma_checker
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |->
       !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready);
+
+  // Error responses per client
+  localparam logic [1:0] RespSlvErr = 2'b10;
+  localparam logic [1:0] RespDecErr = 2'b11;
+
+  logic [ DmaReadClients-1:0][1:0] read_error;
+  logic [DmaWriteClients-1:0][1:0] write_error;
+
+  for (genvar c = 0; c < DmaReadClients; c++) begin : g_read_error
+    assign read_error[c][0] = dma_clients_rd_valid[c] && clients_dma_rd_ready[c] &&
+        (dma_clients_rd_resp[c] == RespSlvErr);
+    assign read_error[c][1] = dma_clients_rd_valid[c] && clients_dma_rd_ready[c] &&
+        (dma_clients_rd_resp[c] == RespDecErr);
+  end
+
+  for (genvar c = 0; c < DmaWriteClients; c++) begin : g_write_error
+    assign write_error[c][0] = dma_clients_wr_rsp_valid[c] &&
+        (dma_clients_wr_rsp_resp[c] == RespSlvErr);
+    assign write_error[c][1] = dma_clients_wr_rsp_valid[c] &&
+        (dma_clients_wr_rsp_resp[c] == RespDecErr);
+  end
+
+  desc_read_slverr :
+  cover property (@(posedge clk) read_error[RdClientDesc][0]);
+  desc_read_decerr :
+  cover property (@(posedge clk) read_error[RdClientDesc][1]);
+  llr_read_slverr :
+  cover property (@(posedge clk) read_error[RdClientLlr][0]);
+  llr_read_decerr :
+  cover property (@(posedge clk) read_error[RdClientLlr][1]);
+  harq_in_read_slverr :
+  cover property (@(posedge clk) read_error[RdClientHarqIn][0]);
+  harq_in_read_decerr :
+  cover property (@(posedge clk) read_error[RdClientHarqIn][1]);
+  enc_in_read_slverr :
+  cover property (@(posedge clk) read_error[RdClientEncIn][0]);
+  enc_in_read_decerr :
+  cover property (@(posedge clk) read_error[RdClientEncIn][1]);
+  harq_out_write_slverr :
+  cover property (@(posedge clk) write_error[WrClientHarqOut][0]);
+  harq_out_write_decerr :
+  cover property (@(posedge clk) write_error[WrClientHarqOut][1]);
+  dec_out_write_slverr :
+  cover property (@(posedge clk) write_error[WrClientDecOut][0]);
+  dec_out_write_decerr :
+  cover property (@(posedge clk) write_error[WrClientDecOut][1]);
+  enc_out_write_slverr :
+  cover property (@(posedge clk) write_error[WrClientEncOut][0]);
+  enc_out_write_decerr :
+  cover property (@(posedge clk) write_error[WrClientEncOut][1]);
+  cpl_write_slverr :
+  cover property (@(posedge clk) write_error[WrClientCpl][0]);
+  cpl_write_decerr :
+  cover property (@(posedge clk) write_error[WrClientCpl][1]);
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Kept in the port list so the bind can connect by name

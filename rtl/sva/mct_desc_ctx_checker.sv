@@ -53,17 +53,21 @@ module mct_desc_ctx_checker
     input logic     [EncSlotW-1:0] enc_done_slot,
     input logic     [EncSlots-1:0] ctx_enc_abort,
 
-    input logic                               accept_decode,
-    input logic                               accept_encode,
-    input logic [ JobSlotW-1:0]               jobs_accept_slot,
-    input logic [ EncSlotW-1:0]               enc_accept_slot,
-    input logic                               decode_taken,
-    input logic [ JobSlotW-1:0]               decode_read_slot,
-    input logic                               encode_taken,
-    input logic [ EncSlotW-1:0]               encode_read_slot,
-    input logic [ JobSlots-1:0]               jobs_busy,
-    input logic [ EncSlots-1:0]               enc_busy,
-    input logic [NumQueues-1:0][RingIdxW-1:0] flush_count,
+    input logic                                    accept_decode,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the mode fields are read
+    input ctx_desc_t                               accept_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                    accept_encode,
+    input logic      [ JobSlotW-1:0]               jobs_accept_slot,
+    input logic      [ EncSlotW-1:0]               enc_accept_slot,
+    input logic                                    decode_taken,
+    input logic      [ JobSlotW-1:0]               decode_read_slot,
+    input logic                                    encode_taken,
+    input logic      [ EncSlotW-1:0]               encode_read_slot,
+    input logic      [ JobSlots-1:0]               jobs_busy,
+    input logic      [ EncSlots-1:0]               enc_busy,
+    input logic      [NumQueues-1:0][RingIdxW-1:0] flush_count,
 
     input logic                  setup_done_valid,
     input logic [LaneCountW-1:0] setup_p,
@@ -416,6 +420,168 @@ module mct_desc_ctx_checker
   idle_means_no_job :
   assert property (@(posedge clk) disable iff (!checks_on)
       ctx_regs_idle |-> (&queue_idle) && !ctx_regs_cpl_valid);
+
+  // Accepted decode jobs by algorithm, stop rule and HARQ mode
+  maxlog_no_stop_no_harq :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      accept_decode && (accept_desc.algo == ALGO_MAXLOG) && (accept_desc.stop == STOP_NONE) &&
+      (accept_desc.harq == HARQ_NONE));
+  maxlog_no_stop_harq_store :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      accept_decode && (accept_desc.algo == ALGO_MAXLOG) && (accept_desc.stop == STOP_NONE) &&
+      (accept_desc.harq == HARQ_STORE));
+  maxlog_no_stop_harq_combine :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      accept_decode && (accept_desc.algo == ALGO_MAXLOG) && (accept_desc.stop == STOP_NONE) &&
+      (accept_desc.harq == HARQ_COMBINE));
+  maxlog_crc_stop_no_harq :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      accept_decode && (accept_desc.algo == ALGO_MAXLOG) && (accept_desc.stop == STOP_CRC) &&
+      (accept_desc.harq == HARQ_NONE));
+  maxlog_crc_stop_harq_store :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      accept_decode && (accept_desc.algo == ALGO_MAXLOG) && (accept_desc.stop == STOP_CRC) &&
+      (accept_desc.harq == HARQ_STORE));
+  maxlog_crc_stop_harq_combine :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      accept_decode && (accept_desc.algo == ALGO_MAXLOG) && (accept_desc.stop == STOP_CRC) &&
+      (accept_desc.harq == HARQ_COMBINE));
+  maxlog_stable_stop_no_harq :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      accept_decode && (accept_desc.algo == ALGO_MAXLOG) && (accept_desc.stop == STOP_STABLE) &&
+      (accept_desc.harq == HARQ_NONE));
+  maxlog_stable_stop_harq_store :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      accept_decode && (accept_desc.algo == ALGO_MAXLOG) && (accept_desc.stop == STOP_STABLE) &&
+      (accept_desc.harq == HARQ_STORE));
+  maxlog_stable_stop_harq_combine :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      accept_decode && (accept_desc.algo == ALGO_MAXLOG) && (accept_desc.stop == STOP_STABLE) &&
+      (accept_desc.harq == HARQ_COMBINE));
+  maxlog_either_stop_no_harq :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      accept_decode && (accept_desc.algo == ALGO_MAXLOG) && (accept_desc.stop == STOP_EITHER) &&
+      (accept_desc.harq == HARQ_NONE));
+  maxlog_either_stop_harq_store :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      accept_decode && (accept_desc.algo == ALGO_MAXLOG) && (accept_desc.stop == STOP_EITHER) &&
+      (accept_desc.harq == HARQ_STORE));
+  maxlog_either_stop_harq_combine :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      accept_decode && (accept_desc.algo == ALGO_MAXLOG) && (accept_desc.stop == STOP_EITHER) &&
+      (accept_desc.harq == HARQ_COMBINE));
+  logmap_no_stop_no_harq :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      accept_decode && (accept_desc.algo == ALGO_LOGMAP) && (accept_desc.stop == STOP_NONE) &&
+      (accept_desc.harq == HARQ_NONE));
+  logmap_no_stop_harq_store :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      accept_decode && (accept_desc.algo == ALGO_LOGMAP) && (accept_desc.stop == STOP_NONE) &&
+      (accept_desc.harq == HARQ_STORE));
+  logmap_no_stop_harq_combine :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      accept_decode && (accept_desc.algo == ALGO_LOGMAP) && (accept_desc.stop == STOP_NONE) &&
+      (accept_desc.harq == HARQ_COMBINE));
+  logmap_crc_stop_no_harq :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      accept_decode && (accept_desc.algo == ALGO_LOGMAP) && (accept_desc.stop == STOP_CRC) &&
+      (accept_desc.harq == HARQ_NONE));
+  logmap_crc_stop_harq_store :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      accept_decode && (accept_desc.algo == ALGO_LOGMAP) && (accept_desc.stop == STOP_CRC) &&
+      (accept_desc.harq == HARQ_STORE));
+  logmap_crc_stop_harq_combine :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      accept_decode && (accept_desc.algo == ALGO_LOGMAP) && (accept_desc.stop == STOP_CRC) &&
+      (accept_desc.harq == HARQ_COMBINE));
+  logmap_stable_stop_no_harq :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      accept_decode && (accept_desc.algo == ALGO_LOGMAP) && (accept_desc.stop == STOP_STABLE) &&
+      (accept_desc.harq == HARQ_NONE));
+  logmap_stable_stop_harq_store :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      accept_decode && (accept_desc.algo == ALGO_LOGMAP) && (accept_desc.stop == STOP_STABLE) &&
+      (accept_desc.harq == HARQ_STORE));
+  logmap_stable_stop_harq_combine :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      accept_decode && (accept_desc.algo == ALGO_LOGMAP) && (accept_desc.stop == STOP_STABLE) &&
+      (accept_desc.harq == HARQ_COMBINE));
+  logmap_either_stop_no_harq :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      accept_decode && (accept_desc.algo == ALGO_LOGMAP) && (accept_desc.stop == STOP_EITHER) &&
+      (accept_desc.harq == HARQ_NONE));
+  logmap_either_stop_harq_store :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      accept_decode && (accept_desc.algo == ALGO_LOGMAP) && (accept_desc.stop == STOP_EITHER) &&
+      (accept_desc.harq == HARQ_STORE));
+  logmap_either_stop_harq_combine :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      accept_decode && (accept_desc.algo == ALGO_LOGMAP) && (accept_desc.stop == STOP_EITHER) &&
+      (accept_desc.harq == HARQ_COMBINE));
+
+  // Redundancy versions, E against Ncb, and filler
+  logic          rr_take;
+  logic          enc_take;
+  logic [NcbW:0] enc_kw;
+  logic [NcbW:0] enc_ncb;
+
+  assign rr_take  = ctx_rr_job_valid && rr_ctx_job_ready;
+  assign enc_take = ctx_enc_job_valid && enc_ctx_job_ready;
+  assign enc_kw   = (NcbW + 1)'(((int'(ctx_enc_job.k) + 4 + 31) / 32) * 96);
+  assign enc_ncb  = (ctx_enc_job.ncb == '0) ? enc_kw : (NcbW + 1)'(ctx_enc_job.ncb);
+
+  decode_rv0_below_ncb :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      rr_take && (ctx_rr_job.rv == 2'd0) && (EW'(ctx_rr_job.ncb) > ctx_rr_job.e));
+  decode_rv0_past_ncb :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      rr_take && (ctx_rr_job.rv == 2'd0) && (EW'(ctx_rr_job.ncb) < ctx_rr_job.e));
+  decode_rv1_below_ncb :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      rr_take && (ctx_rr_job.rv == 2'd1) && (EW'(ctx_rr_job.ncb) > ctx_rr_job.e));
+  decode_rv1_past_ncb :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      rr_take && (ctx_rr_job.rv == 2'd1) && (EW'(ctx_rr_job.ncb) < ctx_rr_job.e));
+  decode_rv2_below_ncb :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      rr_take && (ctx_rr_job.rv == 2'd2) && (EW'(ctx_rr_job.ncb) > ctx_rr_job.e));
+  decode_rv2_past_ncb :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      rr_take && (ctx_rr_job.rv == 2'd2) && (EW'(ctx_rr_job.ncb) < ctx_rr_job.e));
+  decode_rv3_below_ncb :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      rr_take && (ctx_rr_job.rv == 2'd3) && (EW'(ctx_rr_job.ncb) > ctx_rr_job.e));
+  decode_rv3_past_ncb :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      rr_take && (ctx_rr_job.rv == 2'd3) && (EW'(ctx_rr_job.ncb) < ctx_rr_job.e));
+  encode_rv0_below_ncb :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      enc_take && (ctx_enc_job.rv == 2'd0) && (EW'(enc_ncb) > ctx_enc_job.e));
+  encode_rv0_past_ncb :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      enc_take && (ctx_enc_job.rv == 2'd0) && (EW'(enc_ncb) < ctx_enc_job.e));
+  encode_rv1_below_ncb :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      enc_take && (ctx_enc_job.rv == 2'd1) && (EW'(enc_ncb) > ctx_enc_job.e));
+  encode_rv1_past_ncb :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      enc_take && (ctx_enc_job.rv == 2'd1) && (EW'(enc_ncb) < ctx_enc_job.e));
+  encode_rv2_below_ncb :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      enc_take && (ctx_enc_job.rv == 2'd2) && (EW'(enc_ncb) > ctx_enc_job.e));
+  encode_rv2_past_ncb :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      enc_take && (ctx_enc_job.rv == 2'd2) && (EW'(enc_ncb) < ctx_enc_job.e));
+  encode_rv3_below_ncb :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      enc_take && (ctx_enc_job.rv == 2'd3) && (EW'(enc_ncb) > ctx_enc_job.e));
+  encode_rv3_past_ncb :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      enc_take && (ctx_enc_job.rv == 2'd3) && (EW'(enc_ncb) < ctx_enc_job.e));
+  decode_filler :
+  cover property (@(posedge clk) disable iff (!checks_on) rr_take && (ctx_rr_job.filler != '0));
+  encode_filler :
+  cover property (@(posedge clk) disable iff (!checks_on) enc_take && (ctx_enc_job.filler != '0));
 
 endmodule
 

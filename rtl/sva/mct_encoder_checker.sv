@@ -44,7 +44,17 @@ module mct_encoder_checker
     input logic        [     RowsW-1:0]      staging_ram_wr_row,
     input logic        [     RowsW-1:0]      staging_copy_row,
     input logic                              matrix_wr,
-    input logic                              select_busy
+    input logic                              select_busy,
+    input logic        [  EncSlots-1:0]      ctx_enc_abort,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the slot field of a job entry is read
+    input enc_job_t                          job_q                [2],
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        [           1:0]      in_done_q,
+    input logic        [           1:0]      enc_done_q,
+    input logic        [           1:0]      copy_done_q,
+    input logic        [           1:0]      sel_done_q,
+    input logic        [           1:0]      wr_done_q
 );
 
   localparam int unsigned ByteShift = $clog2(AxiDataW / 8);
@@ -197,6 +207,35 @@ module mct_encoder_checker
           enc_dma_in_req_addr[ByteShift-1:0] == '0) and
       (enc_dma_out_req_valid |-> enc_dma_out_req_beats != '0 &&
           enc_dma_out_req_addr[ByteShift-1:0] == '0));
+
+  // Aborts by encoder stage
+  logic [EncSlots-1:0] abort_seen_q;
+  logic [         1:0] abort_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) abort_seen_q <= '0;
+    else abort_seen_q <= ctx_enc_abort;
+  end
+
+  for (genvar entry = 0; entry < 2; entry++) begin : g_entry_abort
+    assign abort_start[entry] = entry_valid[entry] && ctx_enc_abort[job_q[entry].slot] &&
+        !abort_seen_q[job_q[entry].slot];
+  end
+
+  abort_encode_input :
+  cover property (@(posedge clk) disable iff (!checks_on_q) |(abort_start & ~in_done_q));
+  abort_encode_trellis :
+  cover property (@(posedge clk) disable iff (!checks_on_q)
+      |(abort_start & in_done_q & ~enc_done_q));
+  abort_encode_copy :
+  cover property (@(posedge clk) disable iff (!checks_on_q)
+      |(abort_start & enc_done_q & ~copy_done_q));
+  abort_encode_select :
+  cover property (@(posedge clk) disable iff (!checks_on_q)
+      |(abort_start & copy_done_q & ~sel_done_q));
+  abort_encode_output :
+  cover property (@(posedge clk) disable iff (!checks_on_q)
+      |(abort_start & sel_done_q & ~wr_done_q));
 
 endmodule
 

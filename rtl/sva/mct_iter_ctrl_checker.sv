@@ -33,7 +33,9 @@ module mct_iter_ctrl_checker
     input dec_cfg_t cfg_q,
     input logic issue_valid,
     input logic half_q,
-    input logic seq_busy
+    input logic seq_busy,
+    input logic abort_q,
+    input logic [NumSiso-1:0] fence_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -142,6 +144,103 @@ module mct_iter_ctrl_checker
   assert property (@(posedge clk) disable iff (!checks_on)
       block_active |-> (results_q != commits_q))
   else $error("result of a block that still runs");
+
+  // Aborts of the active block and of a retiring one
+  logic [JobSlots-1:0] retiring_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retiring_q <= '0;
+    end else begin
+      if (dec_ctx_result_valid) retiring_q[dec_ctx_result.slot] <= 1'b0;
+      if (post_push && (post_job.kind == POST_FINAL)) retiring_q[post_job.slot] <= 1'b1;
+    end
+  end
+
+  abort_decode_active :
+  cover property (@(posedge clk) disable iff (!checks_on) active_abort && !abort_q);
+
+  abort_decode_retiring :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      |(ctx_dec_abort & ~abort_seen_q & retiring_q));
+
+  // Fences while a block runs. The small build cannot fence four engines, since that is all
+  // of them.
+  logic [LaneCountW:0] fenced_count;
+
+  assign fenced_count = (LaneCountW + 1)'($countones(fence_q));
+
+  fence_one_engine :
+  cover property (@(posedge clk) disable iff (!checks_on) block_active && (fenced_count == 6'd1));
+  fence_four_engines :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      block_active && (NumSiso > 4) && (fenced_count == 6'd4));
+  fence_all_but_one :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      block_active && (fenced_count == (LaneCountW + 1)'(NumSiso - 1)));
+
+  // Lanes and block sizes of the blocks committed to the array
+  logic block_commit;
+
+  assign block_commit = dec_ctx_commit && !ctx_dec_cfg.skip && !abort_seen_q[ctx_dec_cfg.slot];
+
+  decode_p1 :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      block_commit && (ctx_dec_cfg.p == LaneCountW'(1)));
+  decode_p2 :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      block_commit && (ctx_dec_cfg.p == LaneCountW'(2)));
+  decode_p3 :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      block_commit && (ctx_dec_cfg.p == LaneCountW'(3)));
+  decode_p4 :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      block_commit && (ctx_dec_cfg.p == LaneCountW'(4)));
+  decode_p5 :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      block_commit && (ctx_dec_cfg.p == LaneCountW'(5)));
+  decode_p6 :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      block_commit && (ctx_dec_cfg.p == LaneCountW'(6)));
+  decode_p7 :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      block_commit && (ctx_dec_cfg.p == LaneCountW'(7)));
+  decode_p8 :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      block_commit && (ctx_dec_cfg.p == LaneCountW'(8)));
+  decode_p9 :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      block_commit && (ctx_dec_cfg.p == LaneCountW'(9)));
+  decode_p10 :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      block_commit && (ctx_dec_cfg.p == LaneCountW'(10)));
+  decode_p11 :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      block_commit && (ctx_dec_cfg.p == LaneCountW'(11)));
+  decode_p12 :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      block_commit && (ctx_dec_cfg.p == LaneCountW'(12)));
+  decode_p13 :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      block_commit && (ctx_dec_cfg.p == LaneCountW'(13)));
+  decode_p14 :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      block_commit && (ctx_dec_cfg.p == LaneCountW'(14)));
+  decode_p15 :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      block_commit && (ctx_dec_cfg.p == LaneCountW'(15)));
+  decode_p16 :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      block_commit && (ctx_dec_cfg.p == LaneCountW'(16)));
+  decode_k40 :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      block_commit && (ctx_dec_cfg.k == KW'(40)));
+  decode_k6104 :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      block_commit && (ctx_dec_cfg.k == KW'(6104)));
+  decode_k6144 :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      block_commit && (ctx_dec_cfg.k == KW'(6144)));
 
 endmodule
 

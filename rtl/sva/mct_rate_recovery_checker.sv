@@ -20,6 +20,15 @@ module mct_rate_recovery_checker
     input logic                                                        rr_dma_llr_ready,
     input logic                                                        rr_dma_hin_ready,
     input logic                                                        front_aborted,
+    input logic                                                        aborted,
+    input logic                                                        hout_started,
+    input logic                                                        hout_finished,
+    input logic                                                        hout_back_q,
+    input logic                                                        back_valid_q,
+    input logic                                                        back_aborted_q,
+    input logic                                                        back_hout_started_q,
+    input logic                                                        back_hout_finished_q,
+    input logic       [  JobSlotW-1:0]                                 back_slot,
     input logic                                                        rr_dma_llr_req_valid,
     input logic                                                        dma_rr_llr_req_ready,
     input logic       [     AddrW-1:0]                                 rr_dma_llr_req_addr,
@@ -269,6 +278,23 @@ module mct_rate_recovery_checker
   assert property (@(posedge clk) disable iff (!checks_on_q)
       (rr_cb_wr_en[1] == rr_cb_wr_en[0]) && (rr_cb_wr_en[2] == rr_cb_wr_en[0]));
 
+  // Aborts before and during HARQ-out. The write unit serves the back job while hout_back_q
+  // is set, and hout_started counts only writes of the front job.
+  logic front_abort_start;
+  logic back_abort_start;
+
+  assign front_abort_start = aborted && !front_aborted;
+  assign back_abort_start  = back_valid_q && !back_aborted_q && ctx_rr_abort[back_slot];
+
+  abort_decode_rr_before_harq_out :
+  cover property (@(posedge clk) disable iff (!checks_on_q)
+      front_abort_start && !(hout_started && !hout_back_q));
+
+  abort_decode_rr_harq_out :
+  cover property (@(posedge clk) disable iff (!checks_on_q)
+      (front_abort_start && hout_started && !hout_back_q && !hout_finished) ||
+      (back_abort_start && hout_back_q && back_hout_started_q && !back_hout_finished_q));
+
 endmodule
 
 bind mct_rate_recovery mct_rate_recovery_checker #(
@@ -278,6 +304,7 @@ bind mct_rate_recovery mct_rate_recovery_checker #(
 ) u_rate_recovery_checker (
     .*,
     .front_aborted   (u_job_seq.aborted_q),
+    .back_slot       (back_cfg_q.slot),
     .walk_lanes_valid(u_walk.u_banks.s5_valid_q),
     .walk_mode       (u_walk.u_banks.s5_tag_q.mode),
     .walk_group      (u_walk.u_banks.s5_group_q),

@@ -2,8 +2,9 @@
 module mct_regs_queues_checker
   import mct_pkg::*;
 #(
-    parameter int unsigned NumQueues = 8,
-    parameter int unsigned AxiDataW  = 256
+    parameter  int unsigned NumQueues = 8,
+    parameter  int unsigned AxiDataW  = 256,
+    localparam int unsigned QueueSelW = (NumQueues > 1) ? $clog2(NumQueues) : 1
 ) (
     input logic                                       clk,
     input logic                                       rst_n,
@@ -42,7 +43,26 @@ module mct_regs_queues_checker
     input logic                                       take_valid,
     input logic        [  QueueIdW-1:0]               take_queue,
     input logic                                       done_valid,
-    input logic        [  QueueIdW-1:0]               done_queue
+    input logic        [  QueueIdW-1:0]               done_queue,
+    input logic                                       done_ok,
+    input logic                                       access,
+    input logic                                       pwrite,
+    input logic        [          31:0]               pwdata,
+    input logic        [           3:0]               pstrb,
+    input logic                                       queue_hit,
+    input logic        [ QueueSelW-1:0]               queue_sel,
+    input logic        [           5:0]               queue_offset,
+    input logic        [ NumQueues-1:0][         3:0] weight,
+    input logic        [ NumQueues-1:0]               cmd_write,
+    input logic        [ NumQueues-1:0]               pause_write,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the flush bit is read
+    input logic        [          16:0]               write_bits,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        [ NumQueues-1:0]               slot_free,
+    input logic        [ NumQueues-1:0][         3:0] sq_size,
+    input logic        [ NumQueues-1:0][         7:0] coalesce_count,
+    input logic        [ NumQueues-1:0]               coalesce_raise
 );
 
   localparam int unsigned IdxW = RingIdxW + 1;
@@ -51,8 +71,6 @@ module mct_regs_queues_checker
                                                 logic [3:0] size_log2);
     return (IdxW'(to) - IdxW'(from)) & ((IdxW'(2) << size_log2) - 1'b1);
   endfunction
-
-  localparam int unsigned QueueSelW = (NumQueues > 1) ? $clog2(NumQueues) : 1;
 
   logic [QueueSelW-1:0] accept_index;
   logic [QueueSelW-1:0] take_index;
@@ -176,6 +194,155 @@ module mct_regs_queues_checker
   assert property (@(posedge clk) !rst_n |-> !pready && !irq && !regs_ctx_accept_valid &&
       regs_ctx_abort == '0 && regs_ctx_flush == '0);
   /* verilator lint_on SYNCASYNCNET */
+
+  // Doorbell checks of the addressed queue
+  localparam logic [5:0] OffSqBaseLo = 6'h0C;
+  localparam logic [5:0] OffSqBaseHi = 6'h10;
+  localparam logic [5:0] OffSqSize = 6'h14;
+  localparam logic [5:0] OffSqTail = 6'h18;
+  localparam logic [5:0] OffCqBaseLo = 6'h20;
+  localparam logic [5:0] OffCqBaseHi = 6'h24;
+  localparam logic [5:0] OffCqSize = 6'h28;
+  localparam logic [5:0] OffCqHead = 6'h30;
+
+  logic            queue_write;
+  logic            ring_write;
+  logic [IdxW-1:0] new_index;
+  logic [IdxW-1:0] sq_mask;
+  logic [IdxW-1:0] cq_mask;
+  logic [IdxW-1:0] sq_ahead;
+  logic [IdxW-1:0] cq_unread;
+  logic [IdxW-1:0] cq_claimed;
+  logic            selected_flushing;
+
+  assign queue_write = access && pwrite && queue_hit;
+  assign ring_write = queue_write && ((queue_offset == OffSqBaseLo) ||
+      (queue_offset == OffSqBaseHi) || (queue_offset == OffSqSize) ||
+      (queue_offset == OffCqBaseLo) || (queue_offset == OffCqBaseHi) ||
+      (queue_offset == OffCqSize));
+
+  always_comb begin
+    logic [31:0] strobe_mask;
+    logic [31:0] old_value;
+    strobe_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+    old_value = '0;
+    sq_mask = '0;
+    cq_mask = '0;
+    sq_ahead = '0;
+    cq_unread = '0;
+    cq_claimed = '0;
+    selected_flushing = 1'b0;
+    for (int queue_index = 0; queue_index < NumQueues; queue_index++) begin
+      if (queue_sel == QueueSelW'(queue_index)) begin
+        old_value = (queue_offset == OffSqTail) ? 32'(sq_tail[queue_index]) :
+            32'(cq_head[queue_index]);
+        sq_mask = (IdxW'(2) << sq_size[queue_index]) - 1'b1;
+        cq_mask = (IdxW'(2) << cq_size[queue_index]) - 1'b1;
+        selected_flushing = flush_busy[queue_index];
+      end
+    end
+    new_index = IdxW'(RingIdxW'((old_value & ~strobe_mask) | (pwdata & strobe_mask)));
+    for (int queue_index = 0; queue_index < NumQueues; queue_index++) begin
+      if (queue_sel == QueueSelW'(queue_index)) begin
+        sq_ahead =
+            ring_dist(RingIdxW'(new_index), ctx_regs_sq_head[queue_index], sq_size[queue_index]);
+        cq_unread = ring_dist(cq_tail[queue_index], RingIdxW'(new_index), cq_size[queue_index]);
+        cq_claimed = ring_dist(cq_reserve[queue_index], RingIdxW'(new_index), cq_size[queue_index]);
+      end
+    end
+  end
+
+  sq_tail_beyond_ring :
+  cover property (@(posedge clk) disable iff (!checks_on_q)
+      queue_write && (queue_offset == OffSqTail) && (new_index > sq_mask));
+  sq_tail_past_head :
+  cover property (@(posedge clk) disable iff (!checks_on_q)
+      queue_write && (queue_offset == OffSqTail) && (new_index <= sq_mask) &&
+      (sq_ahead > (sq_mask >> 1) + 1'b1));
+  cq_head_beyond_ring :
+  cover property (@(posedge clk) disable iff (!checks_on_q)
+      queue_write && (queue_offset == OffCqHead) && (new_index > cq_mask));
+  cq_head_past_tail :
+  cover property (@(posedge clk) disable iff (!checks_on_q)
+      queue_write && (queue_offset == OffCqHead) && (new_index <= cq_mask) &&
+      (cq_unread > (cq_mask >> 1) + 1'b1));
+  cq_head_behind_reserved :
+  cover property (@(posedge clk) disable iff (!checks_on_q)
+      queue_write && (queue_offset == OffCqHead) && (new_index <= cq_mask) &&
+      (cq_unread <= (cq_mask >> 1) + 1'b1) && (cq_claimed > (cq_mask >> 1) + 1'b1));
+
+  // Flush cases
+  flush_ring_move :
+  cover property (@(posedge clk) disable iff (!checks_on_q) ring_write && selected_flushing);
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_flush_cover
+    flush_paused :
+    cover property (@(posedge clk) disable iff (!checks_on_q)
+        cmd_write[q] && write_bits[0] && !flush_busy[q] && pause[q]);
+    flush_slot_wait :
+    cover property (@(posedge clk) disable iff (!checks_on_q)
+        flush_busy[q] && (ctx_regs_sq_head[q] != sq_tail[q]) && !slot_free[q]);
+    flush_second :
+    cover property (@(posedge clk) disable iff (!checks_on_q)
+        cmd_write[q] && write_bits[0] && flush_busy[q]);
+    flush_resume :
+    cover property (@(posedge clk) disable iff (!checks_on_q)
+        pause_write[q] && !pwdata[1] && flush_busy[q]);
+  end
+
+  // Weighted grants beside a paused queue
+  logic weights_unequal;
+  logic queue_paused;
+
+  always_comb begin
+    logic       open_seen;
+    logic [3:0] open_weight;
+    open_seen = 1'b0;
+    open_weight = '0;
+    weights_unequal = 1'b0;
+    queue_paused = 1'b0;
+    for (int queue_index = 0; queue_index < NumQueues; queue_index++) begin
+      if (enable[queue_index] && pause[queue_index] && !flush_busy[queue_index]) begin
+        queue_paused = 1'b1;
+      end
+      if (enable[queue_index] && !pause[queue_index]) begin
+        if (open_seen && (weight[queue_index] != open_weight)) weights_unequal = 1'b1;
+        open_seen   = 1'b1;
+        open_weight = weight[queue_index];
+      end
+    end
+  end
+
+  weights_with_paused_queue :
+  cover property (@(posedge clk) disable iff (!checks_on_q)
+      regs_ctx_accept_valid && !regs_ctx_accept_flush && weights_unequal && queue_paused);
+
+  // Interrupt coalescing. A raise with no record in the cycle before comes from the timer.
+  logic [NumQueues-1:0] record_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_q <= '0;
+    end else begin
+      for (int queue_index = 0; queue_index < NumQueues; queue_index++) begin
+        record_q[queue_index] <= done_valid && done_ok && (done_queue == QueueIdW'(queue_index)) &&
+            (coalesce_count[queue_index] > 8'd1);
+      end
+    end
+  end
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_irq_cover
+    irq_by_count :
+    cover property (@(posedge clk) disable iff (!checks_on_q) coalesce_raise[q] && record_q[q]);
+    irq_by_timer :
+    cover property (@(posedge clk) disable iff (!checks_on_q) coalesce_raise[q] && !$past(
+        done_valid && done_ok && (done_queue == QueueIdW'(q))
+    ));
+    completion_ring_full :
+    cover property (@(posedge clk) disable iff (!checks_on_q) enable[q] && (ring_dist(
+        cq_tail[q], cq_head[q], cq_size[q]
+    ) == (IdxW'(1) << cq_size[q])));
+  end
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Queue numbers need fewer bits in small builds
