@@ -77,17 +77,21 @@ clean:
 formal:
 	@TMPDIR=/tmp scripts/run_formal.py --out $(OUT)/formal --jobs $(JOBS)
 
-# Line and branch coverage of the large build over the top-level CI list
-COVERAGE_DIR := $(abspath $(OUT))/coverage
+# Line, branch and cover point coverage of one build over the top-level CI list. Each build
+# has its own folder, so both can run side by side. The coverage model is split into many
+# small files and compiled on every core, because one large file took most of the build time.
+COVERAGE_DIR := $(abspath $(OUT))/coverage/$(BUILD)
+COVERAGE_JOBS ?= $(shell nproc)
+COVERAGE_FLAGS := --coverage-line --coverage-user --output-split 20000 --output-split-cfuncs 2000
 .PHONY: coverage
 coverage:
-	$(MAKE) -C dv/tb build BUILD=large BUILD_DIR=$(COVERAGE_DIR)/large \
-	  EXTRA_VERILATOR_FLAGS="--coverage-line --coverage-user"
+	nice $(MAKE) -C dv/tb build BUILD=$(BUILD) BUILD_DIR=$(COVERAGE_DIR)/sim \
+	  VERILATOR_JOBS=$(COVERAGE_JOBS) EXTRA_VERILATOR_FLAGS="$(COVERAGE_FLAGS)"
 	@rm -rf $(COVERAGE_DIR)/data
 	@mkdir -p $(COVERAGE_DIR)/data
-	-$(MAKE) -s -C dv/tb ci BUILD=large BUILD_DIR=$(COVERAGE_DIR)/large \
-	  EXTRA_VERILATOR_FLAGS="--coverage-line --coverage-user" \
+	-nice $(MAKE) -s -C dv/tb ci BUILD=$(BUILD) BUILD_DIR=$(COVERAGE_DIR)/sim \
+	  VERILATOR_JOBS=$(COVERAGE_JOBS) EXTRA_VERILATOR_FLAGS="$(COVERAGE_FLAGS)" \
 	  EXTRA_RUN_FLAGS=+coverage_dir=$(COVERAGE_DIR)/data > $(COVERAGE_DIR)/tests.log 2>&1
-	scripts/coverage_report.py --data $(COVERAGE_DIR)/data --out $(COVERAGE_DIR) \
+	scripts/coverage_report.py --build $(BUILD) --data $(COVERAGE_DIR)/data --out $(COVERAGE_DIR) \
 	  --tests-log $(COVERAGE_DIR)/tests.log --exclusions dv/coverage/exclusions.txt \
 	  --plan doc/verification.rst --tb-makefile dv/tb/Makefile

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Merge the top-level coverage files, apply the exclusions and report line and branch coverage."""
+"""Merge the top-level coverage files, apply the exclusions and report line, branch and cover points."""
 import argparse
 import collections
 import glob
@@ -83,23 +83,42 @@ def ci_tests(makefile):
     return match.group(1).split() if match else []
 
 
-def plan_cover_points(plan):
-    # Names in the first column of the table under a "Cover points" heading
+def plan_cover_points(plan, build):
+    # Rows of the simple table under a "Cover points" heading: point, where it is measured, and
+    # one column per build naming the tests that hit it. A build cell that starts with "none"
+    # says why the point stays at zero in that build.
     lines = open(plan).read().splitlines()
-    names, inside, rules = [], False, 0
+    start = None
     for index, text in enumerate(lines):
-        if index + 1 < len(lines) and re.fullmatch(r"-{3,}", lines[index + 1].strip()):
-            inside = text.strip().lower() == "cover points"
-            rules = 0
-            continue
-        if not inside:
-            continue
-        if re.fullmatch(r"[= ]+", text) and text.strip():
-            rules += 1
-            continue
-        if rules == 2 and text.strip() and not text.startswith(" "):
-            names.append(text.split()[0].strip("`"))
-    return names
+        if (text.strip().lower() == "cover points" and index + 1 < len(lines)
+                and re.fullmatch(r"([-=~^])\1{2,}", lines[index + 1].strip())):
+            start = index + 2
+            break
+    if start is None:
+        return None
+    borders = [index for index in range(start, len(lines))
+               if re.fullmatch(r"=+( +=+)+", lines[index].rstrip())]
+    if len(borders) < 3:
+        return None
+    spans = [match.span() for match in re.finditer(r"=+", lines[borders[0]])]
+    header = [lines[borders[0] + 1][first:last if number + 1 < len(spans) else None].strip().lower()
+              for number, (first, last) in enumerate(spans)]
+    column = header.index(f"{build} build") if f"{build} build" in header else None
+    rows = []
+    for text in lines[borders[1] + 1:borders[2]]:
+        cells = [text[first:last if number + 1 < len(spans) else None].strip()
+                 for number, (first, last) in enumerate(spans)]
+        if cells[0]:
+            rows.append(cells)
+        elif rows:
+            rows[-1] = [" ".join(filter(None, (old, new))) for old, new in zip(rows[-1], cells)]
+    points = {}
+    for cells in rows:
+        name = cells[0].strip("`")
+        cell = cells[column] if column is not None else ""
+        waived = re.match(r"none\b[ ,]*(.*)", cell, re.I)
+        points[name] = waived.group(1).strip() if waived else None
+    return points
 
 
 def unit_of(point):
@@ -115,6 +134,7 @@ def main():
     parser.add_argument("--plan", required=True)
     parser.add_argument("--tb-makefile", required=True)
     parser.add_argument("--tests-log")
+    parser.add_argument("--build", required=True)
     parser.add_argument("--threshold", type=float, default=90.0)
     args = parser.parse_args()
     failures = []
@@ -135,6 +155,9 @@ def main():
         print(f"tests run with coverage: {summary[-1] if summary else 'no summary line'}")
         for text in failed:
             print(f"  {text}")
+        checks += 1
+        if not summary:
+            failures.append(f"coverage.tests: no summary line in {args.tests_log}")
     if not files:
         print("FAIL coverage.tests: no coverage files")
         print("0 passed, 1 failed")
@@ -152,8 +175,8 @@ def main():
     kept, dropped = [], []
     for text, point, count in points:
         source = point.get("f", "")
-        checker = source.startswith("rtl/sva/")
-        if not source.startswith("rtl/") or (checker and point.get("t") != "user"):
+        checker = source.startswith("rtl/sva/") or source.startswith("dv/tb/")
+        if not (source.startswith("rtl/") or checker) or (checker and point.get("t") != "user"):
             continue
         if point.get("t") not in KINDS and point.get("t") != "user":
             continue
@@ -216,23 +239,52 @@ def main():
         else:
             print(f"PASS coverage.{kind} ({figure:.1f}%)")
 
-    # Cover points named by the test plan
-    names = plan_cover_points(args.plan)
-    if not names:
-        print(f"{args.plan} names no cover points")
+    # Cover points named by the test plan, with the tests that hit them
+    plan = plan_cover_points(args.plan, args.build)
+    checks += 1
+    if not plan:
+        failures.append(f"coverage.plan: no cover point table for the {args.build} build in "
+                        f"{args.plan}")
+        plan = {}
     user = collections.defaultdict(int)
     for _, point, count in kept:
         if point.get("t") == "user":
-            user[point.get("o", "")] += count
-    for name in names:
+            user[point.get("o", "").split(".")[-1]] += count
+    hit_by = collections.defaultdict(list)
+    for path in files:
+        test = os.path.basename(path)[:-4]
+        per_test = collections.defaultdict(int)
+        for _, point, count in read_points(path)[1]:
+            source = point.get("f", "")
+            if point.get("t") == "user" and (source.startswith("rtl/") or
+                                             source.startswith("dv/tb/")):
+                per_test[point.get("o", "").split(".")[-1]] += count
+        for name, count in per_test.items():
+            if count:
+                hit_by[name].append(test)
+    rows = []
+    for name in sorted(set(user) - set(plan)):
         checks += 1
-        hits = [count for comment, count in user.items() if comment.split(".")[-1] == name]
-        if not hits:
+        failures.append(f"coverage.cover.{name}: cover point missing from the plan")
+    for name, reason in plan.items():
+        checks += 1
+        count = user.get(name)
+        tests = hit_by.get(name, [])
+        rows.append((name, count or 0, tests))
+        if count is None and not reason:
             failures.append(f"coverage.cover.{name}: cover point not found in the design")
-        elif not sum(hits):
-            failures.append(f"coverage.cover.{name}: never hit")
+        elif count and reason is not None:
+            failures.append(f"coverage.cover.{name}: hit {count} times, but the plan says it "
+                            f"cannot be hit in the {args.build} build")
+        elif count:
+            print(f"PASS coverage.cover.{name} ({count} hits: {' '.join(tests)})")
+        elif reason:
+            print(f"PASS coverage.cover.{name} (never hit, as the plan says: {reason})")
         else:
-            print(f"PASS coverage.cover.{name} ({sum(hits)} hits)")
+            failures.append(f"coverage.cover.{name}: never hit")
+    with open(os.path.join(args.out, "cover_points.txt"), "w") as out:
+        for name, count, tests in rows:
+            out.write(f"{name} {count} {' '.join(tests)}\n")
 
     for failure in failures:
         print(f"FAIL {failure}")

@@ -15,11 +15,15 @@ else
   $(error BUILD must be large or small)
 endif
 
-TB_SOURCES := tb_main.cpp tb_env.cpp tb_commands.cpp tb_encode.cpp tb_stress.cpp axi_memory.cpp
+TB_SOURCES := tb_main.cpp tb_env.cpp tb_commands.cpp tb_encode.cpp tb_stress.cpp axi_memory.cpp \
+  tb_coverage.cpp
 MODEL_SOURCES := $(shell sed -n "s/^LIB_SOURCES := //p" $(MODEL)/Makefile)
 SVA_LIST := $(if $(wildcard $(ROOT)/rtl/mct_sva.f),-f rtl/mct_sva.f)
 
-VERILATOR_FLAGS := --cc --exe --build -j 2 --top-module mct_top --threads 1 -y rtl \
+# Parallel C++ compile jobs of the Verilator build
+VERILATOR_JOBS ?= 2
+
+VERILATOR_FLAGS := --cc --exe --build -j $(VERILATOR_JOBS) --top-module mct_top --threads 1 -y rtl \
   --assert --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
   -CFLAGS "-O2 -std=c++17 -I$(CURDIR) -I$(MODEL) $(BUILD_DEFINES) -DBUILD_NAME='\"$(BUILD)\"'"
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
@@ -31,11 +35,12 @@ EXTRA_RUN_FLAGS ?=
 # CI list, about a minute of simulation per build; the long list runs outside CI
 CI_TESTS := registers reg_tables reg_doorbell reg_ring_move reg_fence \
   decode_k40 decode_sizes decode_rv decode_filler decode_algo decode_stop decode_harq \
+  decode_modes decode_lanes fence_running reg_cq_head_behind cpl_write_decerr \
   validation validation_qpp queues flush flush_paused dma_errors fetch_error cpl_write_error \
   reset_traffic fence_decode axi_interleave irq throughput reconfig encode \
-  abort_stages abort_harq_partial queue_retire flush_one_slot flush_writes ring_move_busy ring_move_flush \
+  abort_stages abort_harq_partial abort_retiring queue_retire flush_one_slot flush_writes ring_move_busy ring_move_flush \
   decode_harq_m128 qstat stress_1 stress_2 stress_3 \
-  encode_dma encode_loopback encode_mixed encode_abort encode_cycles encode_tables
+  encode_dma encode_loopback encode_mixed encode_abort encode_abort_stages encode_cycles encode_tables
 LONG_TESTS := decode_sizes_long validation_qpp_long queues_long throughput_long reconfig_long \
   stress_long_4 stress_long_5 stress_long_6 stress_long_7 encode_sizes_long \
   encode_large_e encode_mixed_fast
