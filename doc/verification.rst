@@ -85,6 +85,9 @@ decode_filler         filler bits
 decode_algo           algorithms and extrinsic scales
 decode_stop           early stop by CRC with each polynomial
 decode_harq           HARQ store, then combine into the stored buffer
+decode_modes          every algorithm, stop rule and HARQ mode, each rv with E below Ncb
+                      and with E repeating past it
+decode_lanes          one block for every lane count P from 1 to 16
 validation            one descriptor per validation rule, in rule order
 validation_qpp        random valid QPP pairs decode, non-permutations fail rule 6
 queues                exact grant order of four queues with weights 1 to 4, order per
@@ -266,46 +269,344 @@ failures, and a trace can be had by running the same task with ``smtbmc``.
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench for the large build with
-Verilator line and user coverage in ``build/coverage``, runs the CI list of
-``dv/tb`` with one coverage file per test, and merges them with
-``verilator_coverage``. Verilator places a line point on every block of
-statements and a branch point on every arm of an ``if``, a ``case`` and a
-conditional operator, and instances of a generate loop share their points.
-The bound checkers are left out. Entries in ``dv/coverage/exclusions.txt``
-remove points by line, line range or function, each with its reason, and an
-entry that matches no point fails the target. The target fails when line or
-branch coverage is below 90 %, when a CI test left no coverage file, or when a
-cover point named in this plan is missing or never hit. A cover point is named
-in the first column of a table under a heading "Cover points" and must match
-the label of a ``cover property`` in the design or its checkers. It writes the merged
-data, an annotated copy of the sources and the list of points never hit to
-``build/coverage``.
+``make coverage BUILD=large`` and ``make coverage BUILD=small`` build the
+top-level testbench with Verilator line and user coverage, run the CI list of
+``dv/tb`` with one coverage file per test, and merge the files with
+``verilator_coverage``. Each build has its own folder under
+``build/coverage``, so the two can run side by side. Verilator places a line
+point on every block of statements and a branch point on every arm of an
+``if``, a ``case`` and a conditional operator, and instances of a generate
+loop share their points. The line and branch points of the bound checkers
+are left out.
 
-The only exclusions are package functions that are called to compute
-parameters and nothing else. Verilator folds those calls while elaborating,
-so their bodies never run. The last run gave these figures:
+Entries in ``dv/coverage/exclusions.txt`` remove points by line, line range
+or function, each with its reason, and an entry that matches no point fails
+the target. The only exclusions are package functions that are called to
+compute parameters and nothing else. Verilator folds those calls while
+elaborating, so their bodies never run.
 
-=======================  ===================  ===================
-unit                     line                 branch
-=======================  ===================  ===================
-``mct_regs_queues``      98.7 % (148/150)     98.7 % (156/158)
-``mct_desc_ctx``         96.5 % (165/171)     99.1 % (313/316)
-``mct_axi_dma``          90.0 % (63/70)       100 % (200/200)
-``mct_rate_recovery``    98.1 % (206/210)     99.1 % (331/334)
-``mct_cb_buffer``        100 % (6/6)          100 % (18/18)
-``mct_decoder``          97.8 % (306/313)     98.1 % (461/470)
-``mct_encoder``          93.6 % (146/156)     90.0 % (234/260)
-``mct_reset_sync``       100 % (1/1)          100 % (2/2)
-package functions        100 % (5/5)          75.0 % (3/4)
-total                    96.7 % (1046/1082)   97.5 % (1718/1762)
-=======================  ===================  ===================
+The target fails when line or branch coverage is below 90 %, when a CI test
+left no coverage file, when the test run printed no summary line, or when a
+cover point fails its check (see below). It writes the merged data, an
+annotated copy of the sources, the list of points never hit and the count of
+every cover point with the tests that hit it to ``build/coverage/<build>``.
+A failing test is listed in the report but does not fail the target, because
+its coverage file is still complete.
 
-All 39 tests of the CI list passed in that run. Block coverage says nothing
-about toggles or expressions, which were not measured. The small build was
-not run with coverage, and this plan names no cover points yet. On this
-machine, shared with other builds, the coverage build took 41 minutes (most
-of it compiling one generated file) and the tests two and a half minutes.
+Build time
+~~~~~~~~~~
+
+Verilator used to put the coverage model of the large build into a few very
+large functions, and their compile took most of the 41 minutes of the build.
+The target now splits the generated code into files of about 20,000
+statements and functions of about 2,000 (``--output-split`` and
+``--output-split-cfuncs``), and compiles them with one job per core under
+``nice``. Set ``COVERAGE_JOBS`` to use fewer.
+
+Results
+~~~~~~~
+
+The figures below come from one run of each build over the CI list of 52
+tests, in which every test passed. The two builds ran side by side on this
+machine while it was shared with other builds (load average near 35 on eight
+cores). The large build took 26 minutes to build and the small one 23, and
+the tests took about five minutes per build. Five directed tests
+(``fence_running``, ``reg_cq_head_behind``, ``cpl_write_decerr``,
+``abort_retiring`` and ``encode_abort_stages``) joined the list after that
+run had started, so they were run on the same simulators afterwards into the
+same data folders, and the report was then taken over all 52 files.
+
+=======================  ===================  ===================  ===================  ===================
+unit                     large line           large branch         small line           small branch
+=======================  ===================  ===================  ===================  ===================
+``mct_regs_queues``      98.7 % (148/150)     98.7 % (156/158)     98.7 % (148/150)     98.7 % (156/158)
+``mct_desc_ctx``         97.1 % (166/171)     99.4 % (314/316)     97.1 % (166/171)     99.1 % (313/316)
+``mct_axi_dma``          90.0 % (63/70)       100 % (200/200)      90.0 % (63/70)       100 % (200/200)
+``mct_rate_recovery``    98.1 % (206/210)     99.1 % (331/334)     98.1 % (206/210)     99.1 % (331/334)
+``mct_cb_buffer``        100 % (6/6)          100 % (18/18)        100 % (6/6)          100 % (18/18)
+``mct_decoder``          97.8 % (306/313)     98.1 % (461/470)     97.8 % (306/313)     98.1 % (461/470)
+``mct_encoder``          96.9 % (188/194)     95.8 % (293/306)     96.9 % (188/194)     95.1 % (291/306)
+``mct_reset_sync``       100 % (1/1)          100 % (2/2)          100 % (1/1)          100 % (2/2)
+package functions        100 % (5/5)          75.0 % (3/4)         100 % (5/5)          75.0 % (3/4)
+total                    97.2 % (1089/1120)   98.3 % (1778/1808)   97.2 % (1089/1120)   98.2 % (1775/1808)
+=======================  ===================  ===================  ===================  ===================
+
+Both builds count the same lines and branches, because the instances of a
+generate loop share their points. Most lines never reached are the flush
+branch of ``mct_fifo`` in instances whose flush input is tied low. Block
+coverage says nothing about toggles or expressions, which were not measured.
+
+Cover points
+~~~~~~~~~~~~
+
+A cover point is an event the CI list must reach. Most are ``cover
+property`` statements in the bound checkers, where the state of the unit
+shows the event directly. The completion status and reason codes are
+counted by the testbench as it reads each record from the completion ring
+(``dv/tb/tb_coverage.cpp``), so they count only records that reached memory.
+With ``--coverage-user`` both kinds land in the coverage file of each test.
+A point is matched by its label, and every point of the design must have a
+row in the table below. A build cell that starts with "none" gives the
+reason the point cannot be hit in that build, and the target then expects it
+to stay at zero. Every other point must be hit at least once.
+
+The points mean the following:
+
+* ``cpl_*``, ``invalid_*`` and ``dma_error_*`` are the status, validation
+  reason and DMA channel with its response of the completion records.
+* The DMA checker points count an error response on each read and write
+  client, the completion writes included.
+* The mode points count accepted decode jobs by algorithm, stop rule and
+  HARQ mode. The rv points count jobs handed to rate recovery or the encoder
+  whose E is below the effective Ncb, or above it so that bit selection
+  wraps. The filler points count jobs with F above 0.
+* The abort points count the cycle in which the abort reaches a job, by the
+  stage the job is in: waiting in the job table before rate recovery takes
+  it, in rate recovery before its first HARQ-out write or while its HARQ-out
+  writes run, in a shadow slot, active on the array, or retiring (posted for
+  its final CRC and output). For an encode job the stages are the input
+  read, encoding, the copy into the matrices, bit selection and the output
+  writes.
+* The fence points count cycles with a block on the array and 1, 4 or all
+  but one engine fenced. The ``decode_p*`` and ``decode_k*`` points count
+  blocks committed to the array.
+* ``flush_paused`` is a flush written to a paused queue, ``flush_slot_wait``
+  a flush with descriptors left and no free completion slot,
+  ``flush_ring_move`` a ring base or size write during a flush, and
+  ``flush_second`` and ``flush_resume`` a second flush and a resume written
+  during a flush.
+* The doorbell points count each way an SQ_TAIL or CQ_HEAD write breaks its
+  rule: beyond twice the ring size, more than a ring ahead of SQ_HEAD,
+  passing CQ_TAIL, and more than a ring behind the reserved slots.
+* ``weights_with_paused_queue`` is an acceptance while the open queues have
+  different weights and an enabled queue is paused. ``irq_by_count`` is an
+  interrupt raised by a count threshold above 1 and ``irq_by_timer`` one
+  raised by the timer. ``completion_ring_full`` is a completion ring holding
+  as many unread records as it has slots.
+
+In the small build the fence of all but one engine is a fence of three. The
+table names up to three tests per build, directed tests first.
+
+===============================  ======================  ==================================  ==================================
+point                            measured in             large build                         small build
+===============================  ======================  ==================================  ==================================
+cpl_ok                           testbench               abort_harq_partial,                 abort_harq_partial,
+                                                         abort_retiring, abort_stages and    abort_retiring, abort_stages and
+                                                         48 more                             48 more
+cpl_invalid                      testbench               decode_harq_m128, encode, qstat     decode_harq_m128, encode, qstat
+                                                         and 7 more                          and 7 more
+cpl_aborted                      testbench               abort_harq_partial, abort_stages,   abort_harq_partial, abort_stages,
+                                                         encode_abort and 6 more             encode_abort and 7 more
+cpl_flushed                      testbench               encode_abort, flush,                encode_abort, flush,
+                                                         flush_one_slot and 9 more           flush_one_slot and 9 more
+cpl_dma_error                    testbench               dma_errors, encode_dma, qstat       dma_errors, encode_dma, qstat
+cpl_fetch_error                  testbench               fetch_error, qstat, queue_retire    fetch_error, qstat, queue_retire
+invalid_op                       testbench               validation                          validation
+invalid_k_range                  testbench               encode, validation                  encode, validation
+invalid_f1_even                  testbench               qstat, queue_retire, queues and 4   qstat, queue_retire, queues and 4
+                                                         more                                more
+invalid_f2_odd                   testbench               validation                          validation
+invalid_f_range                  testbench               validation                          validation
+invalid_qpp_not_perm             testbench               validation, validation_qpp          validation, validation_qpp
+invalid_e_below_k                testbench               decode_harq_m128, encode,           decode_harq_m128, encode,
+                                                         validation                          validation
+invalid_reserved                 testbench               encode, validation, stress_1 and 2  encode, validation, stress_1 and 2
+                                                         more                                more
+invalid_filler                   testbench               validation                          validation
+invalid_ncb                      testbench               encode, validation                  encode, validation
+invalid_iter                     testbench               validation, stress_2, stress_3      validation, stress_2, stress_3
+invalid_scale                    testbench               validation                          validation
+invalid_align                    testbench               encode, validation                  encode, validation
+dma_error_llr_slverr             testbench               dma_errors, qstat                   dma_errors, qstat
+dma_error_llr_decerr             testbench               dma_errors                          dma_errors
+dma_error_harq_in_slverr         testbench               dma_errors                          dma_errors
+dma_error_harq_in_decerr         testbench               dma_errors                          dma_errors
+dma_error_harq_out_slverr        testbench               dma_errors                          dma_errors
+dma_error_harq_out_decerr        testbench               dma_errors                          dma_errors
+dma_error_output_slverr          testbench               dma_errors                          dma_errors
+dma_error_output_decerr          testbench               dma_errors                          dma_errors
+dma_error_enc_in_slverr          testbench               encode_dma                          encode_dma
+dma_error_enc_in_decerr          testbench               encode_dma                          encode_dma
+dma_error_enc_out_slverr         testbench               encode_dma                          encode_dma
+dma_error_enc_out_decerr         testbench               encode_dma                          encode_dma
+desc_read_slverr                 DMA checker             fetch_error, qstat, queue_retire    fetch_error, qstat, queue_retire
+desc_read_decerr                 DMA checker             fetch_error                         fetch_error
+llr_read_slverr                  DMA checker             dma_errors, qstat                   dma_errors, qstat
+llr_read_decerr                  DMA checker             dma_errors                          dma_errors
+harq_in_read_slverr              DMA checker             dma_errors                          dma_errors
+harq_in_read_decerr              DMA checker             dma_errors                          dma_errors
+enc_in_read_slverr               DMA checker             encode_dma                          encode_dma
+enc_in_read_decerr               DMA checker             encode_dma                          encode_dma
+harq_out_write_slverr            DMA checker             dma_errors                          dma_errors
+harq_out_write_decerr            DMA checker             dma_errors                          dma_errors
+dec_out_write_slverr             DMA checker             dma_errors                          dma_errors
+dec_out_write_decerr             DMA checker             dma_errors                          dma_errors
+enc_out_write_slverr             DMA checker             encode_dma                          encode_dma
+enc_out_write_decerr             DMA checker             encode_dma                          encode_dma
+cpl_write_slverr                 DMA checker             cpl_write_error                     cpl_write_error
+cpl_write_decerr                 DMA checker             cpl_write_decerr                    cpl_write_decerr
+maxlog_no_stop_no_harq           context checker         decode_algo, decode_k40,            decode_algo, decode_k40,
+                                                         decode_modes and 5 more             decode_modes and 6 more
+maxlog_no_stop_harq_store        context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_2
+                                                         and 1 more                          and 1 more
+maxlog_no_stop_harq_combine      context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_2
+                                                         and 1 more
+maxlog_crc_stop_no_harq          context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_3
+                                                         and 1 more
+maxlog_crc_stop_harq_store       context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_2
+                                                         and 1 more                          and 1 more
+maxlog_crc_stop_harq_combine     context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_2
+                                                         and 1 more                          and 1 more
+maxlog_stable_stop_no_harq       context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_2
+                                                         and 1 more                          and 1 more
+maxlog_stable_stop_harq_store    context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_2
+                                                         and 1 more                          and 1 more
+maxlog_stable_stop_harq_combine  context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_2
+                                                         and 1 more                          and 1 more
+maxlog_either_stop_no_harq       context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_2
+                                                         and 1 more                          and 1 more
+maxlog_either_stop_harq_store    context checker         decode_modes, stress_1, stress_3    decode_modes, stress_1, stress_3
+maxlog_either_stop_harq_combine  context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_3
+                                                         and 1 more
+logmap_no_stop_no_harq           context checker         abort_harq_partial,                 abort_harq_partial,
+                                                         abort_retiring, abort_stages and    abort_retiring, abort_stages and
+                                                         39 more                             40 more
+logmap_no_stop_harq_store        context checker         abort_stages, decode_harq,          abort_stages, decode_harq,
+                                                         decode_modes and 5 more             decode_modes and 6 more
+logmap_no_stop_harq_combine      context checker         abort_harq_partial,                 abort_harq_partial,
+                                                         axi_interleave, decode_harq and 8   axi_interleave, decode_harq and 8
+                                                         more                                more
+logmap_crc_stop_no_harq          context checker         decode_filler, decode_modes,        decode_filler, decode_modes,
+                                                         decode_stop and 7 more              decode_stop and 6 more
+logmap_crc_stop_harq_store       context checker         decode_modes, stress_2              decode_modes, stress_1, stress_2
+                                                                                             and 1 more
+logmap_crc_stop_harq_combine     context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_2
+                                                         and 1 more                          and 1 more
+logmap_stable_stop_no_harq       context checker         decode_modes, decode_stop,          decode_modes, decode_stop,
+                                                         stress_1 and 2 more                 stress_1 and 2 more
+logmap_stable_stop_harq_store    context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_2
+                                                         and 1 more                          and 1 more
+logmap_stable_stop_harq_combine  context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_2
+                                                         and 1 more                          and 1 more
+logmap_either_stop_no_harq       context checker         decode_modes, decode_stop, qstat    decode_modes, decode_stop, qstat
+                                                         and 3 more                          and 2 more
+logmap_either_stop_harq_store    context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_2
+                                                                                             and 1 more
+logmap_either_stop_harq_combine  context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_2
+decode_rv0_below_ncb             context checker         abort_harq_partial,                 abort_harq_partial,
+                                                         abort_retiring, abort_stages and    abort_retiring, abort_stages and
+                                                         43 more                             43 more
+decode_rv0_past_ncb              context checker         axi_interleave, decode_modes,       axi_interleave, decode_modes,
+                                                         decode_rv and 8 more                decode_rv and 8 more
+decode_rv1_below_ncb             context checker         decode_harq, decode_modes,          decode_harq, decode_modes,
+                                                         decode_rv and 4 more                decode_rv and 4 more
+decode_rv1_past_ncb              context checker         abort_harq_partial, decode_harq,    abort_harq_partial, decode_harq,
+                                                         decode_modes and 6 more             decode_modes and 5 more
+decode_rv2_below_ncb             context checker         abort_harq_partial, decode_filler,  abort_harq_partial, decode_filler,
+                                                         decode_harq and 9 more              decode_harq and 9 more
+decode_rv2_past_ncb              context checker         decode_modes, decode_rv, stress_2   decode_modes, decode_rv, stress_2
+                                                         and 1 more                          and 1 more
+decode_rv3_below_ncb             context checker         axi_interleave, decode_filler,      axi_interleave, decode_filler,
+                                                         decode_harq and 5 more              decode_harq and 5 more
+decode_rv3_past_ncb              context checker         decode_harq_m128, decode_modes,     decode_harq_m128, decode_modes,
+                                                         decode_rv and 4 more                decode_rv and 4 more
+encode_rv0_below_ncb             context checker         encode, encode_abort,               encode, encode_abort,
+                                                         encode_cycles and 2 more            encode_cycles and 2 more
+encode_rv0_past_ncb              context checker         encode, encode_abort,               encode, encode_abort,
+                                                         encode_abort_stages and 2 more      encode_abort_stages and 2 more
+encode_rv1_below_ncb             context checker         encode, encode_abort, encode_dma    encode, encode_abort, encode_dma
+                                                         and 2 more                          and 2 more
+encode_rv1_past_ncb              context checker         encode, encode_abort,               encode, encode_abort,
+                                                         encode_abort_stages and 2 more      encode_abort_stages and 2 more
+encode_rv2_below_ncb             context checker         encode, encode_abort,               encode, encode_abort,
+                                                         encode_abort_stages and 3 more      encode_abort_stages and 3 more
+encode_rv2_past_ncb              context checker         encode                              encode
+encode_rv3_below_ncb             context checker         encode, encode_abort                encode, encode_abort
+encode_rv3_past_ncb              context checker         encode, encode_abort, encode_dma    encode, encode_abort, encode_dma
+                                                         and 2 more                          and 2 more
+decode_filler                    context checker         decode_filler, encode_loopback,     decode_filler, encode_loopback,
+                                                         validation                          validation
+encode_filler                    context checker         encode, encode_loopback,            encode, encode_loopback,
+                                                         encode_tables                       encode_tables
+abort_decode_job_table           job table checker       abort_stages, flush                 abort_stages, flush, stress_3
+abort_decode_shadow              job table checker       abort_stages, flush,                abort_stages, flush, stress_2 and
+                                                         flush_one_slot and 1 more           1 more
+abort_decode_rr_before_harq_out  rate recovery checker   abort_stages                        abort_stages, flush, qstat
+abort_decode_rr_harq_out         rate recovery checker   abort_harq_partial, abort_stages,   abort_harq_partial, abort_stages,
+                                                         flush and 1 more                    stress_3
+abort_decode_active              iteration checker       abort_stages, flush, qstat and 2    abort_stages, flush_one_slot,
+                                                         more                                flush_writes and 2 more
+abort_decode_retiring            iteration checker       abort_retiring                      abort_retiring
+fence_one_engine                 iteration checker       fence_running, stress_3             fence_running, stress_1
+fence_four_engines               iteration checker       fence_running                       none, because four engines are all
+                                                                                             of them and such a fence is
+                                                                                             refused
+fence_all_but_one                iteration checker       fence_decode, fence_running,        fence_decode, fence_running,
+                                                         reg_fence and 1 more                reg_fence and 1 more
+decode_p1                        iteration checker       abort_stages, axi_interleave,       abort_stages, axi_interleave,
+                                                         cpl_write_decerr and 24 more        cpl_write_decerr and 24 more
+decode_p2                        iteration checker       decode_lanes, decode_sizes,         decode_lanes, decode_sizes,
+                                                         reconfig and 5 more                 reconfig and 5 more
+decode_p3                        iteration checker       decode_lanes                        decode_lanes
+decode_p4                        iteration checker       decode_lanes, validation_qpp        abort_harq_partial,
+                                                                                             abort_retiring, abort_stages and
+                                                                                             39 more
+decode_p5                        iteration checker       decode_lanes                        none, because P is at most 4 with
+                                                                                             four engines
+decode_p6                        iteration checker       decode_lanes                        none, because P is at most 4 with
+                                                                                             four engines
+decode_p7                        iteration checker       decode_lanes                        none, because P is at most 4 with
+                                                                                             four engines
+decode_p8                        iteration checker       decode_lanes, encode_tables,        none, because P is at most 4 with
+                                                         validation_qpp and 3 more           four engines
+decode_p9                        iteration checker       decode_lanes                        none, because P is at most 4 with
+                                                                                             four engines
+decode_p10                       iteration checker       decode_lanes, decode_sizes,         none, because P is at most 4 with
+                                                         reconfig                            four engines
+decode_p11                       iteration checker       decode_lanes                        none, because P is at most 4 with
+                                                                                             four engines
+decode_p12                       iteration checker       decode_lanes, validation_qpp        none, because P is at most 4 with
+                                                                                             four engines
+decode_p13                       iteration checker       decode_lanes, decode_sizes,         none, because P is at most 4 with
+                                                         decode_stop and 1 more              four engines
+decode_p14                       iteration checker       decode_lanes, decode_sizes,         none, because P is at most 4 with
+                                                         fence_decode and 1 more             four engines
+decode_p15                       iteration checker       decode_lanes, decode_sizes,         none, because P is at most 4 with
+                                                         reconfig and 1 more                 four engines
+decode_p16                       iteration checker       abort_harq_partial,                 none, because P is at most 4 with
+                                                         abort_retiring, abort_stages and    four engines
+                                                         38 more
+decode_k40                       iteration checker       abort_stages, axi_interleave,       abort_stages, axi_interleave,
+                                                         cpl_write_decerr and 20 more        cpl_write_decerr and 20 more
+decode_k6104                     iteration checker       decode_sizes, fence_decode,         decode_sizes, fence_decode,
+                                                         reconfig                            reconfig
+decode_k6144                     iteration checker       abort_harq_partial,                 abort_harq_partial,
+                                                         abort_retiring, abort_stages and    abort_retiring, abort_stages and
+                                                         22 more                             21 more
+abort_encode_input               encoder checker         encode_abort                        encode_abort
+abort_encode_trellis             encoder checker         encode_abort                        encode_abort
+abort_encode_copy                encoder checker         encode_abort_stages                 encode_abort_stages
+abort_encode_select              encoder checker         encode_abort, encode_abort_stages   encode_abort_stages
+abort_encode_output              encoder checker         encode_abort                        encode_abort
+sq_tail_beyond_ring              register checker        reg_doorbell                        reg_doorbell
+sq_tail_past_head                register checker        reg_doorbell                        reg_doorbell
+cq_head_beyond_ring              register checker        reg_doorbell                        reg_doorbell
+cq_head_past_tail                register checker        reg_doorbell                        reg_doorbell
+cq_head_behind_reserved          register checker        reg_cq_head_behind                  reg_cq_head_behind
+flush_paused                     register checker        flush_paused, qstat, reg_ring_move  flush_paused, qstat, reg_ring_move
+                                                         and 5 more                          and 5 more
+flush_slot_wait                  register checker        flush, flush_one_slot,              flush, flush_one_slot,
+                                                         flush_writes and 3 more             flush_writes and 1 more
+flush_ring_move                  register checker        flush_writes                        flush_writes
+flush_second                     register checker        flush_writes                        flush_writes
+flush_resume                     register checker        flush_writes                        flush_writes, stress_1
+weights_with_paused_queue        register checker        queues, stress_1, stress_2 and 1    queues, stress_1, stress_2 and 1
+                                                         more                                more
+irq_by_count                     register checker        irq                                 irq
+irq_by_timer                     register checker        irq                                 irq
+completion_ring_full             register checker        flush, flush_one_slot,              flush, flush_one_slot,
+                                                         flush_writes and 3 more             flush_writes and 3 more
+===============================  ======================  ==================================  ==================================
 
 Whole-design synthesis
 ----------------------
