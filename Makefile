@@ -80,9 +80,12 @@ formal:
 # Line, branch and cover point coverage of one build over the top-level CI list. Each build
 # has its own folder, so both can run side by side. The coverage model is split into many
 # small files and compiled on every core, because one large file took most of the build time.
+# It is compiled with -O1, which halves the compile time of the large files at the cost of
+# somewhat slower tests.
 COVERAGE_DIR := $(abspath $(OUT))/coverage/$(BUILD)
 COVERAGE_JOBS ?= $(shell nproc)
-COVERAGE_FLAGS := --coverage-line --coverage-user --output-split 20000 --output-split-cfuncs 2000
+COVERAGE_FLAGS := --coverage-line --coverage-user --output-split 20000 --output-split-cfuncs 2000 \
+  -CFLAGS -O1
 .PHONY: coverage
 coverage:
 	nice $(MAKE) -C dv/tb build BUILD=$(BUILD) BUILD_DIR=$(COVERAGE_DIR)/sim \

@@ -103,7 +103,9 @@ def plan_cover_points(plan, build):
     spans = [match.span() for match in re.finditer(r"=+", lines[borders[0]])]
     header = [lines[borders[0] + 1][first:last if number + 1 < len(spans) else None].strip().lower()
               for number, (first, last) in enumerate(spans)]
-    column = header.index(f"{build} build") if f"{build} build" in header else None
+    if f"{build} build" not in header:
+        return None
+    column = header.index(f"{build} build")
     rows = []
     for text in lines[borders[1] + 1:borders[2]]:
         cells = [text[first:last if number + 1 < len(spans) else None].strip()
@@ -115,7 +117,7 @@ def plan_cover_points(plan, build):
     points = {}
     for cells in rows:
         name = cells[0].strip("`")
-        cell = cells[column] if column is not None else ""
+        cell = cells[column]
         waived = re.match(r"none\b[ ,]*(.*)", cell, re.I)
         points[name] = waived.group(1).strip() if waived else None
     return points
@@ -175,8 +177,8 @@ def main():
     kept, dropped = [], []
     for text, point, count in points:
         source = point.get("f", "")
-        checker = source.startswith("rtl/sva/") or source.startswith("dv/tb/")
-        if not (source.startswith("rtl/") or checker) or (checker and point.get("t") != "user"):
+        user_only = source.startswith("rtl/sva/") or source.startswith("dv/tb/")
+        if not (source.startswith("rtl/") or user_only) or (user_only and point.get("t") != "user"):
             continue
         if point.get("t") not in KINDS and point.get("t") != "user":
             continue
