@@ -222,6 +222,25 @@ package mct_pkg;
   localparam int unsigned CplBytes = 16;
   localparam int unsigned CplW = $bits(cpl_t);
 
+  // Per-queue statistics, status counters in QSTAT register order
+  localparam int unsigned QstatCounts = 7;
+  localparam int unsigned QstatBitsW = 48;
+
+  typedef struct packed {
+    logic [QstatCounts-1:0][31:0] count;
+    logic [QstatBitsW-1:0]        bits;
+    logic [31:0]                  iterations;
+    logic [31:0]                  early_stop;
+  } qstat_t;
+
+  // The status counter and sums that one record changes
+  typedef struct packed {
+    logic [31:0]           count;
+    logic [QstatBitsW-1:0] bits;
+    logic [31:0]           iterations;
+    logic [31:0]           early_stop;
+  } qstat_update_t;
+
   // Head descriptor class, used for queue eligibility
   typedef enum logic [1:0] {
     HEAD_DECODE = 2'd0,

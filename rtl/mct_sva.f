@@ -8,4 +8,5 @@ rtl/sva/mct_perm_net_checker.sv
 rtl/sva/mct_qpp_agu_checker.sv
 rtl/sva/mct_rate_recovery_checker.sv
 rtl/sva/mct_regs_queues_checker.sv
+rtl/sva/mct_regs_stats_checker.sv
 rtl/sva/mct_siso_checker.sv
