@@ -10,6 +10,7 @@ BUILD := $(REPO)/build/regs
 REGS_RTL := $(addprefix $(RTL)/,mct_pkg.sv mct_fifo.sv mct_regs_wrr.sv mct_regs_cpl.sv \
 	mct_regs_irq.sv mct_regs_perf.sv mct_regs_flush.sv mct_regs_ring.sv mct_regs_stats.sv mct_regs_tables.sv mct_regs_queues.sv sva/mct_regs_queues_checker.sv \
 	sva/mct_regs_stats_checker.sv)
+STATS_RTL := $(addprefix $(RTL)/,mct_pkg.sv mct_regs_stats.sv sva/mct_regs_stats_checker.sv)
 
 VERILATOR_FLAGS := --cc --exe --build -j 2 --threads 1 --assert -Wno-fatal \
 	--top-module mct_regs_queues -CFLAGS "-O1 -std=c++17"
@@ -29,11 +30,18 @@ $(BUILD)/%/Vmct_regs_queues: $(REGS_RTL) $(BENCH)/tb_regs.cpp
 		-CFLAGS "-DNUM_SISO=$$1 -DNUM_QUEUES=$$2 -DAXI_DATA_W=$$3" --Mdir $(BUILD)/$* \
 		$(REGS_RTL) $(BENCH)/tb_regs.cpp > $(BUILD)/$*.build.log
 
-run: $(foreach b,$(BUILDS),$(BUILD)/$(b)/Vmct_regs_queues)
+$(BUILD)/%/Vmct_regs_stats: $(STATS_RTL) $(BENCH)/tb_stats.cpp
+	mkdir -p $(BUILD)/$*/stats
+	set -- $($*); verilator $(VERILATOR_FLAGS:mct_regs_queues=mct_regs_stats) -GNumQueues=$$2 \
+		-CFLAGS "-DNUM_QUEUES=$$2" --Mdir $(BUILD)/$*/stats -o ../Vmct_regs_stats \
+		$(STATS_RTL) $(BENCH)/tb_stats.cpp > $(BUILD)/$*.stats.build.log
+
+run: $(foreach b,$(BUILDS),$(BUILD)/$(b)/Vmct_regs_queues $(BUILD)/$(b)/Vmct_regs_stats)
 	@rm -f $(BUILD)/results.log
 	@status=0; \
 	for b in $(BUILDS); do \
 	  $(BUILD)/$$b/Vmct_regs_queues | tee -a $(BUILD)/results.log || status=1; \
+	  $(BUILD)/$$b/Vmct_regs_stats | tee -a $(BUILD)/results.log || status=1; \
 	done; \
 	grep -E '^[0-9]+ passed' $(BUILD)/results.log | \
 	  awk '{ pass += $$1; fail += $$3 } END { printf "%d passed, %d failed\n", pass, fail; exit fail != 0 }' || status=1; \
