@@ -547,6 +547,47 @@ interleaver matrices, 3 × 193 × 32      flops, one whole column and the first
 output buffer, 32 beats                 ``mct_ram_1r1w`` and a prefetch queue
 ======================================  ==============================================
 
+Register file
+-------------
+
+The per-queue statistics (QSTAT registers of the interface specification)
+live in ``mct_regs_stats``. Every queue has its own live counters and its own
+snapshot, both in flops, but the adders are shared by all queues, because at
+most one completion record retires per cycle. A record goes through two
+stages.
+
+=======  ==================================  ==================================================
+stage    cycle                               work
+=======  ==================================  ==================================================
+fetch    the registered B response of the    the status picks one of the seven status
+         record's write                      counters, and that counter and the three sums of
+                                             the record's queue are read into flops
+update   the next one                        a 32-bit increment, the 48-bit bit sum and two
+                                             32-bit sums are formed and written back to the
+                                             queue's live counters
+=======  ==================================  ==================================================
+
+When two records of one queue come in consecutive cycles, the counters that
+the second one fetches do not hold the first yet. The fetch stage then takes
+the sums that the update stage is writing, and the status count too when
+both records pick the same counter. A QSTAT_CTRL clear zeroes the operand in
+whichever stage it meets a record. A record whose update falls in the cycle
+of a clear is therefore the first one counted after it, and a snapshot taken
+in that cycle does not hold it. This is the cycle behaviour of the earlier
+design with one set of adders per queue, so software sees no difference.
+
+Each adder runs from the update flops to the live counters, with only the
+clear gating in front and the write select behind, so no path holds two adds
+in a row. The queue multiplexer of the fetch stage ends in flops. In a generic
+Yosys synthesis with eight queues the module has 15,710 cells, against 20,010
+with an adder set per queue. Most of the rest is the 5,376 flops of the live
+counters and snapshots and the two read multiplexers.
+
+The bound checker ``mct_regs_stats_checker`` asserts that the operand of
+every update equals the live counters of its queue, and that every record of
+a defined status raises the sum of its queue's status counters by exactly
+one.
+
 Unit interfaces
 ---------------
 

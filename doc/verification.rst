@@ -52,6 +52,10 @@ dma                ``mct_axi_dma``                             data integrity, o
                                                                error mapping under random latency
 regs               ``mct_regs_queues``                         directed register, doorbell and arbitration
                                                                tests
+regs (stats)       ``mct_regs_stats``                          every snapshot word, every cycle, against a
+                                                               cycle model under random records, snapshots
+                                                               and clears, with runs of back-to-back records
+                                                               of one queue
 ctx                ``mct_desc_ctx``                            every validation reason, QPP pairs, derived
                                                                values for every K, error paths, table capture,
                                                                per-queue completion order, abort in every
