@@ -59,11 +59,14 @@ The build is selected by the file list (`rtl/mct_large.f` or
 
 ## Running
 
-The test command is:
+The test command, as `.ci/run` gives it on eight cores, is:
 
 ```
 make -j4 lint test elab mutants MUTANT_JOBS=3
 ```
+
+`.ci/run` takes both job counts from `nproc` (`-j2` and one mutant at a time on
+two cores), and the suites run `nproc / 2` entries side by side.
 
 `make lint` runs Verible's format check, Verilator `-Wall` and slang on both
 builds with the checkers bound. `make test` runs the unit and top-level
