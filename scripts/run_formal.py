@@ -5,6 +5,7 @@ import concurrent.futures
 import os
 import re
 import signal
+import sqlite3
 import subprocess
 import sys
 import time
@@ -68,6 +69,39 @@ def proof_kind(sections, task):
     return f"unbounded, k-induction depth {depth}, {engine}"
 
 
+def read_known(path):
+    # Entries formal/NAME name a proof or its simulation (formal/sim_NAME)
+    known = set()
+    if os.path.exists(path):
+        with open(path) as listing:
+            for line in listing:
+                entry = line.split("#")[0].strip()
+                if entry.startswith("formal/"):
+                    known.add(entry.split("/", 1)[1])
+    return known
+
+
+def read_status(workdir):
+    status_path = os.path.join(workdir, "status")
+    if not os.path.exists(status_path):
+        return "ERROR"
+    fields = open(status_path).read().split()
+    if not fields:
+        return "ERROR"
+    status = fields[0]
+    if status != "PASS":
+        return status
+    # A proof of no assertion at all is no pass
+    try:
+        database = sqlite3.connect(os.path.join(workdir, "status.sqlite"))
+        asserts = database.execute(
+            "select count(*) from task_property where kind = 'ASSERT'").fetchone()[0]
+        database.close()
+    except sqlite3.Error:
+        return "ERROR"
+    return "PASS" if asserts > 0 else "NO_ASSERTIONS"
+
+
 def run_proof(row, out):
     sby_file = os.path.join("formal", row["sby"] + ".sby")
     workdir = os.path.join(out, row["name"])
@@ -79,16 +113,17 @@ def run_proof(row, out):
                              start_new_session=True)
     try:
         proof.wait(timeout=PROOF_TIMEOUT)
-        status_path = os.path.join(ROOT, workdir, "status")
-        status = open(status_path).read().split()[0] if os.path.exists(status_path) else "ERROR"
+        status = read_status(os.path.join(ROOT, workdir))
     except subprocess.TimeoutExpired:
         os.killpg(proof.pid, signal.SIGKILL)
         proof.wait()
         status = "TIMEOUT"
     elapsed = time.time() - start
     if status == "PASS":
-        return True, f"PASS {row['name']} ({kind}, {elapsed:.1f} s)"
-    return False, f"FAIL {row['name']}: sby status {status} ({kind}, {elapsed:.1f} s, log in {workdir})"
+        return "PASS", f"PASS {row['name']} ({kind}, {elapsed:.1f} s)"
+    # Only a counterexample is a decided failure; ERROR, UNKNOWN and TIMEOUT are not
+    verdict = "FAIL" if status == "FAIL" else "UNDECIDED"
+    return verdict, f"FAIL {row['name']}: sby status {status} ({kind}, {elapsed:.1f} s, log in {workdir})"
 
 
 def run_sim(row, out, cycles):
@@ -108,19 +143,20 @@ def run_sim(row, out, cycles):
     with open(log, "w") as log_file:
         built = subprocess.run(build, cwd=ROOT, stdout=log_file, stderr=subprocess.STDOUT)
         if built.returncode != 0:
-            return False, f"FAIL {name}: Verilator build failed (log in {mdir}/run.log)"
+            return "UNDECIDED", f"FAIL {name}: Verilator build failed (log in {mdir}/run.log)"
         try:
             ran = subprocess.run([os.path.join(mdir, "sim"), "+verilator+rand+reset+2",
                                   "+verilator+seed+1"], cwd=ROOT, stdout=subprocess.PIPE,
                                  stderr=subprocess.STDOUT, text=True, timeout=SIM_TIMEOUT)
         except subprocess.TimeoutExpired:
-            return False, f"FAIL {name}: simulation timed out"
+            return "UNDECIDED", f"FAIL {name}: simulation timed out"
         log_file.write(ran.stdout)
     elapsed = time.time() - start
     if ran.returncode != 0 or not re.search(rf"^PASS {name}$", ran.stdout, re.M):
         first = next((line for line in ran.stdout.splitlines() if "rror" in line), "no PASS line")
-        return False, f"FAIL {name}: {first.strip()}"
-    return True, f"PASS {name} ({cycles} cycles with assertions, {elapsed:.1f} s)"
+        verdict = "FAIL" if "Assertion failed" in first else "UNDECIDED"
+        return verdict, f"FAIL {name}: {first.strip()}"
+    return "PASS", f"PASS {name} ({cycles} cycles with assertions, {elapsed:.1f} s)"
 
 
 def main():
@@ -136,7 +172,13 @@ def main():
             print("0 passed, 1 failed")
             return 1
     rows = read_manifest(os.path.join(ROOT, "formal", "proofs.txt"))
+    known = read_known(os.path.join(ROOT, "dv", "known_failures.txt"))
     if args.names:
+        missing = sorted(set(args.names) - {row["name"] for row in rows})
+        if missing:
+            print(f"FAIL formal: no proof named {', '.join(missing)}")
+            print("0 passed, 1 failed")
+            return 1
         rows = [row for row in rows if row["name"] in args.names]
     if not rows:
         print("FAIL formal: no proof selected")
@@ -149,16 +191,24 @@ def main():
     for row in rows:
         sims.setdefault((row["sby"], row["params"]), row)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_proof, row, args.out) for row in rows]
-        jobs += [pool.submit(run_sim, row, args.out, args.cycles) for row in sims.values()]
-        results = []
-        for job in jobs:
-            passed, line = job.result()
+        jobs = [(row["name"], pool.submit(run_proof, row, args.out)) for row in rows]
+        jobs += [("sim_" + row["name"], pool.submit(run_sim, row, args.out, args.cycles))
+                 for row in sims.values()]
+        counts = {"passed": 0, "failed": 0, "known": 0}
+        for name, job in jobs:
+            verdict, line = job.result()
+            # A listed failure is counted but does not fail the target, unless undecided
+            if verdict == "FAIL" and name in known:
+                line = "known failing: " + line
+                counts["known"] += 1
+            elif verdict == "PASS":
+                counts["passed"] += 1
+            else:
+                counts["failed"] += 1
             print(line, flush=True)
-            results.append(passed)
-    passed = sum(results)
-    print(f"{passed} passed, {len(results) - passed} failed")
-    return 0 if passed == len(results) else 1
+    print(f"known failing proofs and simulations (listed in dv/known_failures.txt): {counts['known']}")
+    print(f"{counts['passed']} passed, {counts['failed']} failed")
+    return 0 if counts["failed"] == 0 else 1
 
 
 if __name__ == "__main__":
