@@ -190,7 +190,12 @@ and once as concurrent SVA that a Verilator build drives with random stimulus
 for 200,000 cycles. ``formal/proofs.txt`` lists the proofs, and the target
 prints one line per proof and per simulation and ends with ``N passed, N
 failed``. A failed, undecided or timed-out proof (15 minutes) fails the
-target.
+target, and so do a proof whose model holds no assertion and a proof name on
+the command line that is not in the list. A proof or simulation listed in
+``dv/known_failures.txt`` as ``formal/NAME`` or ``formal/sim_NAME`` is printed
+as known failing and does not fail the target when it fails with a
+counterexample or an assertion. An undecided proof or a broken build always
+fails it.
 
 The last run of ``make formal`` gave these results. Run times are for one
 proof, with the machine shared with other builds. The whole target, with the
@@ -243,6 +248,32 @@ module                  properties                                      size    
 ``mct_dma_read``        every client's credit at most its share,        32-bit bus      BMC, depth 16         pass    33 s
                         credit plus beats granted and not yet taken
                         equals the share
+``mct_regs_ring``       SQ_TAIL, CQ_HEAD, the sizes and the completion  2 queues,       abc pdr, unbounded    pass    RING2
+                        indices equal a wrap-bit reference, doorbells   rings of 1 to
+                        and ring moves refused exactly by the           4 entries
+                        interface rules, a refused write changes no
+                        field, a free slot exactly when fewer than
+                        size slots are reserved past CQ_HEAD (so an
+                        empty and a full ring differ), slots written
+                        and jobs in flight match, no ring holds more
+                        than its size
+``mct_regs_ring``       the same                                        1 queue, rings  abc pdr, unbounded    pass    RING1
+                                                                        of 1 to 8
+``mct_regs_ring``       the same, with doorbells in the cycle of an     1 queue, rings  abc pdr               fail    RACE
+                        acceptance of their queue                       of 1 to 4
+``mct_regs_ring``       the same, with CQ_HEAD writes a full ring past  1 queue, rings  abc pdr               fail    HEAD
+                        CQ_TAIL                                         of 1 to 4
+``mct_regs_flush``      flush busy rises only on a flush command and    2 queues, SQ    abc pdr, unbounded    pass    FL2
+                        pauses the queue, a flush ends only with        ring of 2, 2
+                        SQ_HEAD equal to SQ_TAIL, every slot written    CQ slots
+                        and no doorbell moving SQ_TAIL in that cycle,
+                        and then ends in the next cycle, flush
+                        acceptances only with a descriptor and a free
+                        slot, pause and resume pending equal a
+                        reference, abort pulses only outside a flush
+``mct_regs_flush``      the same                                        1 queue, SQ     abc pdr, unbounded    pass    FL1
+                                                                        ring of 4, 3
+                                                                        CQ slots
 ======================  ==============================================  ==============  ====================  ======  =====
 
 The splitter proof reads four internal registers in helper assertions, so
@@ -259,9 +290,73 @@ splitter), and both the proof and the simulation failed each time. In those
 runs Verilator 5.052 never reported a sequence over several cycles whose terms
 were written inline (``(a && !b) [*2] |=> c``), while the same sequence over
 named signals fired, so the harnesses name every term of such a sequence.
-A failing ``abc pdr`` proof ends in ``ERROR`` rather than ``FAIL``, because
-Yosys cannot turn its counterexample into a trace. The runner counts both as
-failures, and a trace can be had by running the same task with ``smtbmc``.
+A failing ``abc pdr`` proof may end in ``ERROR`` rather than ``FAIL`` when
+Yosys cannot turn its counterexample into a trace, and a trace can then be had
+by running the same task with ``smtbmc``. The failing ring proofs below ended
+in ``FAIL`` with a trace. The runner counts both as failures, but only
+``FAIL`` can be excused by a known-failure entry.
+
+The ring harness drives ``mct_regs_ring`` the way the APB port does, with one
+access every other cycle, any byte strobes and index values that are mostly
+small. Its reference holds every index and size from the interface rules and
+plays the context unit, which advances SQ_HEAD on acceptance and clears it on
+a ring move. An acceptance needs an enabled or flushing queue, a descriptor
+and a free completion slot, and a record is written back only after it was
+taken. Sizes are written as 0 to 2 (0 to 3 for one queue) or as the refused 13
+to 15. We read "beyond 2·size" as an index of 2·size or more, and "passes
+CQ_TAIL" as CQ_TAIL not lying between the new head and the reserved slots.
+
+The flush harness plays SQ_HEAD, SQ_TAIL with doorbells under the SQ_TAIL
+rule, a count of reserved completion slots and the arbiter. The arbiter
+decides a cycle ahead and leaves five quiet cycles after each acceptance, as
+the weighted round-robin proof shows it does. A resume written during a flush
+must leave the queue paused until the flush ends and then clear the pause. A
+pause write or a failed completion write cancels it. The interface document
+does not say what a failed completion write does to a pending resume, and we
+expect it to cancel it because the write must leave the queue paused.
+
+Two cases fail on the design and are listed in ``dv/known_failures.txt``.
+The two passing ring proofs leave them out of their stimulus, and the proofs
+``regs_ring_race`` and ``regs_ring_head`` put one of them back each.
+
+* A doorbell in the cycle of an acceptance of its queue is checked against
+  the indices before the acceptance. For example, with a ring of two entries,
+  SQ_HEAD 0 and SQ_TAIL 1, an acceptance and a write of SQ_TAIL = 0 in the
+  same cycle leave SQ_HEAD at 1 and SQ_TAIL at 0 with no PSLVERR. The ring
+  then reads as three descriptors. A CQ_HEAD write that moves the head back
+  in the cycle of an acceptance can reserve more slots than the ring holds in
+  the same way. The random simulation of this proof did not meet the case in
+  200,000 cycles, so only the proof is listed.
+* With every completion slot reserved and none written, a CQ_HEAD write of
+  CQ_TAIL + size is taken. For example, with a ring of one entry, CQ_TAIL 0
+  and one slot reserved, a write of CQ_HEAD = 1 gets no PSLVERR. The ring
+  then looks empty while a completion is still owed, so the next acceptance
+  can reserve the slot that is about to be written. The check compares the
+  distance from the new head to CQ_TAIL with the ring size, and that distance
+  cannot tell this head from one a full ring behind CQ_TAIL.
+
+To check that these proofs can fail, we planted one bug at a time in scratch
+copies of the two units and ran the proof and the simulation of the first
+configuration. Every bug made both fail:
+
+=================================================  =====================  =============
+planted bug                                        proof fails in         simulation
+                                                                          fails in
+=================================================  =====================  =============
+ring indices lose the wrap bit (mask of size - 1)  a_indices, a_free      a_refusal
+a SQ_TAIL doorbell that fills the ring is refused  a_refusal              a_refusal
+a slot counts as free with size slots reserved     a_free, a_empty_full   a_free
+a refused write still updates the register         a_clear                a_unchanged
+a flush ends with completions still unwritten      a_end                  a_end
+a resume during a flush takes effect at once       a_pause                a_pause
+a flush ends in the cycle of a SQ_TAIL access      a_end                  a_end
+=================================================  =====================  =============
+
+Verilator 5.052 sampled nets declared inside a generate loop after the clock
+edge when a concurrent assertion in the same loop read them, so a correct
+property of the flush harness failed in simulation. The flush and ring
+harnesses therefore keep every term of their simulation assertions at module
+level.
 
 Coverage
 --------
