@@ -248,7 +248,7 @@ module                  properties                                      size    
 ``mct_dma_read``        every client's credit at most its share,        32-bit bus      BMC, depth 16         pass    33 s
                         credit plus beats granted and not yet taken
                         equals the share
-``mct_regs_ring``       SQ_TAIL, CQ_HEAD, the sizes and the completion  2 queues,       abc pdr, unbounded    pass    RING2
+``mct_regs_ring``       SQ_TAIL, CQ_HEAD, the sizes and the completion  2 queues,       abc pdr, unbounded    pass    95 s
                         indices equal a wrap-bit reference, doorbells   rings of 1 to
                         and ring moves refused exactly by the           4 entries
                         interface rules, a refused write changes no
@@ -257,21 +257,22 @@ module                  properties                                      size    
                         empty and a full ring differ), slots written
                         and jobs in flight match, no ring holds more
                         than its size
-``mct_regs_ring``       the same                                        1 queue, rings  abc pdr, unbounded    pass    RING1
+``mct_regs_ring``       the same                                        1 queue, rings  abc pdr, unbounded    pass    78 s
                                                                         of 1 to 8
-``mct_regs_ring``       the same, with doorbells in the cycle of an     1 queue, rings  abc pdr               fail    RACE
+``mct_regs_ring``       the same, with doorbells in the cycle of an     1 queue, rings  abc pdr               fail    10 s
                         acceptance of their queue                       of 1 to 4
-``mct_regs_ring``       the same, with CQ_HEAD writes a full ring past  1 queue, rings  abc pdr               fail    HEAD
+``mct_regs_ring``       the same, with CQ_HEAD writes a full ring past  1 queue, rings  abc pdr               fail    9 s
                         CQ_TAIL                                         of 1 to 4
-``mct_regs_flush``      flush busy rises only on a flush command and    2 queues, SQ    abc pdr, unbounded    pass    FL2
+``mct_regs_flush``      flush busy rises only on a flush command and    2 queues, SQ    abc pdr, unbounded    pass    2 s
                         pauses the queue, a flush ends only with        ring of 2, 2
                         SQ_HEAD equal to SQ_TAIL, every slot written    CQ slots
                         and no doorbell moving SQ_TAIL in that cycle,
-                        and then ends in the next cycle, flush
-                        acceptances only with a descriptor and a free
-                        slot, pause and resume pending equal a
-                        reference, abort pulses only outside a flush
-``mct_regs_flush``      the same                                        1 queue, SQ     abc pdr, unbounded    pass    FL1
+                        and it ends in the next cycle once these hold
+                        without a SQ_TAIL access, flush acceptances
+                        only with a descriptor and a free slot, pause
+                        and resume pending equal a reference, abort
+                        pulses only outside a flush
+``mct_regs_flush``      the same                                        1 queue, SQ     abc pdr, unbounded    pass    1 s
                                                                         ring of 4, 3
                                                                         CQ slots
 ======================  ==============================================  ==============  ====================  ======  =====
@@ -305,11 +306,13 @@ and a free completion slot, and a record is written back only after it was
 taken. Sizes are written as 0 to 2 (0 to 3 for one queue) or as the refused 13
 to 15. We read "beyond 2·size" as an index of 2·size or more, and "passes
 CQ_TAIL" as CQ_TAIL not lying between the new head and the reserved slots.
+The six ring and flush rows of the table come from one run of those proofs
+with ``scripts/run_formal.py`` and their names, two at a time.
 
-The flush harness plays SQ_HEAD, SQ_TAIL with doorbells under the SQ_TAIL
-rule, a count of reserved completion slots and the arbiter. The arbiter
+The flush harness plays SQ_HEAD, SQ_TAIL and its doorbells under the SQ_TAIL
+rule, a count of reserved completion slots, and the arbiter. The arbiter
 decides a cycle ahead and leaves five quiet cycles after each acceptance, as
-the weighted round-robin proof shows it does. A resume written during a flush
+``mct_regs_wrr`` does. A resume written during a flush
 must leave the queue paused until the flush ends and then clear the pause. A
 pause write or a failed completion write cancels it. The interface document
 does not say what a failed completion write does to a pending resume, and we
