@@ -164,7 +164,7 @@ no normalization. Compare a with b by d = (a - b) mod 1024 read as a signed
 10-bit number: a wins when d is at least 0. max(a, b) is the winner. For
 Log-MAP
 
-  max*(a, b) = (max(a, b) + T(|d|)) mod 1024
+  max*(a, b) = (max(a, b) + T(\|d\|)) mod 1024
 
 with the correction table T(0) = 3, T(1..3) = 2, T(4..8) = 1 and T(9 or more)
 = 0, which is round(4·ln(1 + exp(-d/4))) for LLRs with two fractional bits.
@@ -212,7 +212,7 @@ are enough). For each symbol (u0, u1) and each start state s the path is
 unique and ends in state s''. Its term is α'(s) + γ(2j, u0, z0) +
 γ(2j+1, u1, z1) + β'(s''). The symbol metric m(u0 u1) is a max* tree over
 the eight terms in start-state order: pairs (0,1), (2,3), (4,5), (6,7), then
-pairs of those, then the last pair. Here max*(a, b) = max(a, b) + T(|a - b|)
+pairs of those, then the last pair. Here max*(a, b) = max(a, b) + T(\|a - b\|)
 for Log-MAP and max(a, b) for Max-Log-MAP. Then
 
   L(u0) = max*(m00, m01) - max*(m10, m11)
@@ -765,24 +765,24 @@ responses return in issue order.
 takes one radix-4 step (two trellis steps) per cycle, ascending, and gives the
 outputs of each window in descending order during the next window.
 
-==============================  =========  ============================================================
-signal                          direction  meaning
-==============================  =========  ============================================================
-cfg_algo, cfg_scale             in         job algorithm and scale, stable during a block
-in_valid                        in         one radix-4 step of input
-in_first, in_last               in         first and last radix-4 step of a window
-in_lane_first, in_lane_last     in         the window is the first, the last of its lane
-in_sys[2], in_apr[2], in_par[2] in         even step [0] and odd step [1]: Ls (ChW), La (ExtW), Lp (ChW)
-in_alpha_init[8]                in         alpha at the lane start, sampled with in_first of a
-                                           lane-first window
-in_beta_init[8]                 in         beta at the window end, sampled with in_first
-out_valid, out_last             out        one radix-4 step of output; out_last marks the window's
-                                           first step, which comes out last
-out_ext[2], out_hd[2]           out        scaled extrinsics and hard decisions, even [0] and odd [1]
-out_beta_valid, out_beta[8]     out        beta at the window start, once per window
-out_alpha_valid, out_alpha[8]   out        alpha at the lane end, once per lane
-idle                            out        no window input or backward pass in progress
-==============================  =========  ============================================================
+================================  =========  ============================================================
+signal                            direction  meaning
+================================  =========  ============================================================
+cfg_algo, cfg_scale               in         job algorithm and scale, stable during a block
+in_valid                          in         one radix-4 step of input
+in_first, in_last                 in         first and last radix-4 step of a window
+in_lane_first, in_lane_last       in         the window is the first, the last of its lane
+in_sys[2], in_apr[2], in_par[2]   in         even step [0] and odd step [1]: Ls (ChW), La (ExtW), Lp (ChW)
+in_alpha_init[8]                  in         alpha at the lane start, sampled with in_first of a
+                                             lane-first window
+in_beta_init[8]                   in         beta at the window end, sampled with in_first
+out_valid, out_last               out        one radix-4 step of output; out_last marks the window's
+                                             first step, which comes out last
+out_ext[2], out_hd[2]             out        scaled extrinsics and hard decisions, even [0] and odd [1]
+out_beta_valid, out_beta[8]       out        beta at the window start, once per window
+out_alpha_valid, out_alpha[8]     out        alpha at the lane end, once per lane
+idle                              out        no window input or backward pass in progress
+================================  =========  ============================================================
 
 Window inputs arrive on consecutive cycles. The output of radix-4 step j of a
 window of n steps appears exactly SisoOutLat + n - 1 - j cycles after the
