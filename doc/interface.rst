@@ -74,9 +74,10 @@ included (written as 0). The decoded output holds the K hard decisions as K/8
 bytes, decision 8j + t in bit t of byte j. For an encode job the input holds
 the K information bits in the same packing, and the output holds the E
 rate-matched bits in the same packing, padded with zero bits to a whole byte.
-The encoder writes exactly ceil(E/8) output bytes and reads K/8 input bytes. It
-encodes the first F input bits as 0, whatever the input buffer holds there.
-Every buffer address must be 64-byte aligned.
+The encoder writes exactly ceil(E/8) output bytes and reads the K/8 input
+bytes in whole bus beats, as every read of the block does. It encodes the
+first F input bits as 0, whatever the input buffer holds there. Every buffer
+address must be 64-byte aligned.
 
 Descriptor
 ----------
@@ -199,6 +200,7 @@ offset  name                 access  reset         fields
 0x008   BUILD                RO      build         7:0 engines, 15:8 queues, 31:16 AXI data bits
 0x00C   STATUS               RO      0x1           0 quiescent, 1 error (completion write failed)
 0x010   ERROR                W1C     0             0 completion write error, 15:8 queue of the error
+                                                   (cleared with bit 0)
 0x014   IRQ_STATUS           W1C     0             queue q in bit q, 16 error
 0x018   IRQ_ENABLE           RW      0             queue q in bit q, 16 error
 0x020   CRC_POLY1            RW      0x864CFB      23:0 staged polynomial 1 (CRC24A)
@@ -237,7 +239,7 @@ offset  name             access  reset  fields
 0x00    Q_CTRL           RW      0x100  0 enable, 1 pause, 11:8 weight (1 to 15, 0 reads as 1)
 0x04    Q_CMD            WO      -      0 flush, 1 abort
 0x08    Q_STATUS         RO      0x1    0 drained, 1 flush busy, 2 head held, 3 resume pending,
-                                        15:8 jobs in flight
+                                        15:8 jobs in flight, saturating at 255
 0x0C    SQ_BASE_LO       RW      0      31:6 ring base, 64-byte aligned
 0x10    SQ_BASE_HI       RW      0      7:0 ring base bits 39:32
 0x14    SQ_SIZE          RW      0      3:0 log2 of the ring size in entries, 0 to 12
@@ -334,9 +336,9 @@ FENCE_SET, FENCE_CLEAR             at the next half-iteration boundary of the ac
                                    once when the array is idle; FENCE_ACK bit e rises when engine e
                                    has finished its last work
 SQ/CQ base and size                only while the queue is drained, otherwise PSLVERR
-SQ_TAIL                            at once; PSLVERR if the new tail is beyond 2·size, or more than
+SQ_TAIL                            at once; PSLVERR if the new tail is 2·size or more, or more than
                                    size ahead of SQ_HEAD
-CQ_HEAD                            at once; PSLVERR if the new head is beyond 2·size, passes
+CQ_HEAD                            at once; PSLVERR if the new head is 2·size or more, passes
                                    CQ_TAIL, or falls more than one ring behind the reserved
                                    slots
 =================================  ==============================================================
@@ -443,9 +445,9 @@ Where two requests meet on one resource, the outcome is as follows:
 Interrupt
 ---------
 
-Queue q raises IRQ_STATUS bit q when its count of completions written since
-its last interrupt reaches the count threshold, or when the timer expires with
-at least one such completion. The timer starts at the first completion after
+Queue q raises IRQ_STATUS bit q when its count of completions written with an
+OKAY response since its last interrupt reaches the count threshold, or when
+the timer expires with at least one such completion. The timer starts at the first completion after
 the last interrupt. A completion write error raises bit 16, sets
 STATUS.error, records the queue in ERROR and pauses that queue. irq is high
 while any IRQ_STATUS bit is set whose IRQ_ENABLE bit is set. The interrupt for
