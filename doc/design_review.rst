@@ -48,7 +48,9 @@ that is open is also a known issue in the README.
      - serious
      - Layout bank (r + b) mod S, word floor(r/S)·P + b. Every row of all
        lanes and any S consecutive rows of one sub-block are conflict-free.
-     - ``qpp`` bench layout checks for every P in both builds; ``rr`` bench fill counts (K=6,120 at 0.93 and K=4,600 at 0.72 of K=6,144)
+     - ``qpp`` bench layout checks for every P in both builds; ``rr`` bench
+       ``timing``, which fails when the fill of K=6,120 or K=4,600 takes more
+       than 1.4 times that of K=6,144 (1.12 and 0.92 in the large build)
      - covered, passes
    * - R4
      - An encode head fetched while the encoder was busy blocked the next
@@ -68,7 +70,8 @@ that is open is also a known issue in the README.
      - serious
      - Validation requires gcd(f1, K) = 1 and every prime factor of K to
        divide f2.
-     - top ``validation`` and ``validation_qpp``; ``ctx`` bench ``qpp_pairs`` including K=6,136, f1=1, f2=2
+     - top ``validation`` (K=6,136, f1=1, f2=2) and ``validation_qpp``;
+       ``ctx`` bench ``reasons`` (the same case) and ``qpp_pairs``
      - covered, passes
    * - R6
      - A reset in mid-burst with an unreset memory side would let stale beats
@@ -143,7 +146,7 @@ that is open is also a known issue in the README.
        values beyond Ncb.
      - minor
      - Positions at or beyond Ncb hold zero.
-     - ``rr`` bench, short Ncb after a full one
+     - ``rr`` bench ``short_ncb_after_full``
      - covered, passes
    * - R14
      - A job accepted between two column permutation writes captured a table
