@@ -710,8 +710,8 @@ B responses of its output writes.
 
 **Code block buffer ports.** There are three streams (0 systematic, 1 parity
 1, 2 parity 2), two halves and S banks. Addresses on the ports are the region
-base plus the word index, not yet wrapped; the buffer wraps them modulo
-CbPoolWords.
+base plus the word index, not yet wrapped. The buffer wraps them modulo the
+code block pool of the build (``cb_pool_words`` in the store table above).
 
 ==============================  =========  ============================================================
 signal                          direction  meaning
@@ -771,7 +771,8 @@ signal                            direction  meaning
 cfg_algo, cfg_scale               in         job algorithm and scale, stable during a block
 in_valid                          in         one radix-4 step of input
 in_first, in_last                 in         first and last radix-4 step of a window
-in_lane_first, in_lane_last       in         the window is the first, the last of its lane
+in_lane_first, in_lane_last       in         the window is the first, the last of its lane (sampled
+                                             with in_first and with in_last)
 in_sys[2], in_apr[2], in_par[2]   in         even step [0] and odd step [1]: Ls (ChW), La (ExtW), Lp (ChW)
 in_alpha_init[8]                  in         alpha at the lane start, sampled with in_first of a
                                              lane-first window
