@@ -456,7 +456,7 @@ a completion is raised only after that completion's B response.
 Text commands
 -------------
 
-The testbench and the bring-up shell accept one command per line:
+The top-level testbench accepts one command per line:
 
 .. code-block:: text
 
