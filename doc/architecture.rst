@@ -319,7 +319,7 @@ cross a sub-block boundary.
 In the large build the largest word index is reached at K = 6,104 (P = 14,
 M = 436, 218 rows): floor(217/16)·14 + 13 = 195. Extrinsic banks therefore
 have 196 words, and so does the largest code block region. The small build
-has a quarter of the banks, each four times deeper. The package computes
+has a quarter of the banks, each almost four times deeper. The package computes
 every size from the engine count by walking all legal K:
 
 ====================================  =========  =========
