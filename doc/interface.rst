@@ -228,8 +228,9 @@ offset  name                 access  reset         fields
 Performance counters saturate at 0xFFFFFFFF. PERF_IDLE_MAX holds the largest
 number of consecutive cycles counted by PERF_IDLE_READY since the last clear,
 so it bounds the idle time of every block boundary at which the next block was
-ready. The APPLY write is refused with
-PSLVERR when the staged column permutation is not a permutation of 0..31.
+ready. The APPLY write is refused with PSLVERR when the staged column
+permutation is not a permutation of 0..31. IRQ_STATUS and IRQ_ENABLE bits of
+queues that the build does not have read as 0 and ignore writes.
 
 Queue registers sit at 0x100 + 0x40·q for q below NumQueues:
 
