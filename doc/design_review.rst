@@ -39,7 +39,9 @@ that is open is also a known issue in the README.
      - Lane-boundary alphas and betas are latched at every half-iteration
        start. Every boundary value comes from the previous iteration, and is
        zero in the first.
-     - decoder bench, K=64 to 120 (one window per lane) and K=6,144 (12 windows per lane), every extrinsic half-iteration
+     - decoder bench, K=64 to 120 (one window per lane) and K=6,144 (12
+       windows per lane in the large build, 48 in the small one), every
+       extrinsic half-iteration
      - covered, passes
    * - R3
      - K=6,120 gives P=15. With bank (f + floor(f/S)) mod S consecutive rows
