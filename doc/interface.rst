@@ -448,11 +448,11 @@ Interrupt
 
 Queue q raises IRQ_STATUS bit q when its count of completions written with an
 OKAY response since its last interrupt reaches the count threshold, or when
-the timer expires with at least one such completion. The timer starts at the first completion after
-the last interrupt. A completion write error raises bit 16, sets
-STATUS.error, records the queue in ERROR and pauses that queue. irq is high
-while any IRQ_STATUS bit is set whose IRQ_ENABLE bit is set. The interrupt for
-a completion is raised only after that completion's B response.
+the timer expires with at least one such completion. The timer starts at the
+first completion after the last interrupt. A completion write error raises
+bit 16, sets STATUS.error, records the queue in ERROR and pauses that queue.
+irq is high while any IRQ_STATUS bit is set whose IRQ_ENABLE bit is set. The
+interrupt for a completion is raised only after that completion's B response.
 
 Text commands
 -------------
