@@ -78,6 +78,10 @@ assertions on. The CI list runs on both builds:
 test                  purpose
 ====================  ===============================================================
 registers             identification and reset values, access errors
+regs_header           the software register header against the block: every address it
+                      names answers, reset values and fields through its masks and
+                      shifts, descriptor and record layouts against the model, and five
+                      records of different kinds read back through the header
 reg_tables            staging and APPLY of the global tables
 reg_doorbell          doorbell checks with wrap-bit indices and a full ring
 reg_ring_move         ring base writes refused unless the queue is drained

@@ -15,13 +15,13 @@ else
   $(error BUILD must be large or small)
 endif
 
-TB_SOURCES := tb_main.cpp tb_env.cpp tb_commands.cpp tb_encode.cpp tb_stress.cpp axi_memory.cpp
+TB_SOURCES := tb_main.cpp tb_env.cpp tb_commands.cpp tb_encode.cpp tb_header.cpp tb_stress.cpp axi_memory.cpp
 MODEL_SOURCES := $(shell sed -n "s/^LIB_SOURCES := //p" $(MODEL)/Makefile)
 SVA_LIST := $(if $(wildcard $(ROOT)/rtl/mct_sva.f),-f rtl/mct_sva.f)
 
 VERILATOR_FLAGS := --cc --exe --build -j 2 --top-module mct_top --threads 1 -y rtl \
   --assert --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
-  -CFLAGS "-O2 -std=c++17 -I$(CURDIR) -I$(MODEL) $(BUILD_DEFINES) -DBUILD_NAME='\"$(BUILD)\"'"
+  -CFLAGS "-O2 -std=c++17 -I$(CURDIR) -I$(MODEL) -I$(ROOT)/sw/include $(BUILD_DEFINES) -DBUILD_NAME='\"$(BUILD)\"'"
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 
 # Extra options, used by the coverage build
@@ -29,7 +29,7 @@ EXTRA_VERILATOR_FLAGS ?=
 EXTRA_RUN_FLAGS ?=
 
 # CI list, about a minute of simulation per build; the long list runs outside CI
-CI_TESTS := registers reg_tables reg_doorbell reg_ring_move reg_fence \
+CI_TESTS := registers regs_header reg_tables reg_doorbell reg_ring_move reg_fence \
   decode_k40 decode_sizes decode_rv decode_filler decode_algo decode_stop decode_harq \
   validation validation_qpp queues flush flush_paused dma_errors fetch_error cpl_write_error \
   reset_traffic fence_decode axi_interleave irq throughput reconfig encode \
@@ -48,7 +48,7 @@ SIM := $(BUILD_DIR)/Vmct_top
 build: $(SIM)
 
 $(SIM): $(TB_SOURCES) $(wildcard *.h) $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/sva/*.sv $(ROOT)/rtl/*.f) \
-    $(wildcard $(MODEL)/*.cpp) $(MODEL)/mct_model.h
+    $(wildcard $(MODEL)/*.cpp) $(MODEL)/mct_model.h $(ROOT)/sw/include/mct_regs.h
 	@mkdir -p $(BUILD_DIR)
 	cd $(ROOT) && verilator $(VERILATOR_FLAGS) $(EXTRA_VERILATOR_FLAGS) --Mdir $(BUILD_DIR) -o Vmct_top \
 	  -f rtl/mct_$(BUILD).f $(SVA_LIST) \

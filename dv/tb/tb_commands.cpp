@@ -276,6 +276,18 @@ void CommandRunner::run_line(const std::string& raw, TestOutcome& outcome) {
   } else if (command == "known_issue") {
     outcome.known_issue = true;
     outcome.known_reason = line.substr(line.find("known_issue") + 12);
+  } else if (command == "header") {
+    if (words.size() > 1 && words[1] == "registers") {
+      header_.registers(env_);
+    } else if (words.size() > 1 && words[1] == "records") {
+      header_.watch_records(env_);
+    } else if (words.size() > 1 && words[1] == "count") {
+      if (header_.records < get(args, "min", 1)) {
+        checks.fail("header: only " + std::to_string(header_.records) + " records read through the header");
+      }
+    } else {
+      throw TestAbort("header needs registers, records or count");
+    }
   } else if (command == "watchdog") {
     env_.watchdog_limit = number(words.at(1));
   } else if (command == "print") {

@@ -7,6 +7,7 @@
 
 #include "tb_encode.h"
 #include "tb_env.h"
+#include "tb_header.h"
 
 namespace tb {
 
@@ -50,6 +51,7 @@ class CommandRunner {
 
   Env& env_;
   EncodeSupport encode_;
+  HeaderCheck header_;
   std::vector<Injection> injections_;
   uint64_t last_harq_out_ = 0;
   unsigned submit_count_ = 0;
