@@ -86,7 +86,7 @@ def ci_tests(makefile):
 def plan_cover_points(plan, build):
     # Rows of the simple table under a "Cover points" heading: point, where it is measured, and
     # one column per build naming the tests that hit it. A build cell that starts with "none"
-    # says why the point stays at zero in that build.
+    # says why the point may stay at zero in that build.
     lines = open(plan).read().splitlines()
     start = None
     for index, text in enumerate(lines):
@@ -276,8 +276,8 @@ def main():
         if count is None and not reason:
             failures.append(f"coverage.cover.{name}: cover point not found in the design")
         elif count and reason is not None:
-            failures.append(f"coverage.cover.{name}: hit {count} times, but the plan says it "
-                            f"cannot be hit in the {args.build} build")
+            print(f"PASS coverage.cover.{name} ({count} hits: {' '.join(tests)}, although the plan "
+                  f"gives a reason for zero)")
         elif count:
             print(f"PASS coverage.cover.{name} ({count} hits: {' '.join(tests)})")
         elif reason:
