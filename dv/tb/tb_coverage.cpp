@@ -12,15 +12,15 @@
 namespace tb {
 namespace {
 
-const char* const kStatusNames[] = {"cpl_ok",        "cpl_invalid",    "cpl_aborted",
-                                    "cpl_flushed",   "cpl_dma_error",  "cpl_fetch_error"};
+const char* const kStatusNames[] = {"cpl_ok",      "cpl_invalid",   "cpl_aborted",
+                                    "cpl_flushed", "cpl_dma_error", "cpl_fetch_error"};
 
 // Validation reasons 1 to 13
-const char* const kInvalidNames[] = {
-    "invalid_op",      "invalid_k_range",   "invalid_f1_even",      "invalid_f2_odd",
-    "invalid_f_range", "invalid_qpp_not_perm", "invalid_e_below_k",    "invalid_reserved",
-    "invalid_filler",  "invalid_ncb",       "invalid_iter",         "invalid_scale",
-    "invalid_align"};
+const char* const kInvalidNames[] = {"invalid_op",        "invalid_k_range",      "invalid_f1_even",
+                                     "invalid_f2_odd",    "invalid_f_range",      "invalid_qpp_not_perm",
+                                     "invalid_e_below_k", "invalid_reserved",     "invalid_filler",
+                                     "invalid_ncb",       "invalid_iter",         "invalid_scale",
+                                     "invalid_align"};
 
 // DMA channels 1 to 6 of a DMA_ERROR reason
 const char* const kChannelNames[] = {"llr", "harq_in", "harq_out", "output", "enc_in", "enc_out"};
