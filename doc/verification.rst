@@ -86,6 +86,8 @@ reg_tables            staging and APPLY of the global tables
 reg_doorbell          doorbell checks with wrap-bit indices and a full ring
 reg_ring_move         ring base writes refused unless the queue is drained
 reg_fence             fencing every engine is refused
+reg_cq_head_behind    a CQ_HEAD write more than a ring behind the reserved slots is
+                      refused
 decode_k40            the smallest block, one lane and one window
 decode_sizes          block sizes across the lane counts of both builds
 decode_rv             every redundancy version
@@ -107,6 +109,7 @@ flush_writes          doorbell, second flush, abort, resume, pause, disable, rin
                       CQ_HEAD writes during a flush
 abort_stages          abort of a job waiting in the job table, in rate recovery, in a
                       shadow slot, active with the next block in shadow, and retiring
+abort_retiring        abort of a block in its final CRC pass, which completes normally
 abort_harq_partial    abort during HARQ-out write-back with harq_in equal to harq_out,
                       in its own pass and while combining
 queue_retire          INVALID and FETCH_ERROR records of queue 3 while a K = 6,144
@@ -122,9 +125,12 @@ stress_1 to stress_3  seeded random traffic and queue commands (see below)
 dma_errors            SLVERR and DECERR on every data channel
 fetch_error           descriptor read error
 cpl_write_error       completion write error pauses the queue
+cpl_write_decerr      the same with DECERR
 reset_traffic         reset in mid-traffic with the memory side, APB access in the
                       first cycle after reset, then a clean job
 fence_decode          one block unfenced, fenced mid half-iteration and on one engine
+fence_running         fences of one engine, four engines and all but one, each set
+                      while a block runs
 axi_interleave        read data of different IDs interleaved beat by beat
 irq                   interrupt count threshold
 throughput            back-to-back K = 6,144 blocks, HARQ combine, 6 iterations
@@ -141,6 +147,8 @@ encode_mixed          decode bits per clock and PERF_IDLE_MAX at six iterations,
 encode_mixed_fast     the same at three iterations
 encode_abort          abort and flush of a queue of encode jobs at several stages,
                       with other queues running
+encode_abort_stages   abort of one encode job in bit selection and of the next waiting
+                      to copy into the matrices
 encode_cycles         encoder cycles per job for K = 6,144 and E = 18,444 behind the
                       100-cycle memory, printed
 encode_tables         encode jobs under identity and reversed column permutations, one
@@ -495,8 +503,11 @@ The points mean the following:
   (``c_ok_after_ok``), and a clear in the cycle of a record's update or of
   the record itself (``c_clear_with_update``, ``c_clear_with_fetch``).
 
-In the small build the fence of all but one engine is a fence of three. The
-table names up to three tests per build, directed tests first.
+In the small build the fence of all but one engine is a fence of three. Note
+that only ``abort_retiring`` reaches a retiring block. The retiring step of
+``abort_stages`` writes its abort after the first B response of the output,
+and by then the decoder has already reported the block. The table names up
+to three tests per build, directed tests first.
 
 ===============================  ======================  ==================================  ==================================
 point                            measured in             large build                         small build
