@@ -14,7 +14,7 @@ RAM_SOURCES := ram/asap7_macro_models.sv $(ROOT)/rtl/mct_ram_1r1w.sv $(ROOT)/rtl
 VFLAGS := -j $(JOBS) --threads 1 --assert -Wno-fatal -Wno-lint -Wno-style
 BENCHES := $(OUT)/s16/Vtb_qpp $(OUT)/s4/Vtb_qpp $(OUT)/ram/Vtb_ram
 
-.PHONY: all run clean
+.PHONY: all run clean gls
 all: run
 
 $(OUT)/s%/Vtb_qpp: $(SOURCES) tb_qpp.cpp
@@ -33,6 +33,18 @@ run: $(BENCHES)
 	for bench in $(BENCHES); do $$bench | tee -a $(OUT)/run.log || status=1; done; \
 	echo "$$(grep -c '^PASS ' $(OUT)/run.log) passed, $$(grep -c '^FAIL ' $(OUT)/run.log) failed"; \
 	exit $$status
+
+# Gate-level variant for the large build only: the netlist replaces the address unit and
+# its bound checker, while the networks stay RTL
+GLS_OUT ?= $(OUT)/gls
+GLS_SOURCES := $(filter-out %/mct_qpp_agu.sv %/mct_qpp_agu_checker.sv,$(SOURCES))
+
+gls:
+	@test -f "$(NETLIST)" || { echo "no netlist '$(NETLIST)', set NETLIST"; exit 1; }
+	mkdir -p $(GLS_OUT)
+	verilator --cc --exe --build $(VFLAGS) --top-module tb_qpp -CFLAGS "-O1 -std=c++17" \
+		-Wno-PINNOTFOUND -GLanes=16 -CFLAGS -DLANES=16 --Mdir $(GLS_OUT) $(NETLIST) $(GLS_SOURCES) tb_qpp.cpp
+	$(GLS_OUT)/Vtb_qpp | tee $(GLS_OUT)/run.log
 
 clean:
 	rm -rf $(OUT)

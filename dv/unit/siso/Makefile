@@ -16,7 +16,7 @@ TAIL_RTL := $(addprefix $(RTL)/,mct_pkg.sv mct_tail_beta.sv)
 VERILATOR_FLAGS := --cc --exe --build -j 2 --threads 1 --assert -Wno-fatal \
 	-CFLAGS "-O1 -std=c++17 -I$(BENCH)"
 
-.PHONY: all run lint clean
+.PHONY: all run lint clean gls
 all: run
 
 $(BUILD)/siso/Vmct_siso: $(SISO_RTL) $(BENCH)/tb_siso.cpp $(BENCH)/siso_model.h
@@ -34,6 +34,17 @@ run: $(BUILD)/siso/Vmct_siso $(BUILD)/tail/Vmct_tail_beta
 	$(BUILD)/siso/Vmct_siso | tee $(BUILD)/siso.log
 	@tail -q -n 1 $(BUILD)/tail.log $(BUILD)/siso.log | \
 		awk '{ pass += $$1; fail += $$3 } END { printf "%d passed, %d failed\n", pass, fail; exit fail != 0 }'
+
+# Gate-level variant: a flattened mct_siso netlist, with the macro models behind its RAMs
+GLS_OUT ?= $(BUILD)/gls
+MACRO_MODELS := $(REPO)/dv/unit/qpp/ram/asap7_macro_models.sv
+
+gls:
+	@test -f "$(NETLIST)" || { echo "no netlist '$(NETLIST)', set NETLIST"; exit 1; }
+	mkdir -p $(GLS_OUT)
+	verilator $(VERILATOR_FLAGS) -CFLAGS -DSISO_OUT_LAT=$(SISO_OUT_LAT) --Mdir $(GLS_OUT) \
+		--top-module mct_siso $(NETLIST) $(MACRO_MODELS) $(BENCH)/tb_siso.cpp
+	$(GLS_OUT)/Vmct_siso | tee $(GLS_OUT)/siso.log
 
 lint:
 	verilator --lint-only -Wall -Wno-UNUSEDPARAM --top-module mct_siso $(SISO_RTL)

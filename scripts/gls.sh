@@ -1,0 +1,82 @@
+#!/usr/bin/env bash
+# Gate-level run of one block: its unit bench in Verilator, then a reset check in Icarus
+set -euo pipefail
+block=${1:?usage: gls.sh siso|qpp netlist output-directory}
+netlist=${2:?usage: gls.sh siso|qpp netlist output-directory}
+out=$(mkdir -p "${3:?usage: gls.sh siso|qpp netlist output-directory}" && cd "$3" && pwd)
+root=$(cd "$(dirname "$0")/.." && pwd)
+flow=${FLOW_HOME:?set FLOW_HOME to the flow directory of OpenROAD-flow-scripts}
+cells=$flow/platforms/asap7/verilog/stdcell
+libs=$flow/platforms/asap7/lib/NLDM
+export TMPDIR=/tmp
+
+case $block in
+  siso | mct_siso) block=siso top=mct_siso ;;
+  qpp | mct_qpp_agu) block=qpp top=mct_qpp_agu ;;
+  *) echo "unknown block '$block', use siso or qpp" >&2; exit 1 ;;
+esac
+
+if [ ! -f "$netlist" ]; then
+  echo "FAIL gls.$block: no netlist at $netlist (run make pnr first, or set NETLIST)"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+netlist=$(cd "$(dirname "$netlist")" && pwd)/$(basename "$netlist")
+echo "gate-level run of $top from $netlist"
+rm -f "$out"/*.log
+
+# Verilator has no UDPs, so the cells take their functions from Liberty
+read_libs=""
+for lib in "$libs"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_TT_*.lib*; do
+  read_libs+="read_liberty -ignore_miss_func $lib; "
+done
+if ! yosys -q -l "$out/flatten.log" -p "$read_libs
+  read_verilog $cells/empty.v
+  read_verilog -sv -lib $root/syn/macros/asap7_macros_blackbox.sv
+  read_verilog $netlist
+  hierarchy -check -top $top
+  flatten
+  hierarchy -top $top
+  write_verilog -noattr $out/${top}_flat.v" >/dev/null 2>&1; then
+  grep -i error "$out/flatten.log" | head -5
+  echo "FAIL gls.$block: netlist could not be flattened, see $out/flatten.log"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+bench_status=0
+make -C "$root/dv/unit/$block" gls NETLIST="$out/${top}_flat.v" GLS_OUT="$out/verilator" \
+  > "$out/bench.log" 2>&1 || bench_status=1
+grep -E '^(PASS|FAIL) ' "$out/bench.log" || true
+
+# Icarus keeps X, with the platform's own cell models
+reset_status=0
+iverilog -g2012 -o "$out/reset.vvp" -s "tb_${block}_reset" "$cells"/*RVT*.v "$cells/empty.v" \
+  "$root/dv/unit/qpp/ram/asap7_macro_models.sv" "$netlist" "$root/dv/gls/tb_${block}_reset.sv" \
+  > "$out/iverilog.log" 2>&1 || reset_status=1
+if grep -qi "port.*expects" "$out/iverilog.log"; then
+  grep -i "port.*expects" "$out/iverilog.log" | head -5
+  reset_status=1
+fi
+if [ $reset_status -eq 0 ]; then
+  vvp -n "$out/reset.vvp" > "$out/reset.log" 2>&1 || reset_status=1
+  grep -E '^(PASS|FAIL) ' "$out/reset.log" || true
+fi
+
+# A step that ended without its own FAIL line still counts as a failure
+passed=$(cat "$out/bench.log" "$out/reset.log" 2>/dev/null | grep -c '^PASS ' || true)
+failed=$(cat "$out/bench.log" "$out/reset.log" 2>/dev/null | grep -c '^FAIL ' || true)
+if [ $bench_status -ne 0 ] || ! grep -q '^PASS ' "$out/bench.log"; then
+  if ! grep -q '^FAIL ' "$out/bench.log"; then
+    echo "FAIL gls.$block.bench: no test result, see $out/bench.log"
+    failed=$((failed + 1))
+  fi
+fi
+if [ $reset_status -ne 0 ] || ! grep -q '^PASS ' "$out/reset.log" 2>/dev/null; then
+  if ! grep -q '^FAIL ' "$out/reset.log" 2>/dev/null; then
+    echo "FAIL gls.$block.reset: no test result, see $out/iverilog.log and $out/reset.log"
+    failed=$((failed + 1))
+  fi
+fi
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
