@@ -25,17 +25,19 @@ netlist=$(cd "$(dirname "$netlist")" && pwd)/$(basename "$netlist")
 echo "gate-level run of $top from $netlist"
 rm -f "$out"/*.log
 
-# Verilator has no UDPs, so the cells take their functions from Liberty
+# Verilator has no UDPs, so the cells take their functions from Liberty. Tap, filler
+# and decap cells carry no logic and are dropped.
 read_libs=""
 for lib in "$libs"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_TT_*.lib*; do
   read_libs+="read_liberty -ignore_miss_func $lib; "
 done
 if ! yosys -q -l "$out/flatten.log" -p "$read_libs
-  read_verilog $cells/empty.v
+  read_verilog -lib $cells/empty.v
   read_verilog -sv -lib $root/syn/macros/asap7_macros_blackbox.sv
   read_verilog $netlist
   hierarchy -check -top $top
   flatten
+  delete t:TAPCELL_* t:FILLER* t:DECAP*
   hierarchy -top $top
   write_verilog -noattr $out/${top}_flat.v" >/dev/null 2>&1; then
   grep -i error "$out/flatten.log" | head -5
