@@ -2,11 +2,11 @@
 bytes4
 
 [options]
-mode bmc
-depth 16
+mode prove
+depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -G AxiDataW=32 --top mct_fv_dma_read mct_pkg.sv mct_fifo.sv mct_ram_1r1w.sv mct_dma_rd_buffer.sv mct_dma_splitter.sv mct_dma_rr_arb.sv mct_dma_slice.sv mct_dma_read.sv mct_fv_dma_read.sv

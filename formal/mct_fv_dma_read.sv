@@ -146,6 +146,90 @@ module mct_fv_dma_read
   always_ff @(posedge clk) init_q <= 1'b0;
   always_comb assume (init_q == !rst_n);
 
+  // Helper invariants, so that k-induction closes. Every beat a client is owed
+  // sits in exactly one place: an AR slice entry, a burst the memory still
+  // answers, the R capture register or the client's buffer. Sums are 16 bits
+  // wide so that no unreachable state can make them wrap.
+  localparam int unsigned SumW = 16;
+
+  logic                          ar_out_valid;
+  logic                          ar_skid_valid;
+  logic [ AxiIdW-1:0]            ar_out_id;
+  logic [ AxiIdW-1:0]            ar_skid_id;
+  logic [        7:0]            ar_out_len;
+  logic [        7:0]            ar_skid_len;
+  logic                          r_capture_valid;
+  logic [ AxiIdW-1:0]            r_capture_id;
+  logic [Clients-1:0][SumW-1:0]  in_flight;
+  logic [Clients-1:0]            flight_ok;
+  logic [Clients-1:0]            stage_ok;
+  logic [Clients-1:0]            splitter_ok;
+  logic                          slave_ok;
+
+  assign ar_out_valid = u_read.u_ar_slice.out_valid_q;
+  assign ar_skid_valid = u_read.u_ar_slice.skid_valid_q;
+  assign {ar_out_id, ar_out_len} = {
+    u_read.u_ar_slice.out_data_q[AddrW+8+:AxiIdW], u_read.u_ar_slice.out_data_q[7:0]
+  };
+  assign {ar_skid_id, ar_skid_len} = {
+    u_read.u_ar_slice.skid_data_q[AddrW+8+:AxiIdW], u_read.u_ar_slice.skid_data_q[7:0]
+  };
+  assign r_capture_valid = u_read.r_valid_s1;
+  assign r_capture_id = u_read.r_id_s1;
+
+  for (genvar c = 0; c < Clients; c++) begin : g_helper
+    logic [     SumW-1:0] buffered;
+    logic [     SumW-1:0] at_memory;
+    logic [     SumW-1:0] at_slice;
+    logic                 busy;
+    logic [DmaBeatsW-1:0] remaining;
+    logic [          4:0] len;
+
+    assign buffered = SumW'(u_read.g_client[c].u_buffer.ram_count_q) +
+        SumW'(u_read.g_client[c].u_buffer.rd_pending_q) +
+        SumW'(u_read.g_client[c].u_buffer.stage_count);
+
+    always_comb begin
+      at_memory = '0;
+      for (int entry = 0; entry < SlaveDepth; entry++) begin
+        if (entry < int'(slave_count_q) && slave_id_q[entry] == AxiIdW'(c)) begin
+          at_memory = at_memory + SumW'(slave_len_q[entry]) + 1'b1;
+        end
+      end
+      if (slave_count_q != '0 && slave_id_q[0] == AxiIdW'(c)) begin
+        at_memory = at_memory - SumW'(slave_beat_q);
+      end
+    end
+
+    assign at_slice = ((ar_out_valid && ar_out_id == AxiIdW'(c)) ? SumW'(ar_out_len) + 1'b1 : '0) +
+        ((ar_skid_valid && ar_skid_id == AxiIdW'(c)) ? SumW'(ar_skid_len) + 1'b1 : '0);
+
+    assign in_flight[c] = buffered + at_memory + at_slice +
+        SumW'(r_capture_valid && r_capture_id == AxiIdW'(c));
+    assign flight_ok[c] = SumW'(g_credit[c].owed_q) == in_flight[c];
+
+    assign stage_ok[c] = 3'(u_read.g_client[c].u_buffer.stage_count) +
+        3'(u_read.g_client[c].u_buffer.rd_pending_q) <= 3'd3;
+
+    assign busy = u_read.g_client[c].u_splitter.busy_q;
+    assign remaining = u_read.g_client[c].u_splitter.remaining_q;
+    assign len = u_read.g_client[c].u_splitter.burst_len_q;
+    assign splitter_ok[c] = (!busy || remaining != '0) &&
+        (!u_read.g_client[c].u_splitter.burst_valid_q || (len != '0 && len <= 5'd16));
+  end
+
+  assign slave_ok = slave_count_q <= SlaveDepth &&
+      (slave_count_q == '0 ? slave_beat_q == '0 : slave_beat_q <= slave_len_q[0]);
+
+  h_flight :
+  assert property (@(posedge clk) !rst_n || flight_ok == '1);
+  h_stage :
+  assert property (@(posedge clk) !rst_n || stage_ok == '1);
+  h_splitter :
+  assert property (@(posedge clk) !rst_n || splitter_ok == '1);
+  h_slave :
+  assert property (@(posedge clk) !rst_n || slave_ok);
+
   a_credit :
   assert property (@(posedge clk) !rst_n || credit_ok == '1);
   a_balance :
