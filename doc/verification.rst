@@ -253,7 +253,7 @@ module                  properties                                      size    
                         at most two entries, output held while not
                         ready, input ready except after a stalled
                         cycle
-``mct_dma_read``        every client's credit at most its share,        32-bit bus      BMC, depth 16         pass    33 s
+``mct_dma_read``        every client's credit at most its share,        32-bit bus      k-induction, depth 2  pass    255 s
                         credit plus beats granted and not yet taken
                         equals the share
 ``mct_regs_ring``       SQ_TAIL, CQ_HEAD, the sizes and the completion  2 queues,       abc pdr, unbounded    pass    95 s
@@ -283,15 +283,62 @@ module                  properties                                      size    
 ``mct_regs_flush``      the same                                        1 queue, SQ     abc pdr, unbounded    pass    1 s
                                                                         ring of 4, 3
                                                                         CQ slots
+``mct_perm_net``        with the decoder's bank layout, in gather and   S 4, P 1 to 4   k-induction, depth 3  pass    2 s
+                        scatter mode: every active engine reaches
+                        bank (r + b) mod S of its sub-block b and
+                        takes or leaves exactly its own value, no two
+                        engines share a bank, a port without a
+                        lane stays invalid, data held while invalid
+``mct_perm_net``        the same                                        S 8, P 1 to 8   k-induction, depth 3  pass    10 s
+``mct_desc_ctx_retire`` records of one queue leave in acceptance        2 queues        k-induction, depth 5  pass    30 s
+                        order, FLUSHED records follow the queue's
+                        accepted jobs with consecutive ring slots and
+                        carry only their slot, a job table or
+                        encoder slot is read only while its
+                        completion is owed, empty exactly when
+                        nothing is owed, record held while not ready
+``mct_desc_ctx_retire`` the same                                        3 queues        k-induction, depth 5  pass    42 s
 ======================  ==============================================  ==============  ====================  ======  =====
 
 The splitter proof reads four internal registers in helper assertions, so
-that induction closes. The read engine is too large for an unbounded proof,
-and a run to depth 24 was still solving step 17 after seven minutes, so its
-proof is bounded at 16 cycles, enough for a request to pass from the client
-to the memory and back. Its memory model answers bursts in address order and
-does not interleave IDs. The QPP unit is proved for two interleaved
-configurations and not for natural order.
+that induction closes. The read engine proof does the same on a larger scale.
+Its helpers say that every beat a client is owed sits in exactly one place (an
+AR slice entry, a burst the memory model still answers, the R capture
+register or the client's buffer), that the buffer's output stage never holds
+more than three beats, that a splitter offers only bursts of 1 to 16 beats,
+and that the memory model's beat count stays inside its head burst. With these
+the credit properties close by induction over one step, so they hold in every
+reachable state. The memory model answers bursts in address order and does
+not interleave IDs. Only ``bitwuzla`` finished this proof (4 to 8 minutes on
+the shared machine), while ``yices`` was still solving after 20 minutes. The QPP
+unit is proved for two interleaved configurations and not for natural order.
+The read engine, network and retire rows come from one run of those five
+proofs with ``scripts/run_formal.py`` and their names, two at a time, in which
+their five simulations passed too.
+
+The network harness instantiates one gather and one scatter network, as the
+decoder's read and write paths use them. Each cycle it draws P, a row r and a
+sub-block for every engine, takes the engine's select as (r + b) mod S, and
+fences engines at random. The sub-blocks come from swapping every entry of the
+identity with any other, which reaches every assignment of sub-blocks to
+engines. A bank holds the value of the sub-block that the layout places there,
+so a gather that reads the wrong bank, or a scatter that writes one, returns
+the wrong value. S must be a power of two, and the proofs cover S = 4 and 8.
+
+The retire harness plays the queue manager and the job table. Every accepted
+record carries a per-queue sequence number in its tag and the next slot of a
+small submission ring in its sq_index, and a completion must match the oldest
+owed record of its queue. The stimulus follows the acceptance rules: a job
+table or encoder slot is reused only after its completion was taken, a refused
+head needs ``error_room``, no job is accepted while FLUSHED records of its
+queue are owed, and a queue owes at most four completions. A ring is resized
+(1 to 8 entries) only while its queue owes nothing, and then restarts at slot
+0. So FLUSHED runs wrap the ring at every size. The helper assertions tie
+every order FIFO entry, refused head and FLUSHED count to the record it stands
+for. Without them ``abc pdr`` proved three of the five properties and was
+still working on order and emptiness after 17 minutes. With them
+``bitwuzla`` closes the induction in under a minute and ``yices`` had not
+finished after ten.
 
 To check that the checks can fail, one property of every harness was broken
 on purpose (and once the page limit was removed from a copy of the
@@ -304,6 +351,20 @@ Yosys cannot turn its counterexample into a trace, and a trace can then be had
 by running the same task with ``smtbmc``. The failing ring proofs below ended
 in ``FAIL`` with a trace. The runner counts both as failures, but only
 ``FAIL`` can be excused by a known-failure entry.
+
+For the networks and the retire unit the broken properties were a scatter
+model shifted by one bank and a FLUSHED record expected one ring slot late.
+Both proofs ended in ``FAIL`` with a trace. Yosys samples a clocked assertion
+one cycle late, so the base case of a depth-N proof sees N - 1 cycles, and the
+depths of 3 and 5 are chosen so that it reaches the first checked output (the
+first completion leaves in cycle 3). The read engine proof keeps depth 2, the
+least that closes, because it already takes minutes, so its base case sees
+only the reset cycle. Two
+broken copies were tried there, an owed count that misses the last beat of
+every request and a balance one beat short for client 0. Both proofs ended in
+``UNKNOWN`` and both simulations failed. A bounded run of the second copy
+found the trace at step 2, while one of the first copy was still solving step
+10 after ten minutes.
 
 The ring harness drives ``mct_regs_ring`` the way the APB port does, with one
 access every other cycle, any byte strobes and index values that are mostly
