@@ -176,9 +176,13 @@ was never accepted, so it carries only its ring slot (tag, K and every flag
 
 For DMA_ERROR the reason is the channel (1 LLR read, 2 HARQ-in read, 3
 HARQ-out write, 4 output write, 5 encoder input read, 6 encoder output write),
-plus 128 when the response was DECERR rather than SLVERR. A decode job whose
-CRC fails after it_max completes with status OK, crc_checked set and crc_pass
-clear.
+plus 128 when the response was DECERR rather than SLVERR. A DMA_ERROR record
+carries the tag, ring slot and K of its descriptor, the encode bit and
+harq_partial. When the output write (channel 4) failed, the decoder has
+already finished, and iterations, crc_pass, crc_checked and early_stop hold
+its result as in an OK record. For every other channel they are 0. A decode
+job whose CRC fails after it_max completes with status OK, crc_checked set and
+crc_pass clear.
 
 Registers
 ---------

@@ -31,7 +31,7 @@ EXTRA_RUN_FLAGS ?=
 # CI list, about a minute of simulation per build; the long list runs outside CI
 CI_TESTS := registers regs_header reg_tables reg_doorbell reg_ring_move reg_fence \
   decode_k40 decode_sizes decode_rv decode_filler decode_algo decode_stop decode_harq \
-  validation validation_qpp queues flush flush_paused dma_errors fetch_error cpl_write_error \
+  validation validation_qpp queues flush flush_paused dma_errors dma_error_record fetch_error cpl_write_error \
   reset_traffic fence_decode axi_interleave irq throughput reconfig encode \
   abort_stages abort_harq_partial queue_retire flush_one_slot flush_writes ring_move_busy ring_move_flush \
   decode_harq_m128 qstat stress_1 stress_2 stress_3 \

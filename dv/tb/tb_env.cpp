@@ -38,6 +38,7 @@ constexpr unsigned kApbWaitLimit = 16;
 constexpr uint8_t kFillPattern = 0xA5;
 constexpr uint8_t kHarqFillPattern = 0x5A;
 constexpr uint64_t kAssertionLimit = 20;
+constexpr unsigned kChannelOutputWrite = 4;
 constexpr uint64_t kSnapshotWindow = 16;
 constexpr size_t kStatsHistory = 64;
 constexpr unsigned kMaxKw = 18528;
@@ -321,6 +322,7 @@ void Env::submit(PendingJob job, const mct::JobImages& images, bool chained_harq
     if (decode && (fields.harq == mct::kHarqStore || fields.harq == mct::kHarqCombine)) {
       memory.add_region(fields.harq_out_addr, job.expected.harq_out.size(), -1, true, "harq_out");
       size_t kw = job.expected.harq_out.size();
+      job.harq_out_written.assign(kw, false);
       if (!job.harq_old.empty()) {
         // an earlier job of the chain leaves its image here
       } else if (fields.harq == mct::kHarqCombine && fields.harq_out_addr == fields.harq_in_addr) {
@@ -533,6 +535,7 @@ uint64_t Env::retire_bound(const PendingJob& job) const {
 // Completion writes, seen when their B response commits them
 
 void Env::on_write_commit(uint64_t address, const std::vector<uint64_t>& strobes, int resp) {
+  track_harq_out(address, strobes, resp);
   for (int watch = 0; watch < 2; watch++) {
     if (watch_high[watch] <= watch_low[watch]) continue;
     for (size_t beat = 0; beat < strobes.size(); beat++) {
@@ -739,7 +742,9 @@ void Env::check_normal(unsigned q, const PendingJob& job, const uint32_t record[
     if (status != mct::kStatusDmaError || reason != job.expect_reason) {
       fail("expected DMA_ERROR reason " + std::to_string(job.expect_reason) + ", got " +
            status_name(status) + " reason " + std::to_string(reason));
+      return;
     }
+    check_dma_error(job, record);
     return;
   }
   if (job.kind == Expect::kLost) {
@@ -794,6 +799,81 @@ void Env::check_normal(unsigned q, const PendingJob& job, const uint32_t record[
       }
     }
     if (!superseded) compare("harq_out", job.job.harq_out_addr, job.expected.harq_out);
+  }
+}
+
+// HARQ-out writes per outstanding job, for the harq_partial flag of a DMA_ERROR record. Every write
+// carries ID 0, so the B responses come in issue order and every HARQ-out write the block issued before
+// a record has been counted by the time that record commits.
+void Env::track_harq_out(uint64_t address, const std::vector<uint64_t>& strobes, int resp) {
+  uint64_t end = address + strobes.size() * kBusBytes;
+  std::vector<PendingJob*> hits;
+  for (unsigned q = 0; q < build.num_queues; q++) {
+    for (auto& job : queues[q].pending) {
+      if (job.harq_out_written.empty()) continue;
+      uint64_t low = job.job.harq_out_addr;
+      uint64_t high = low + job.harq_out_written.size();
+      if (end <= low || address >= high) continue;
+      hits.push_back(&job);
+      job.harq_out_bursts++;
+      if (resp != kOkay) continue;
+      for (size_t beat = 0; beat < strobes.size(); beat++) {
+        for (int byte = 0; byte < kBusBytes; byte++) {
+          uint64_t at = address + beat * kBusBytes + byte;
+          if (((strobes[beat] >> byte) & 1) && at >= low && at < high) job.harq_out_written[at - low] = true;
+        }
+      }
+    }
+  }
+  if (hits.size() > 1) {
+    for (PendingJob* job : hits) job->harq_out_shared = true;
+  }
+}
+
+// A DMA_ERROR record carries the tag, slot, K and encode bit of its descriptor. Only a failed output
+// write (channel 4) comes after the decoder, so only that record carries the decode result.
+void Env::check_dma_error(const PendingJob& job, const uint32_t record[4]) {
+  std::string who = "queue " + std::to_string(job.queue) + " slot " + std::to_string(job.slot) + " tag " +
+                    std::to_string(job.job.tag) + ": ";
+  mct::Expected expected;
+  expected.status = mct::kStatusDmaError;
+  expected.reason = job.expect_reason;
+  expected.tag = job.expected.tag;
+  expected.k = job.expected.k;
+  expected.encode = job.expected.encode;
+  if ((job.expect_reason & 0x7F) == kChannelOutputWrite) {
+    expected.iterations = job.expected.iterations;
+    expected.crc_pass = job.expected.crc_pass;
+    expected.crc_checked = job.expected.crc_checked;
+    expected.early_stop = job.expected.early_stop;
+  }
+
+  // harq_partial is set when HARQ-out writing began and did not finish, as the bus showed it before the
+  // record. When a HARQ-out burst also fell in the buffer of another outstanding job (a HARQ chain on one
+  // buffer), we cannot tell whose writing began, so either value is accepted.
+  bool partial = (record[1] >> 22) & 1;
+  size_t written = std::count(job.harq_out_written.begin(), job.harq_out_written.end(), true);
+  if (job.harq_out_shared) {
+    expected.harq_partial = partial;
+  } else if (!job.harq_out_written.empty()) {
+    expected.harq_partial = job.harq_out_bursts > 0 && written < job.harq_out_written.size();
+  }
+
+  auto words = mct::pack_completion(expected, job.slot);
+  for (unsigned word = 0; word < 4; word++) {
+    if (record[word] == words[word]) continue;
+    char text[240];
+    std::snprintf(text, sizeof text,
+                  "DMA_ERROR record word %u is %08x, expected %08x (iterations %u/%u, crc_pass %u/%u, "
+                  "crc_checked %u/%u, early_stop %u/%u, harq_partial %u/%u after %u HARQ-out bursts with "
+                  "%zu of %zu bytes written)",
+                  word, record[word], words[word], (record[1] >> 16) & 0xF, expected.iterations,
+                  (record[1] >> 20) & 1, expected.crc_pass, (record[1] >> 21) & 1, expected.crc_checked,
+                  (record[1] >> 23) & 1, expected.early_stop, static_cast<unsigned>(partial),
+                  static_cast<unsigned>(expected.harq_partial), job.harq_out_bursts, written,
+                  job.harq_out_written.size());
+    checks.fail(who + text);
+    return;
   }
 }
 

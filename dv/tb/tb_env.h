@@ -114,6 +114,9 @@ struct PendingJob {
   std::vector<uint8_t> harq_old;  // HARQ-out buffer before this job, for harq_partial
   int expect_partial = -1;        // harq_partial of an expected ABORTED record, -1 for either
   bool must_finish = false;       // retiring when aborted, so never ABORTED
+  std::vector<bool> harq_out_written;  // HARQ-out bytes committed with OKAY
+  unsigned harq_out_bursts = 0;        // write bursts into the HARQ-out buffer, any response
+  bool harq_out_shared = false;        // a burst also fell in another outstanding job's HARQ-out buffer
   uint64_t submit_cycle = 0;
 };
 
@@ -226,6 +229,8 @@ class Env {
   void check_completion(unsigned q, const uint32_t record[4]);
   void check_normal(unsigned q, const PendingJob& job, const uint32_t record[4]);
   void check_aborted(const PendingJob& job, const uint32_t record[4]);
+  void check_dma_error(const PendingJob& job, const uint32_t record[4]);
+  void track_harq_out(uint64_t address, const std::vector<uint64_t>& strobes, int resp);
   void count_record(unsigned q, const uint32_t record[4]);
   ApbResult apb_access(uint32_t address, bool write, uint32_t data, unsigned strobe);
   void track_table_write(uint32_t address, uint32_t data, unsigned strobe);
