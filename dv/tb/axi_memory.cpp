@@ -145,19 +145,41 @@ void AxiMemory::check_address(const AddressPayload& payload, bool write) {
   if (write && payload.id != 0) {
     checks.fail("AW id " + std::to_string(payload.id) + " is not 0");
   }
-  if (!check_regions) return;
-  if (write) return;
-  bool allowed = false;
+  if (!check_regions || write) return;
+  check_read_buffer(payload);
+}
+
+// Every beat of a read must hold bytes of one buffer of the client whose ID it carries. Reads move
+// whole beats, so the beat that holds a buffer's last byte may run past it.
+void AxiMemory::check_read_buffer(const AddressPayload& payload) {
+  static const char* const clients[kAxiIds] = {"descriptor", "LLR", "HARQ-in", "encoder input"};
+  std::string client = std::string(clients[payload.id & (kAxiIds - 1)]) + " read (AR id " +
+                       std::to_string(payload.id) + ")";
+  uint64_t last_beat = payload.address + static_cast<uint64_t>(payload.length) * kBusBytes;
+  const Region* buffer = nullptr;
+  const Region* below = nullptr;
   for (const auto& region : regions_) {
-    if (payload.address < region.high && payload.address + bytes > region.low &&
-        region.read_id == payload.id) {
-      allowed = true;
-      break;
+    if (region.read_id != payload.id) continue;
+    if (payload.address >= region.low && payload.address < region.high) {
+      if (!buffer || region.high > buffer->high) buffer = &region;
+    } else if (region.low <= payload.address && (!below || region.low > below->low)) {
+      below = &region;
     }
   }
-  if (!allowed) {
-    checks.fail("AR id " + std::to_string(payload.id) + " at " + hex(payload.address) +
-                " reads no buffer of that client");
+  auto span = [](const Region& region) {
+    return "buffer " + region.name + " at " + hex(region.low) + "-" + hex(region.high - 1);
+  };
+
+  if (!buffer) {
+    checks.fail(client + " at " + hex(payload.address) + " starts outside every buffer of that client" +
+                (below ? ", past " + span(*below) : std::string()));
+    return;
+  }
+  if (last_beat >= buffer->high) {
+    uint64_t beats = (buffer->high - buffer->low + kBusBytes - 1) / kBusBytes;
+    uint64_t outside = buffer->low + beats * kBusBytes;
+    checks.fail(client + " burst at " + hex(payload.address) + " of " + std::to_string(payload.length + 1) +
+                " beats reads " + hex(outside) + " beyond " + span(*buffer));
   }
 }
 

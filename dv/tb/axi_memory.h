@@ -146,6 +146,7 @@ class AxiMemory {
   const Page* page(uint64_t address) const;
 
   void check_address(const AddressPayload& payload, bool write);
+  void check_read_buffer(const AddressPayload& payload);
   int error_for(bool write, uint64_t address, int beat);
   void accept_read(const AddressPayload& payload);
   void assemble_writes();

@@ -314,10 +314,11 @@ void Env::submit(PendingJob job, const mct::JobImages& images, bool chained_harq
   bool moves_data = job.kind != Expect::kFlushed && job.kind != Expect::kFetchError;
   if (valid && moves_data) {
     memory.poke(fields.in_addr, images.in.data(), images.in.size());
-    memory.add_region(fields.in_addr, round_up(images.in.size(), 64), decode ? 1 : 3, false, "in");
+    uint64_t in_bytes = decode ? fields.e : fields.k / 8;
+    memory.add_region(fields.in_addr, in_bytes, decode ? 1 : 3, false, decode ? "llr" : "in");
     if (decode && fields.harq == mct::kHarqCombine) {
       if (!chained_harq) memory.poke(fields.harq_in_addr, images.harq_in.data(), images.harq_in.size());
-      memory.add_region(fields.harq_in_addr, round_up(images.harq_in.size(), 64), 2, false, "harq_in");
+      memory.add_region(fields.harq_in_addr, job.expected.harq_out.size(), 2, false, "harq_in");
     }
     if (decode && (fields.harq == mct::kHarqStore || fields.harq == mct::kHarqCombine)) {
       memory.add_region(fields.harq_out_addr, job.expected.harq_out.size(), -1, true, "harq_out");
