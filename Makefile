@@ -11,7 +11,7 @@ JOBS ?= 2
 RTL_SV := $(shell sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' rtl/mct_common.f)
 SVA_SV := $(wildcard rtl/sva/*.sv)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top elab mutants synth synth-smu synth-qpp gls accuracy clean
+.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top elab mutants synth synth-smu synth-qpp accuracy clean
 
 all: lint test elab
 
@@ -57,6 +57,17 @@ test-top:
 mutants:
 	scripts/run_mutants.py dv/mutants/mutants.tsv $(OUT)/mutants $(MUTANT_UNITS)
 
+# Gate-level run of one laid-out block of the large build, BLOCK=siso or BLOCK=qpp
+GLS_MODULE_siso := mct_siso
+GLS_MODULE_qpp := mct_qpp_agu
+GLS_MODULE := $(GLS_MODULE_$(BLOCK))
+GLS_NETLIST := build/pnr/large/$(GLS_MODULE)/results/asap7/$(GLS_MODULE)/base/6_final.v
+
+.PHONY: gls
+gls:
+	@test -n "$(GLS_MODULE)" || { echo "set BLOCK to siso or qpp"; exit 1; }
+	scripts/gls.sh $(BLOCK) $(or $(NETLIST),$(GLS_NETLIST)) $(OUT)/gls/$(BLOCK)
+
 synth:
 	syn/mct_top/run.sh $(BUILD) $(OUT)/synth_$(BUILD)
 
@@ -65,16 +76,6 @@ synth-smu:
 
 synth-qpp:
 	syn/mct_qpp_agu/run.sh $(OUT)/synth_qpp
-
-# Gate-level run of one laid-out block of the large build, BLOCK=siso or BLOCK=qpp
-GLS_MODULE_siso := mct_siso
-GLS_MODULE_qpp := mct_qpp_agu
-GLS_MODULE := $(GLS_MODULE_$(BLOCK))
-GLS_NETLIST := build/pnr/large/$(GLS_MODULE)/results/asap7/$(GLS_MODULE)/base/6_final.v
-
-gls:
-	@test -n "$(GLS_MODULE)" || { echo "set BLOCK to siso or qpp"; exit 1; }
-	scripts/gls.sh $(BLOCK) $(or $(NETLIST),$(GLS_NETLIST)) $(OUT)/gls/$(BLOCK)
 
 accuracy:
 	$(MAKE) -C dv/model accuracy

@@ -570,6 +570,84 @@ peaked at 4.3 GB. The large build took about 2 hours 15 minutes (1 hour 58
 minutes in Yosys, 11 minutes in OpenSTA), and OpenSTA peaked near 18 GB, so it
 needs a machine to itself.
 
+Gate-level test
+---------------
+
+``make gls BLOCK=siso`` and ``make gls BLOCK=qpp`` run a netlist of one SISO
+engine or of the decoder's QPP address unit (16 lanes, as in the large build)
+through the unit bench of that block. They take the routed netlist that
+``make pnr`` writes for the large build, and ``NETLIST=<file>`` points them at
+another one. A missing netlist fails the target. The target is not part of
+CI.
+
+Verilator cannot read the user-defined primitives in the ASAP7 Verilog cell
+models, so Yosys first reads the cell functions from the platform's Liberty
+files (RVT, typical corner), flattens the netlist into them and writes it out
+again. The unit bench is then built on that netlist in place of the RTL, with
+the project's models of the fakeregfile macros, and makes the same checks as
+in the unit suite. Only the build rule differs. It leaves out the bound
+checker of the replaced module, whose internal signals are gone, and in the
+QPP bench the two permutation networks stay RTL. The simulation has no
+delays, so it says nothing about timing.
+
+Icarus Verilog then runs the netlist as the flow wrote it, with the
+platform's own cell models (the ``*RVT*.v`` files and ``empty.v``), starting
+from unknown state. A small testbench per block in ``dv/gls`` checks that the
+control outputs are known (not X) from reset on:
+
+=====  ==============================================================================
+block  checks
+=====  ==============================================================================
+siso   ``out_valid``, ``out_last``, ``out_beta_valid``, ``out_alpha_valid`` and
+       ``idle`` in every cycle through reset, eight idle cycles and one window of
+       20 steps, every data output while its valid is asserted, then 20 output
+       steps, one beta and one alpha, and ``idle`` at the end
+qpp    ``state``, ``row_even`` and ``sub_even`` (reset flops) through reset, all
+       outputs after ``cmd_init`` and through eight forward and eight backward
+       commands, and the step field at 16 and back at 0
+=====  ==============================================================================
+
+The QPP unit has no valid or idle output, and its odd-step registers are not
+reset, so ``row_odd`` and ``sub_odd`` are checked only once ``cmd_init`` has
+loaded them.
+
+Results
+~~~~~~~
+
+The routed netlists were not ready when these runs were made, so the table
+gives the netlists of the earlier stages that were. The SISO engine ran after
+placement and after clock tree synthesis of ``make pnr``, with netlists
+written from its databases by OpenROAD's ``write_verilog``, as the flow writes
+``6_final.v``. The clock tree netlist has 309 clock buffers between ``clk``
+and the flops. The QPP unit ran on the netlist of
+the synthesis step of ``make pnr``. Both blocks also ran on a netlist from
+the flow's synthesis step alone, with a configuration of our own that read
+only the block's sources.
+
+====================================================  ====================  ===========
+netlist                                               unit bench            reset check
+====================================================  ====================  ===========
+``mct_siso``, synthesis step alone                    72 passed, 0 failed   passed
+``mct_siso``, ``make pnr`` after placement            72 passed, 0 failed   passed
+``mct_siso``, ``make pnr`` after clock tree           72 passed, 0 failed   passed
+``mct_qpp_agu``, 16 lanes, synthesis step alone       6 passed, 0 failed    passed
+``mct_qpp_agu``, 16 lanes, ``make pnr`` synthesis     6 passed, 0 failed    passed
+====================================================  ====================  ===========
+
+Each SISO bench run made all its 72 tests with 18,530 checks. The QPP bench
+ran its 16-lane build, which covers every P from 1 to 16. Its 4-lane build
+(the small build) was not run, because the target covers the large build
+only. The tail beta bench and the RAM wrapper bench were not run either,
+since their units are not part of these netlists.
+
+To make sure that the bench really runs the netlist, a copy of the flattened
+SISO netlist with one bit of ``out_ext`` inverted was run as well, and all 72
+tests failed. Started without reset, the reset checks of both blocks fail.
+
+On this machine, shared with other builds, one ``make gls`` took about 11
+minutes for either block. Most of it is the Verilator build, and the QPP
+bench itself runs for about 7 minutes.
+
 Not run yet
 -----------
 
