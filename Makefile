@@ -57,7 +57,7 @@ test-top:
 mutants:
 	scripts/run_mutants.py dv/mutants/mutants.tsv $(OUT)/mutants $(MUTANT_UNITS)
 
-# Gate-level run of one laid-out block of the large build, BLOCK=siso or BLOCK=qpp
+# Gate-level run of one laid-out block of the large build (BLOCK=siso or BLOCK=qpp)
 GLS_MODULE_siso := mct_siso
 GLS_MODULE_qpp := mct_qpp_agu
 GLS_MODULE := $(GLS_MODULE_$(BLOCK))

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Gate-level run of one block: its unit bench in Verilator, then a reset check in Icarus
+# Gate-level run of one block through its unit bench in Verilator and a reset check in Icarus
 set -euo pipefail
 block=${1:?usage: gls.sh siso|qpp netlist output-directory}
 netlist=${2:?usage: gls.sh siso|qpp netlist output-directory}

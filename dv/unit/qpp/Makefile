@@ -34,8 +34,8 @@ run: $(BENCHES)
 	echo "$$(grep -c '^PASS ' $(OUT)/run.log) passed, $$(grep -c '^FAIL ' $(OUT)/run.log) failed"; \
 	exit $$status
 
-# Gate-level variant for the large build only: the netlist replaces the address unit and
-# its bound checker, while the networks stay RTL
+# Gate-level variant of the 16-lane bench. The netlist replaces the address unit and its
+# bound checker, and the networks stay RTL.
 GLS_OUT ?= $(OUT)/gls
 GLS_SOURCES := $(filter-out %/mct_qpp_agu.sv %/mct_qpp_agu_checker.sv,$(SOURCES))
 

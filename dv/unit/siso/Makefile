@@ -35,7 +35,7 @@ run: $(BUILD)/siso/Vmct_siso $(BUILD)/tail/Vmct_tail_beta
 	@tail -q -n 1 $(BUILD)/tail.log $(BUILD)/siso.log | \
 		awk '{ pass += $$1; fail += $$3 } END { printf "%d passed, %d failed\n", pass, fail; exit fail != 0 }'
 
-# Gate-level variant: a flattened mct_siso netlist, with the macro models behind its RAMs
+# Gate-level variant on a flattened mct_siso netlist, with the macro models behind its RAMs
 GLS_OUT ?= $(BUILD)/gls
 MACRO_MODELS := $(REPO)/dv/unit/qpp/ram/asap7_macro_models.sv
 
