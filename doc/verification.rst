@@ -616,13 +616,14 @@ Results
 
 The routed netlists were not ready when these runs were made, so the table
 gives the netlists of the earlier stages that were. The SISO engine ran after
-placement and after clock tree synthesis of ``make pnr``, with netlists
-written from its databases by OpenROAD's ``write_verilog``, as the flow writes
-``6_final.v``. The clock tree netlist has 309 clock buffers between ``clk``
-and the flops. The QPP unit ran on the netlist of
-the synthesis step of ``make pnr``. Both blocks also ran on a netlist from
-the flow's synthesis step alone, with a configuration of our own that read
-only the block's sources.
+placement, after clock tree synthesis and after global routing of ``make
+pnr``, with netlists written from its databases by OpenROAD's
+``write_verilog``, as the flow writes ``6_final.v``. From clock tree synthesis
+on, the netlist has 309 clock buffers between ``clk`` and the flops. The QPP
+unit ran on the netlist of the synthesis step of ``make pnr``, because its
+layout had not started. Both blocks also ran on a netlist from the flow's
+synthesis step alone, with a configuration of our own that read only the
+block's sources.
 
 ====================================================  ====================  ===========
 netlist                                               unit bench            reset check
@@ -630,6 +631,7 @@ netlist                                               unit bench            rese
 ``mct_siso``, synthesis step alone                    72 passed, 0 failed   passed
 ``mct_siso``, ``make pnr`` after placement            72 passed, 0 failed   passed
 ``mct_siso``, ``make pnr`` after clock tree           72 passed, 0 failed   passed
+``mct_siso``, ``make pnr`` after global routing       72 passed, 0 failed   passed
 ``mct_qpp_agu``, 16 lanes, synthesis step alone       6 passed, 0 failed    passed
 ``mct_qpp_agu``, 16 lanes, ``make pnr`` synthesis     6 passed, 0 failed    passed
 ====================================================  ====================  ===========
@@ -639,6 +641,9 @@ ran its 16-lane build, which covers every P from 1 to 16. Its 4-lane build
 (the small build) was not run, because the target covers the large build
 only. The tail beta bench and the RAM wrapper bench were not run either,
 since their units are not part of these netlists.
+
+The routed ``6_final.v`` of either block has not been run yet, so ``make gls``
+with its default netlist is still to be done for both blocks.
 
 To make sure that the bench really runs the netlist, a copy of the flattened
 SISO netlist with one bit of ``out_ext`` inverted was run as well, and all 72
