@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Draw mutant lines with shuf and pick each fault from a fixed operator list.
 
-Usage: draw_mutants.py UNIT TEST COUNT SEED FILE...
+Usage: draw_mutants.py [--match REGEX] UNIT TEST COUNT SEED FILE...
 Rows are appended to dv/mutants/mutants.tsv; earlier rows are never changed.
+With --match, only lines whose code matches REGEX (case-insensitive) are drawn.
 """
 import re
 import subprocess
@@ -37,12 +38,14 @@ SKIP = re.compile(
 TABLE = Path("dv/mutants/mutants.tsv")
 
 
-def candidates(files):
+def candidates(files, match=None):
     rows = []
     for path in files:
         for number, text in enumerate(Path(path).read_text().splitlines(), 1):
             code = text.split("//")[0]
             if SKIP.match(code) or "\t" in text:
+                continue
+            if match and not match.search(code):
                 continue
             for old, new in OPERATORS:
                 if old in code:
@@ -54,10 +57,15 @@ def candidates(files):
 
 
 def main():
-    unit, test, count, seed = sys.argv[1], sys.argv[2], int(sys.argv[3]), sys.argv[4]
+    args = sys.argv[1:]
+    match = None
+    if args and args[0] == "--match":
+        match = re.compile(args[1], re.I)
+        args = args[2:]
+    unit, test, count, seed = args[0], args[1], int(args[2]), args[3]
     existing = TABLE.read_text().splitlines() if TABLE.exists() else []
     drawn = {(r.split("\t")[3], int(r.split("\t")[4])) for r in existing if r and not r.startswith("#")}
-    pool = [row for row in candidates(sys.argv[5:]) if (row[0], row[1]) not in drawn]
+    pool = [row for row in candidates(args[4:], match) if (row[0], row[1]) not in drawn]
     listing = "\n".join(str(i) for i in range(len(pool))) + "\n"
     order = subprocess.run(
         ["bash", "-c", f"shuf --random-source=<(yes {seed})"],
