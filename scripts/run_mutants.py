@@ -3,16 +3,22 @@
 
 Usage: run_mutants.py TABLE OUTDIR [UNIT ...]
 A surviving mutant fails the run. A build error or a wall-clock time-out is no kill.
+A waived survivor counts as waived only when its eqy script in formal/equiv passes.
 """
 import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 from pathlib import Path
 
 TIME_LIMIT = 1800
+PROOF_LIMIT = 1800
+PROOFS = Path("formal/equiv")
+FAILURE = re.compile(r"^FAIL |Assertion failed", re.M)
 SUITES = [Path("dv/suites/unit.txt"), Path("dv/suites/top.txt")]
 
 
@@ -24,7 +30,65 @@ def suite_command(test):
     return None
 
 
-def run_one(row, out):
+def run_test(command, copy, log):
+    # Stop the suite at its first failure, which already decides the kill
+    process = subprocess.Popen(["bash", "-c", command], cwd=copy, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, errors="replace",
+                               start_new_session=True)
+    expired = threading.Event()
+
+    def stop():
+        try:
+            os.killpg(process.pid, signal.SIGTERM)
+        except ProcessLookupError:
+            pass
+
+    def expire():
+        expired.set()
+        stop()
+
+    timer = threading.Timer(TIME_LIMIT, expire)
+    timer.start()
+    with log.open("w") as handle:
+        for line in process.stdout:
+            handle.write(line)
+            if FAILURE.search(line):
+                handle.flush()
+                stop()
+                break
+        handle.write(process.stdout.read())
+    status = process.wait()
+    timer.cancel()
+    return status, expired.is_set()
+
+
+def prove_equivalent(ident, copy):
+    # The script reads the product under gold/ and the mutant copy under gate/
+    script = PROOFS / f"{ident}.eqy"
+    if not script.exists():
+        return False, f"no equivalence proof {script}"
+    work = copy / "equiv"
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir()
+    (work / "gold").symlink_to(Path.cwd())
+    (work / "gate").symlink_to(copy.resolve())
+    shutil.copy(script, work / script.name)
+    environment = dict(os.environ, TMPDIR="/tmp")
+    try:
+        with (work / "eqy.log").open("w") as handle:
+            status = subprocess.run(["eqy", "-f", script.name, "-d", "run"], cwd=work,
+                                    stdout=handle, stderr=subprocess.STDOUT,
+                                    env=environment, timeout=PROOF_LIMIT).returncode
+    except subprocess.TimeoutExpired:
+        return False, f"eqy time-out after {PROOF_LIMIT} s"
+    text = (work / "eqy.log").read_text(errors="replace")
+    if status == 0 and re.search(r"Successfully proved designs equivalent", text) and \
+            re.search(r"DONE \(PASS, rc=0\)", text):
+        return True, "equivalence proved by eqy"
+    return False, f"eqy did not prove equivalence (exit {status})"
+
+
+def run_one(row, out, waivers=()):
     ident, unit, kind, path, line, test, old, new = row
     copy = out / ident
     shutil.rmtree(copy, ignore_errors=True)
@@ -57,20 +121,22 @@ def run_one(row, out):
     if command is None:
         return ident, "survived", f"no test named {test}"
     log = copy / "test.log"
-    try:
-        with log.open("w") as handle:
-            status = subprocess.run(["bash", "-c", command], cwd=copy, stdout=handle,
-                                    stderr=subprocess.STDOUT, timeout=TIME_LIMIT).returncode
-    except subprocess.TimeoutExpired:
+    status, timed_out = run_test(command, copy, log)
+    if timed_out:
         return ident, "survived", f"wall-clock time-out in {test}, which is no kill"
     text = log.read_text(errors="replace")
-    if re.search(r"^FAIL |Assertion failed", text, re.M):
+    if FAILURE.search(text):
         return ident, "killed", f"killed by {test}"
     if status != 0 and not re.search(r"^PASS ", text, re.M) and re.search(
             r"%Error(-[A-Z]+)?: \S+\.sv:\d+:\d+:|error: ", text):
         return ident, "broken", "does not build"
     if status != 0:
         return ident, "killed", f"killed by {test} (simulation stopped)"
+    if ident in waivers:
+        proved, text = prove_equivalent(ident, copy)
+        if proved:
+            return ident, "proved", f"SURVIVED {test}, {text}"
+        return ident, "survived", f"SURVIVED {test}, {text}"
     return ident, "survived", f"SURVIVED {test}"
 
 
@@ -100,8 +166,8 @@ def main():
                 known.add(entry.split("/", 1)[1])
     counts = {"killed": 0, "survived": 0, "broken": 0, "gone": 0, "waived": 0, "known": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for ident, verdict, text in pool.map(lambda r: run_one(r, out), rows):
-            if verdict == "survived" and ident in waivers:
+        for ident, verdict, text in pool.map(lambda r: run_one(r, out, waivers), rows):
+            if verdict == "proved":
                 verdict = "waived"
                 text = f"{text}, waived: {waivers[ident]}"
             elif verdict == "survived" and ident in known:

@@ -1,0 +1,13 @@
+# Mutant M05 against the product: the extrinsic saturation compare made >=
+
+[gold]
+read_slang --top mct_llr_ext gold/rtl/mct_pkg.sv gold/rtl/mct_llr_ext.sv
+prep -top mct_llr_ext
+
+[gate]
+read_slang --top mct_llr_ext gate/rtl/mct_pkg.sv gate/rtl/mct_llr_ext.sv
+prep -top mct_llr_ext
+
+[strategy sby]
+use sby
+depth 5
