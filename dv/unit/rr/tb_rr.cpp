@@ -30,6 +30,8 @@ constexpr int kMemBytes = 1 << 24;
 constexpr int kRespSlvErr = 2;
 constexpr int kRespDecErr = 3;
 constexpr uint64_t kTimeout = 4000000;
+// A hung design fails its run within seconds instead of running to kTimeout
+constexpr uint64_t kStallLimit = 100000;
 constexpr int kDmaShare = 96;
 constexpr int kDmaBurst = 16;
 constexpr int kDmaStall = 25;
@@ -197,13 +199,21 @@ class Bench {
     hin_beats_.clear();
     writes_.clear();
     uint64_t start = cycle_;
+    uint64_t last_finish = cycle_;
     size_t done = 0;
     while (done < jobs.size()) {
       if (cycle_ - start > kTimeout) {
         fail("timeout with " + std::to_string(jobs.size() - done) + " jobs open");
         break;
       }
-      done += step();
+      if (cycle_ - last_finish > kStallLimit) {
+        fail("no job finished for " + std::to_string(kStallLimit) + " cycles with " +
+             std::to_string(jobs.size() - done) + " jobs open");
+        break;
+      }
+      int finished = step();
+      if (finished > 0) last_finish = cycle_;
+      done += finished;
     }
     return failures_;
   }
