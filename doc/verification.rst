@@ -162,17 +162,58 @@ filler varied, and ``encode_large_e`` runs two jobs with the largest E.
 Mutants
 -------
 
-One-line faults were drawn across the units with their own benches
-(``dv/mutants/mutants.tsv``): six in the SISO engine, four each in the register
-file, the DMA master, the context unit and rate recovery, six in the decoder
-core and two in the code block buffer, half of each share on control lines.
-Three rows turned out to be rejected by slang (M04 and M31 hit the same line,
-M26 indexes past a bank array), so three replacements were drawn, giving 33
-rows. ``make mutants`` applies each one to a copy of the tree and runs the
-named suite. A slang failure counts as not built, and an assertion, a failing
-test or a stopped simulation counts as a kill. The last full run killed 27,
-waived 2 as equivalent with their reasons, and left one (M27) as a known issue
-that still needs a test that reaches its path.
+One-line faults are drawn into ``dv/mutants/mutants.tsv`` for every unit with
+a bench of its own, half of each share on control lines. The first draws put
+six rows in the SISO engine, four each in the register file, the DMA master,
+the context unit and rate recovery, six in the decoder core, two in the code
+block buffer and four in the encoder, with three replacements for rows that
+slang rejects. A later draw added three rows for the flush controller, three
+for the retire unit, two for each of the six encoder stages, and three each
+on the abort paths of rate recovery and iteration control, restricted to
+lines that mention abort.
+
+``make mutants`` applies each row to a copy of the tree and runs the named
+suite, which stops at its first failure. A slang failure counts as not
+built, and an assertion, a failing test or a stopped simulation counts as a
+kill, which includes the cycle watchdog of a bench. A survivor needs a new
+test that kills it or an eqy proof that it is equivalent to the design. At
+most two survivors are waived, and the runner counts a waiver only when the
+row's script in ``formal/equiv`` proves equivalence. A survivor with neither
+is listed in ``dv/known_failures.txt``.
+
+The table below counts the rows by their last run. Rows M01 to M37 were last
+run together in the CI run recorded in the README, except M05, M07, M20 and
+M36, which were run again with the new proofs. Rows M38 to M61 were run
+once each. M56 keeps the back stage of rate recovery busy after an error or an abort, so
+the rate recovery bench now ends a run after 100,000 cycles without a
+finished job to turn such a hang into a failure.
+
+==========  =====  ======  =========  ======  ========  ====
+rows        total  killed  not built  waived  survived  gone
+==========  =====  ======  =========  ======  ========  ====
+M01 to M37  37     30      3          1       2         1
+M38 to M61  24     21      1          1       1         0
+==========  =====  ======  =========  ======  ========  ====
+
+The two waivers carry eqy proofs with the ``sby`` strategy. M05 (the
+extrinsic saturation compare made ``>=``) was proved on ``mct_llr_ext`` in 209
+partitions, and M49 (the held-row loop of encoder staging run over stream 2,
+whose held row nothing reads) on ``mct_enc_staging`` in 177 partitions.
+Together they take about 7 minutes of process time. The ``sat`` strategy is
+not used, because it passed a flop whose reset value differs between gold
+and gate.
+
+Three survivors still need a proof:
+
+- M20 sets the reset value of ``stop_q`` in iteration control to 1. The
+  sequencer sees an abort until the first block commits and clears the flag,
+  which changes nothing while it is idle. eqy fails the ``stop_q``
+  partition, because the module's state does differ until that commit.
+- M36 lets low column port 1 of bit selection read row 63 of v0 and rows 31
+  and 32 of v1 and v2. M51 drives the parity rows that a low port can never
+  reach to one instead of zero. Port p starts at least (p - 1)·R + 1 rows into
+  the window, so those rows always fall past the window's last slot. A
+  partition proof cannot use that invariant of the walk registers.
 
 Formal proofs
 -------------
