@@ -139,6 +139,11 @@ module mct_regs_ring
 
   // Per-queue status and write checks
   for (genvar q = 0; q < NumQueues; q++) begin : g_queue_check
+    logic                     accept_here;
+    logic      [RingIdxW-1:0] sq_head_next;
+    logic      [RingIdxW-1:0] sq_head_after;
+    logic      [RingIdxW-1:0] cq_reserve_next;
+    logic      [RingIdxW-1:0] cq_reserve_after;
     logic      [RingIdxW-1:0] new_sq_tail;
     logic      [RingIdxW-1:0] new_cq_head;
     wide_idx_t                jobs;
@@ -147,7 +152,7 @@ module mct_regs_ring
     wide_idx_t                cq_mask;
     wide_idx_t                cq_slots;
     wide_idx_t                sq_ahead;
-    wide_idx_t                cq_unread;
+    wide_idx_t                cq_owed;
     wide_idx_t                cq_claimed;
     wide_idx_t                cq_used;
 
@@ -163,17 +168,31 @@ module mct_regs_ring
     assign drained[q] = !enable_q[q] && !flush_busy[q] && (jobs == '0) &&
         (ctx_regs_sq_head[q] == sq_tail_q[q]) && !ctx_regs_head_valid[q] && !ctx_regs_fetch_busy[q];
 
+    // A doorbell in the cycle of an acceptance of its queue is checked against
+    // SQ_HEAD and the reservations as they stand after that acceptance, because
+    // the old ones would let the ring overfill. We advance the indices rather
+    // than hold off the grant, which keeps the fix inside this unit, and the
+    // extra mux sits on the register side, off the PWDATA path.
+    assign accept_here = accept_valid && (accept_queue == QueueIdW'(q));
+    assign sq_head_next = ring_next(ctx_regs_sq_head[q], sq_size_q[q]);
+    assign sq_head_after = accept_here ? sq_head_next : ctx_regs_sq_head[q];
+    assign cq_reserve_next = ring_next(cq_reserve_q[q], cq_size_q[q]);
+    assign cq_reserve_after = accept_here ? cq_reserve_next : cq_reserve_q[q];
+
     // Doorbells must stay inside the index range and within one ring of the consumer
     assign new_sq_tail = RingIdxW'(merge(32'(sq_tail_q[q]), pwdata, pstrb));
-    assign sq_ahead = ring_dist(new_sq_tail, ctx_regs_sq_head[q], sq_size_q[q]);
+    assign sq_ahead = ring_dist(new_sq_tail, sq_head_after, sq_size_q[q]);
     assign sq_tail_bad[q] = (wide_idx_t'(new_sq_tail) > sq_mask) || (sq_ahead > sq_slots);
 
-    // A new CQ_HEAD may not pass CQ_TAIL nor fall more than a ring behind the reservations
+    // A new CQ_HEAD may not fall more than a ring behind the reservations, nor
+    // pass CQ_TAIL. We test the second as fewer slots claimed from the new head
+    // than completions still owed, because a distance to CQ_TAIL alone cannot
+    // tell a head a full ring past CQ_TAIL from one a full ring behind it.
     assign new_cq_head = RingIdxW'(merge(32'(cq_head_q[q]), pwdata, pstrb));
-    assign cq_unread = ring_dist(cq_tail_q[q], new_cq_head, cq_size_q[q]);
-    assign cq_claimed = ring_dist(cq_reserve_q[q], new_cq_head, cq_size_q[q]);
-    assign cq_head_bad[q] = (wide_idx_t'(new_cq_head) > cq_mask) || (cq_unread > cq_slots) ||
-        (cq_claimed > cq_slots);
+    assign cq_owed = ring_dist(cq_reserve_after, cq_tail_q[q], cq_size_q[q]);
+    assign cq_claimed = ring_dist(cq_reserve_after, new_cq_head, cq_size_q[q]);
+    assign cq_head_bad[q] = (wide_idx_t'(new_cq_head) > cq_mask) || (cq_claimed > cq_slots) ||
+        (cq_claimed < cq_owed);
 
     // A slot is free when fewer than a ring's worth are reserved past the consumer
     assign cq_used = ring_dist(cq_reserve_q[q], cq_head_q[q], cq_size_q[q]);
