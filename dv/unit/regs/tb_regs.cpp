@@ -506,6 +506,73 @@ void test_ring_checks(Bench& b) {
   b.expect(b.read(queue_reg(0, kSqBaseLo)) == 0x1040, "SQ_BASE_LO readback");
 }
 
+// Starts a write so that its access cycle meets the acceptance due six cycles
+// after the last one, and checks that the two did meet
+bool write_with_next_accept(Bench& b, uint32_t address, uint32_t data, const std::string& what) {
+  uint64_t due = b.accept_cycles.back() + 6;
+  while (b.cycle + 1 < due) b.tick();
+  size_t accepted = b.accepts.size();
+  bool ok = b.write(address, data);
+  b.expect(b.accepts.size() == accepted + 1 && b.accept_cycles.back() == due,
+           what + ": no acceptance in the access cycle");
+  return ok;
+}
+
+void test_doorbell_race(Bench& b) {
+  // SQ_HEAD 1 and SQ_TAIL 2 on a two-entry ring. SQ_TAIL = 1 meets the
+  // acceptance that moves SQ_HEAD to 2, so the new tail lies behind the head.
+  configure_queue(b, 0, 1, 3, 0x50'0000'0000ull);
+  b.expect(b.write(queue_reg(0, kSqTail), 2), "doorbell");
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x101), "enable");
+  b.run_until([&] { return b.accepts.size() == 1; }, 200);
+  b.expect(b.accepts.size() == 1, "first acceptance");
+  b.expect(!write_with_next_accept(b, queue_reg(0, kSqTail), 1, "SQ_TAIL"),
+           "SQ_TAIL behind the advanced SQ_HEAD accepted");
+  b.expect(b.read(queue_reg(0, kSqHead)) == 2 && b.read(queue_reg(0, kSqTail)) == 2,
+           "SQ indices after the refused doorbell");
+  b.run_until([&] { return false; }, 50);
+  b.expect(b.accepts.size() == 2, "acceptance from an empty ring");
+
+  // Two-slot completion ring with CQ_HEAD 2, CQ_TAIL 2 and reservations at 3.
+  // Moving CQ_HEAD back to 1 leaves a full ring, and the acceptance in the
+  // same cycle would make it three.
+  Bench c;
+  c.reset();
+  c.cpl_delay = 40;
+  configure_queue(c, 0, 2, 1, 0x51'0000'0000ull);
+  c.expect(c.write(queue_reg(0, kSqTail), 4), "doorbell");
+  c.expect(c.write(queue_reg(0, kQCtrl), 0x101), "enable");
+  c.run_until([&] { return c.read(queue_reg(0, kCqTail)) == 2; }, 500);
+  c.expect(c.accepts.size() == 2, "acceptance beyond the completion ring");
+  c.expect(c.write(queue_reg(0, kCqHead), 2), "CQ_HEAD");
+  c.run_until([&] { return c.accepts.size() == 3; }, 200);
+  c.expect(!write_with_next_accept(c, queue_reg(0, kCqHead), 1, "CQ_HEAD"),
+           "CQ_HEAD a slot short of the advanced reservations accepted");
+  c.expect(c.read(queue_reg(0, kCqHead)) == 2, "CQ_HEAD after the refused write");
+  std::string failure = c.take_failure();
+  b.expect(failure.empty(), failure);
+}
+
+void test_cq_head_full_ring(Bench& b) {
+  // One-slot completion ring with its slot reserved and CQ_TAIL 0. CQ_HEAD = 1
+  // would pass CQ_TAIL and free the slot before its record is written.
+  b.cpl_delay = 100;
+  configure_queue(b, 0, 2, 0, 0x52'0000'0000ull);
+  b.expect(b.write(queue_reg(0, kSqTail), 2), "doorbell");
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x101), "enable");
+  b.run_until([&] { return b.accepts.size() == 1; }, 200);
+  b.expect(b.read(queue_reg(0, kCqTail)) == 0, "completion written early");
+  b.expect(!b.write(queue_reg(0, kCqHead), 1), "CQ_HEAD a full ring past CQ_TAIL accepted");
+  b.expect(b.read(queue_reg(0, kCqHead)) == 0, "CQ_HEAD after the refused write");
+  b.run_until([&] { return b.read(queue_reg(0, kCqTail)) == 1; }, 500);
+  b.expect(b.accepts.size() == 1, "second acceptance into a full completion ring");
+
+  // Once the record is written the same head is legal
+  b.expect(b.write(queue_reg(0, kCqHead), 1), "CQ_HEAD up to CQ_TAIL refused");
+  b.run_until([&] { return b.accepts.size() == 2; }, 200);
+  b.expect(b.accepts.size() == 2, "no acceptance after CQ_HEAD freed the slot");
+}
+
 // Runs jobs through one or more queues and checks the completion ring contents
 void check_ring(Bench& b, int q, uint64_t cq_base, uint32_t cq_log2, int expected) {
   // Later laps overwrite earlier records, so only the last one in each slot is compared
@@ -1041,6 +1108,8 @@ int main(int argc, char** argv) {
       {"apply_staging", test_apply},
       {"fence", test_fence},
       {"ring_checks", test_ring_checks},
+      {"doorbell_race", test_doorbell_race},
+      {"cq_head_full_ring", test_cq_head_full_ring},
       {"completion_flow", test_completion_flow},
       {"weighted_round_robin", test_weighted_round_robin},
       {"grant_order", test_grant_order},
