@@ -46,20 +46,23 @@ module mct_fv_regs_ring
   endfunction
 
   // APB side, one access every other cycle as behind the real port
-  logic                 access_q;
-  logic                 access;
-  logic                 pwrite;
-  logic [ QueueIdW-1:0] queue_sel;
-  logic [NumQueues-1:0] queue_onehot;
-  logic [          5:0] queue_offset;
-  logic [          3:0] pstrb;
-  logic [         31:0] pwdata_any;
-  logic [          3:0] size_field;
-  logic [         31:0] pwdata;
-  logic                 size_offset;
-  logic                 error;
-  logic                 write;
-  logic [         31:0] read_data;
+  logic                   access_q;
+  logic                   access;
+  logic                   pwrite;
+  logic   [ QueueIdW-1:0] queue_sel;
+  logic   [NumQueues-1:0] queue_onehot;
+  logic   [          5:0] queue_offset;
+  logic   [          3:0] pstrb;
+  logic   [         31:0] pwdata_any;
+  logic   [          3:0] size_field;
+  logic   [         31:0] pwdata;
+  logic                   size_offset;
+  logic                   error;
+  logic                   write;
+  logic   [         31:0] read_data;
+  logic                   head_jump;
+  logic                   doorbell;
+  index_t                 jump_head;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -73,7 +76,7 @@ module mct_fv_regs_ring
   assign queue_sel = (NumQueues > 1) ? QueueIdW'(stim[2]) : '0;
   assign queue_onehot = NumQueues'(1) << queue_sel;
   assign queue_offset = stim[3] ? (stim[4] ? OffSqTail : OffCqHead) : {stim[8:5], 2'b00};
-  assign pstrb = stim[9] ? stim[13:10] : 4'hF;
+  assign pstrb = (stim[9] && !head_jump) ? stim[13:10] : 4'hF;
 
   // Index values are mostly small, so that random runs hit the ring limits
   assign pwdata_any = stim[14] ? {stim[63:58], stim[63:51], stim[50:38]} : 32'(stim[18:15]);
@@ -82,18 +85,17 @@ module mct_fv_regs_ring
   assign size_offset = (queue_offset == OffSqSize) || (queue_offset == OffCqSize);
   assign size_field = stim[19] ? ((stim[21:20] == 2'd3) ? 4'd15 : 4'd13 + 4'(stim[21:20])) :
       ((32'(stim[21:20]) > MaxSizeLog2) ? 4'(MaxSizeLog2) : 4'(stim[21:20]));
-  assign pwdata = size_offset ? {pwdata_any[31:4], size_field} : pwdata_any;
+  // The two switches steer random runs into the same-cycle doorbell and the
+  // CQ_HEAD write a full ring past CQ_TAIL, which plain stimulus rarely meets.
+  // With FullRingHead half of the CQ_HEAD writes carry CQ_TAIL + size, and with
+  // SameCycleDoorbell acceptances come only alongside a doorbell of their queue.
+  assign head_jump = FullRingHead && stim[35] && (queue_offset == OffCqHead);
+  assign pwdata = head_jump ? 32'(jump_head) : size_offset ? {pwdata_any[31:4], size_field} :
+      pwdata_any;
 
   assign write = access && pwrite && !error;
 
-  // The two switches open the cases listed as known failures. Without them no
-  // doorbell meets an acceptance of its queue, and no CQ_HEAD write jumps a full
-  // ring past CQ_TAIL.
-  logic                 doorbell;
-  logic [NumQueues-1:0] head_jump;
-
-  assign access = stim[0] && !access_q && (FullRingHead || !pwrite ||
-      (queue_offset != OffCqHead) || !head_jump[queue_sel[0]]);
+  assign access = stim[0] && !access_q;
   assign doorbell = access && pwrite && ((queue_offset == OffSqTail) ||
       (queue_offset == OffCqHead));
 
@@ -155,7 +157,8 @@ module mct_fv_regs_ring
   assign take_queue = (NumQueues > 1) ? QueueIdW'(stim[25]) : '0;
   assign done_queue = (NumQueues > 1) ? QueueIdW'(stim[27]) : '0;
   assign accept_valid = stim[22] && accept_allowed[accept_queue[0]] &&
-      (SameCycleDoorbell || !doorbell || (accept_queue != queue_sel));
+      (!SameCycleDoorbell || (doorbell && (accept_queue == queue_sel)));
+  assign jump_head = ref_cq_tail_q[queue_sel[0]] ^ index_t'(entries(ref_cq_size_q[queue_sel[0]]));
   assign take_valid = stim[24] && take_allowed[take_queue[0]];
   assign done_valid = stim[26] && done_allowed[done_queue[0]];
 
@@ -253,6 +256,9 @@ module mct_fv_regs_ring
     count_t cq_claimed;
     count_t cq_unread;
     logic   accepted;
+    logic   accept_here;
+    index_t sq_head_after;
+    index_t cq_reserve_after;
     logic   sq_move;
     logic   cq_move;
     count_t cq_free;
@@ -276,13 +282,21 @@ module mct_fv_regs_ring
 
     // Doorbell limits. SQ_TAIL must lie within a ring ahead of SQ_HEAD. CQ_HEAD must
     // lie within a ring behind the reserved slots and not past CQ_TAIL, which we
-    // check as CQ_TAIL lying between the new head and the reservations.
-    assign cq_claimed = distance(ref_cq_reserve_q[q], new_cq_head, ref_cq_size_q[q]);
+    // check as CQ_TAIL lying between the new head and the reservations. An
+    // acceptance in the same cycle counts as already made.
+    assign accept_here = accept_valid && (accept_queue == QueueIdW'(q));
+    assign sq_head_after = accept_here ? advance(
+        ref_sq_head_q[q], ref_sq_size_q[q]
+    ) : ref_sq_head_q[q];
+    assign cq_reserve_after = accept_here ? advance(
+        ref_cq_reserve_q[q], ref_cq_size_q[q]
+    ) : ref_cq_reserve_q[q];
+    assign cq_claimed = distance(cq_reserve_after, new_cq_head, ref_cq_size_q[q]);
     assign cq_unread = distance(ref_cq_tail_q[q], new_cq_head, ref_cq_size_q[q]);
     assign tail_refused = (new_sq_tail > last_index(
         ref_sq_size_q[q]
     )) || (distance(
-        new_sq_tail, ref_sq_head_q[q], ref_sq_size_q[q]
+        new_sq_tail, sq_head_after, ref_sq_size_q[q]
     ) > entries(
         ref_sq_size_q[q]
     ));
@@ -291,13 +305,6 @@ module mct_fv_regs_ring
     )) || (cq_claimed > entries(
         ref_cq_size_q[q]
     )) || (cq_unread > cq_claimed);
-    assign head_jump[q] = (distance(
-        ref_cq_tail_q[q], new_cq_head, ref_cq_size_q[q]
-    ) == entries(
-        ref_cq_size_q[q]
-    )) && (in_flight[q] == entries(
-        ref_cq_size_q[q]
-    ));
     assign size_refused = !drained || (pstrb[0] && (pwdata[3:0] > LargestSizeLog2));
 
     always_comb begin
