@@ -423,8 +423,9 @@ first failing queue until software clears it.
 
 Where two requests meet on one resource, the outcome is as follows:
 
-* An APB write to SQ_TAIL in the same cycle as an acceptance of that queue
-  uses the accepted head; the new descriptors are fetched afterwards.
+* An APB write to SQ_TAIL or CQ_HEAD in the same cycle as an acceptance of
+  that queue is checked against SQ_HEAD and the completion slot reservations
+  as the acceptance leaves them. New descriptors are fetched afterwards.
 * A CQ_HEAD write and a completion write of the same queue can overlap; the
   completion uses the slot reserved at acceptance, so the order is free.
 * APPLY in the same cycle as an acceptance: the accepted job keeps the old

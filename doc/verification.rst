@@ -248,7 +248,7 @@ module                  properties                                      size    
 ``mct_dma_read``        every client's credit at most its share,        32-bit bus      BMC, depth 16         pass    33 s
                         credit plus beats granted and not yet taken
                         equals the share
-``mct_regs_ring``       SQ_TAIL, CQ_HEAD, the sizes and the completion  2 queues,       abc pdr, unbounded    pass    95 s
+``mct_regs_ring``       SQ_TAIL, CQ_HEAD, the sizes and the completion  2 queues,       abc pdr, unbounded    pass    92 s
                         indices equal a wrap-bit reference, doorbells   rings of 1 to
                         and ring moves refused exactly by the           4 entries
                         interface rules, a refused write changes no
@@ -257,13 +257,13 @@ module                  properties                                      size    
                         empty and a full ring differ), slots written
                         and jobs in flight match, no ring holds more
                         than its size
-``mct_regs_ring``       the same                                        1 queue, rings  abc pdr, unbounded    pass    78 s
+``mct_regs_ring``       the same                                        1 queue, rings  abc pdr, unbounded    pass    80 s
                                                                         of 1 to 8
-``mct_regs_ring``       the same, with doorbells in the cycle of an     1 queue, rings  abc pdr               fail    10 s
-                        acceptance of their queue                       of 1 to 4
-``mct_regs_ring``       the same, with CQ_HEAD writes a full ring past  1 queue, rings  abc pdr               fail    9 s
-                        CQ_TAIL                                         of 1 to 4
-``mct_regs_flush``      flush busy rises only on a flush command and    2 queues, SQ    abc pdr, unbounded    pass    2 s
+``mct_regs_ring``       the same, with acceptances only in the cycle    1 queue, rings  abc pdr, unbounded    pass    36 s
+                        of a doorbell of their queue                    of 1 to 4
+``mct_regs_ring``       the same, with half of the CQ_HEAD writes at    1 queue, rings  abc pdr, unbounded    pass    21 s
+                        CQ_TAIL + size                                  of 1 to 4
+``mct_regs_flush``      flush busy rises only on a flush command and    2 queues, SQ    abc pdr, unbounded    pass    3 s
                         pauses the queue, a flush ends only with        ring of 2, 2
                         SQ_HEAD equal to SQ_TAIL, every slot written    CQ slots
                         and no doorbell moving SQ_TAIL in that cycle,
@@ -272,7 +272,7 @@ module                  properties                                      size    
                         only with a descriptor and a free slot, pause
                         and resume pending equal a reference, abort
                         pulses only outside a flush
-``mct_regs_flush``      the same                                        1 queue, SQ     abc pdr, unbounded    pass    1 s
+``mct_regs_flush``      the same                                        1 queue, SQ     abc pdr, unbounded    pass    2 s
                                                                         ring of 4, 3
                                                                         CQ slots
 ======================  ==============================================  ==============  ====================  ======  =====
@@ -306,8 +306,11 @@ and a free completion slot, and a record is written back only after it was
 taken. Sizes are written as 0 to 2 (0 to 3 for one queue) or as the refused 13
 to 15. We read "beyond 2·size" as an index of 2·size or more, and "passes
 CQ_TAIL" as CQ_TAIL not lying between the new head and the reserved slots.
-The six ring and flush rows of the table come from one run of those proofs
-with ``scripts/run_formal.py`` and their names, two at a time.
+A doorbell in the cycle of an acceptance of its queue is checked against
+SQ_HEAD and the reservations as that acceptance leaves them. The six ring and
+flush rows of the table come from two runs of those proofs with
+``scripts/run_formal.py`` and their names, two at a time, and all six
+Verilator runs of those harnesses passed as well.
 
 The flush harness plays SQ_HEAD, SQ_TAIL and its doorbells under the SQ_TAIL
 rule, a count of reserved completion slots, and the arbiter. The arbiter
@@ -318,25 +321,29 @@ pause write or a failed completion write cancels it. The interface document
 does not say what a failed completion write does to a pending resume, and we
 expect it to cancel it because the write must leave the queue paused.
 
-Two cases fail on the design and are listed in ``dv/known_failures.txt``.
-The two passing ring proofs leave them out of their stimulus, and the proofs
-``regs_ring_race`` and ``regs_ring_head`` put one of them back each.
+The ring proofs found two faults, both now fixed in ``mct_regs_ring``.
 
-* A doorbell in the cycle of an acceptance of its queue is checked against
+* A doorbell in the cycle of an acceptance of its queue was checked against
   the indices before the acceptance. For example, with a ring of two entries,
   SQ_HEAD 0 and SQ_TAIL 1, an acceptance and a write of SQ_TAIL = 0 in the
-  same cycle leave SQ_HEAD at 1 and SQ_TAIL at 0 with no PSLVERR. The ring
-  then reads as three descriptors. A CQ_HEAD write that moves the head back
-  in the cycle of an acceptance can reserve more slots than the ring holds in
-  the same way. The random simulation of this proof did not meet the case in
-  200,000 cycles, so only the proof is listed.
+  same cycle left SQ_HEAD at 1 and SQ_TAIL at 0 with no PSLVERR, and the ring
+  then read as three descriptors. A CQ_HEAD write that moved the head back in
+  the cycle of an acceptance could overfill the completion ring the same way.
 * With every completion slot reserved and none written, a CQ_HEAD write of
-  CQ_TAIL + size is taken. For example, with a ring of one entry, CQ_TAIL 0
-  and one slot reserved, a write of CQ_HEAD = 1 gets no PSLVERR. The ring
-  then looks empty while a completion is still owed, so the next acceptance
-  can reserve the slot that is about to be written. The check compares the
+  CQ_TAIL + size was taken. For example, with a ring of one entry, CQ_TAIL 0
+  and one slot reserved, a write of CQ_HEAD = 1 got no PSLVERR. The ring then
+  looked empty while a completion was still owed. The check compared the
   distance from the new head to CQ_TAIL with the ring size, and that distance
   cannot tell this head from one a full ring behind CQ_TAIL.
+
+The first two ring proofs used to leave these cases out of their stimulus,
+and they now include both. The proofs ``regs_ring_race`` and
+``regs_ring_head`` steer the stimulus toward one case each, so that their
+random simulations reach it too. We ran ``regs_ring_2x4``, ``regs_ring_race``
+and ``regs_ring_head`` on a scratch copy with the ring unit from before the
+fix, and all three proofs and all three simulations failed (every simulation
+on ``a_refusal``). The regs unit bench has a directed case for each fault
+(``doorbell_race`` and ``cq_head_full_ring``), and both expect PSLVERR.
 
 To check that these proofs can fail, we planted one bug at a time in scratch
 copies of the two units and ran the proof and the simulation of the first
