@@ -50,12 +50,8 @@ package mct_pkg;
   localparam int unsigned WindowsMax = 192;
   localparam int unsigned WindowsW = 8;
   localparam int unsigned RowW = 12;
-  localparam int unsigned CbPoolWords = 416;
   localparam int unsigned CbAddrW = 11;
-  localparam int unsigned ExtBankWords = 196;
   localparam int unsigned ExtAddrW = 10;
-  localparam int unsigned BoundaryWords = 20;
-  localparam int unsigned HdWords = 196;
   localparam int unsigned JobSlots = 8;
   localparam int unsigned JobSlotW = 3;
   localparam int unsigned EncSlots = 2;
@@ -221,6 +217,25 @@ package mct_pkg;
 
   localparam int unsigned CplBytes = 16;
   localparam int unsigned CplW = $bits(cpl_t);
+
+  // Per-queue statistics, status counters in QSTAT register order
+  localparam int unsigned QstatCounts = 7;
+  localparam int unsigned QstatBitsW = 48;
+
+  typedef struct packed {
+    logic [QstatCounts-1:0][31:0] count;
+    logic [QstatBitsW-1:0]        bits;
+    logic [31:0]                  iterations;
+    logic [31:0]                  early_stop;
+  } qstat_t;
+
+  // The status counter and sums that one record changes
+  typedef struct packed {
+    logic [31:0]           count;
+    logic [QstatBitsW-1:0] bits;
+    logic [31:0]           iterations;
+    logic [31:0]           early_stop;
+  } qstat_update_t;
 
   // Head descriptor class, used for queue eligibility
   typedef enum logic [1:0] {
