@@ -178,7 +178,8 @@ block buffer and four in the encoder, with three replacements for rows that
 slang rejects. A later draw added three rows for the flush controller, three
 for the retire unit, two for each of the six encoder stages, and three each
 on the abort paths of rate recovery and iteration control, restricted to
-lines that mention abort.
+lines that mention abort. The rewritten statistics and PERF counters got
+three and two rows after they reached main.
 
 ``make mutants`` applies each row to a copy of the tree and runs the named
 suite, which stops at its first failure. A slang failure counts as not
@@ -191,7 +192,7 @@ is listed in ``dv/known_failures.txt``.
 
 The table below counts the rows by their last run. Rows M01 to M37 were last
 run together in the CI run recorded in the README, except M05, M07, M20 and
-M36, which were run again with the new proofs. Rows M38 to M61 were run
+M36, which were run again with the new proofs. Rows M38 to M66 were run
 once each. M56 keeps the back stage of rate recovery busy after an error or an abort, so
 the rate recovery bench now ends a run after 100,000 cycles without a
 finished job to turn such a hang into a failure.
@@ -201,6 +202,7 @@ rows        total  killed  not built  waived  survived  gone
 ==========  =====  ======  =========  ======  ========  ====
 M01 to M37  37     30      3          1       2         1
 M38 to M61  24     21      1          1       1         0
+M62 to M66  5      5       0          0       0         0
 ==========  =====  ======  =========  ======  ========  ====
 
 The two waivers carry eqy proofs with the ``sby`` strategy. M05 (the
