@@ -447,10 +447,12 @@ module mct_desc_ctx_jobs
   always_comb begin
     logic rate_known;
     logic early;
+    logic decoded;
     early = early_q[cpl_read_slot];
     // A job aborted before rate recovery took it moved no data, whatever rate recovery says
     rate_known = rr_done_q[cpl_read_slot] && (!early || early_rr_q[cpl_read_slot]);
     cpl_read = '0;
+    decoded = 1'b0;
     if (rate_known && job_rr_q[cpl_read_slot].dma_error) begin
       cpl_read.status = CPL_DMA_ERROR;
       cpl_read.reason = job_rr_q[cpl_read_slot].dma_reason;
@@ -459,18 +461,20 @@ module mct_desc_ctx_jobs
     end else if (decode_report.dma_error) begin
       cpl_read.status = CPL_DMA_ERROR;
       cpl_read.reason = decode_report.dma_reason;
+      decoded = 1'b1;
     end else if (decode_report.aborted) begin
       cpl_read.status = CPL_ABORTED;
     end else begin
       cpl_read.status = CPL_OK;
+      decoded = 1'b1;
     end
-    if (!early && !decode_report.aborted) begin
+    // An output write error comes after the decode, so its record keeps the decode result too
+    if (decoded) begin
       cpl_read.iterations = decode_report.iterations;
       cpl_read.crc_pass = decode_report.crc_pass;
       cpl_read.crc_checked = decode_report.crc_checked;
+      cpl_read.early_stop = decode_report.iterations < job_desc_q[cpl_read_slot].it_max;
     end
-    cpl_read.early_stop = (cpl_read.status == CPL_OK) &&
-        (decode_report.iterations < job_desc_q[cpl_read_slot].it_max);
     cpl_read.harq_partial = rate_known && job_rr_q[cpl_read_slot].harq_partial;
     cpl_read.tag = job_desc_q[cpl_read_slot].tag;
     cpl_read.sq_index = 16'(job_sq_index_q[cpl_read_slot]);

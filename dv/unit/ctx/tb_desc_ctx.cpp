@@ -844,12 +844,13 @@ class Bench {
       } else {
         status = job.dec_aborted ? 2 : 0;
       }
-      if (!job.dec_aborted) {
+      // The decode result stands in an OK record and in a DMA_ERROR record of the output write
+      if (status == 0 || (status == 4 && !job.rr_error)) {
         iterations = job.iterations;
         crc_pass = job.crc_pass;
         crc_checked = job.crc_checked;
+        early_stop = job.iterations < job.desc.it_max;
       }
-      early_stop = status == 0 && job.iterations < job.desc.it_max;
     }
     status_count_[status & 7]++;
     if (status == 0 && job.cls == kDecodeJob) (early_stop ? early_stops_ : full_runs_)++;
