@@ -1,9 +1,12 @@
 // Frame error rate of the fixed-point decoder against double-precision Log-MAP
+#include <algorithm>
+#include <atomic>
 #include <chrono>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <map>
 #include <string>
 #include <thread>
 #include <vector>
@@ -25,28 +28,37 @@ const double kGapLimit[kCurves] = {0.0, 0.25, 0.40};
 
 struct Settings {
   double start_db = 0.20;
-  double stop_db = 1.00;
-  double step_db = 0.05;
-  unsigned max_frames = 600;
-  unsigned min_errors = 50;
-  unsigned batch = 20;
-  unsigned threads = 2;
+  double stop_db = 1.50;
+  double step_db = 0.025;
+  unsigned pilot_stride = 4;
+  unsigned pilot_frames = 200;
+  unsigned pilot_errors = 20;
+  unsigned max_frames = 60000;
+  unsigned min_errors = 100;
+  unsigned batch = 64;
+  unsigned chunk = 1024;
+  unsigned threads = std::max(1u, std::thread::hardware_concurrency());
   unsigned num_siso = 16;
+  double budget_s = 0.0;
   uint64_t seed = 20240601;
 };
 
-struct Point {
-  double ebn0_db = 0.0;
+struct Count {
   unsigned frames = 0;
-  unsigned errors[kCurves] = {};
+  unsigned errors = 0;
+  double fer() const { return frames ? static_cast<double>(errors) / frames : 1.0; }
 };
+
+using Clock = std::chrono::steady_clock;
 
 uint64_t frame_seed(uint64_t base, unsigned point, unsigned frame) {
   return base ^ (uint64_t{point} << 40) ^ (uint64_t{frame} * 0x9E3779B97F4A7C15ull);
 }
 
-// One frame through the channel and all three decoders, bit 0 set for a frame error
-unsigned run_frame(double ebn0_db, uint64_t seed, unsigned num_siso, const CircularBuffer& cb) {
+// One frame through the channel and one decoder, true for a frame error.
+// Every curve sees the same noise for a given point and frame number.
+bool run_frame(int curve, double ebn0_db, uint64_t seed, unsigned num_siso,
+               const CircularBuffer& cb) {
   Rng rng(seed);
   std::vector<uint8_t> info(kBlock);
   for (auto& bit : info) bit = rng.next() >> 63;
@@ -62,20 +74,20 @@ unsigned run_frame(double ebn0_db, uint64_t seed, unsigned num_siso, const Circu
   const std::vector<double> y = awgn_samples(bits, ebn0_db, rng);
   const double gain = 2.0 / noise_variance(ebn0_db);
 
-  // Unquantized LLRs per stream for the double decoder, bytes for the fixed-point path
-  std::vector<double> d[3];
-  for (auto& stream : d) stream.assign(cb.d, 0.0);
-  std::vector<int8_t> bytes(job.e);
-  for (unsigned i = 0; i < job.e; ++i) {
-    const double llr = gain * y[i];
-    const int source = cb.source[positions[i]];
-    d[source / cb.d][source % cb.d] = llr;
-    bytes[i] = quantize_llr(llr);
+  // Unquantized LLRs per stream for the double decoder
+  if (curve == 0) {
+    std::vector<double> d[3];
+    for (auto& stream : d) stream.assign(cb.d, 0.0);
+    for (unsigned i = 0; i < job.e; ++i) {
+      const int source = cb.source[positions[i]];
+      d[source / cb.d][source % cb.d] = gain * y[i];
+    }
+    return decode_double(double_input(d, kBlock), kF1, kF2, kIterations) != info;
   }
 
-  unsigned mask = 0;
-  if (decode_double(double_input(d, kBlock), kF1, kF2, kIterations) != info) mask |= 1;
-
+  // Bytes through rate recovery for the fixed-point decoder
+  std::vector<int8_t> bytes(job.e);
+  for (unsigned i = 0; i < job.e; ++i) bytes[i] = quantize_llr(gain * y[i]);
   const DecoderInput input = rate_recover(job, bytes, {}, Tables()).input;
   DecoderConfig config;
   config.k = kBlock;
@@ -84,73 +96,120 @@ unsigned run_frame(double ebn0_db, uint64_t seed, unsigned num_siso, const Circu
   config.num_siso = num_siso;
   config.it_max = kIterations;
   config.stop = kStopNone;
-  config.algo = kAlgoLogMap;
-  config.scale = 16;
-  if (decode_fixed(config, input).bits != info) mask |= 2;
-  config.algo = kAlgoMaxLog;
-  config.scale = 12;
-  if (decode_fixed(config, input).bits != info) mask |= 4;
-  return mask;
+  config.algo = curve == 1 ? kAlgoLogMap : kAlgoMaxLog;
+  config.scale = curve == 1 ? 16 : 12;
+  return decode_fixed(config, input).bits != info;
 }
 
 // Wilson score interval at 95 %
-void wilson(unsigned errors, unsigned frames, double& low, double& high) {
+void wilson(const Count& count, double& low, double& high) {
   const double z = 1.96;
-  const double n = frames;
-  const double p = errors / n;
+  const double n = count.frames;
+  const double p = count.errors / n;
   const double centre = (p + z * z / (2 * n)) / (1 + z * z / n);
   const double half = z * std::sqrt(p * (1 - p) / n + z * z / (4 * n * n)) / (1 + z * z / n);
   low = std::max(centre - half, 1e-9);
   high = std::min(centre + half, 1.0);
 }
 
-// Eb/N0 where log10(FER) crosses the target between two points
+// Eb/N0 where log10(FER) crosses the target on the line through two points,
+// held to the interval between them
 double interpolate(double x0, double fer0, double x1, double fer1) {
   const double l0 = std::log10(fer0);
   const double l1 = std::log10(fer1);
   const double target = std::log10(kTargetFer);
-  if (l0 == l1) return x0;
+  if (l0 == l1) return l0 > target ? x1 : x0;
   const double t = (l0 - target) / (l0 - l1);
   return x0 + std::min(std::max(t, 0.0), 1.0) * (x1 - x0);
 }
 
+class Sweep {
+ public:
+  explicit Sweep(const Settings& settings)
+      : settings_(settings), cb_(circular_buffer(kBlock, 0, kLteColumnPermutation)),
+        began_(Clock::now()) {}
+
+  double ebn0(int index) const { return settings_.start_db + index * settings_.step_db; }
+  int last_index() const {
+    return static_cast<int>(std::lround((settings_.stop_db - settings_.start_db) / settings_.step_db));
+  }
+  const std::map<int, Count>& counts(int curve) const { return counts_[curve]; }
+  bool out_of_time() const {
+    return settings_.budget_s > 0 && seconds() >= settings_.budget_s;
+  }
+  double seconds() const { return std::chrono::duration<double>(Clock::now() - began_).count(); }
+
+  // Extend one point of one curve until it holds enough errors or frames. Frames are added
+  // in batches of a fixed size, so the counts never depend on the thread count.
+  const Count& run(int curve, int index, unsigned errors, unsigned frames) {
+    Count& count = counts_[curve][index];
+    while (count.errors < errors && count.frames < frames && !out_of_time()) {
+      const unsigned size = std::min(settings_.batch, frames - count.frames);
+      std::vector<uint8_t> failed(size, 0);
+      std::atomic<unsigned> next{0};
+      std::vector<std::thread> workers;
+      for (unsigned t = 0; t < settings_.threads; ++t) {
+        workers.emplace_back([&]() {
+          for (unsigned f = next++; f < size; f = next++) {
+            failed[f] = run_frame(curve, ebn0(index),
+                                  frame_seed(settings_.seed, index, count.frames + f),
+                                  settings_.num_siso, cb_);
+          }
+        });
+      }
+      for (auto& worker : workers) worker.join();
+      for (uint8_t bit : failed) count.errors += bit;
+      count.frames += size;
+    }
+    return count;
+  }
+
+ private:
+  const Settings& settings_;
+  const CircularBuffer cb_;
+  const Clock::time_point began_;
+  std::map<int, Count> counts_[kCurves];
+};
+
 struct Crossing {
   bool found = false;
+  int below = 0;
   double estimate = 0.0;
   double low = 0.0;
   double high = 0.0;
 };
 
-// Crossing after the last point at or above the target, with a 95 % band from the
-// Wilson bounds of the two bracketing points
-Crossing find_crossing(const std::vector<Point>& points, int curve) {
+// Crossing between the last point at or above the target and the next point on the grid
+Crossing find_crossing(const std::map<int, Count>& counts) {
   Crossing crossing;
-  int last_above = -1;
-  for (size_t i = 0; i < points.size(); ++i) {
-    if (static_cast<double>(points[i].errors[curve]) / points[i].frames >= kTargetFer) {
-      last_above = static_cast<int>(i);
+  for (auto it = counts.begin(); it != counts.end(); ++it) {
+    auto next = std::next(it);
+    if (next == counts.end() || next->first != it->first + 1) continue;
+    if (it->second.fer() >= kTargetFer && next->second.fer() < kTargetFer) {
+      crossing.found = true;
+      crossing.below = next->first;
     }
   }
-  if (last_above < 0 || last_above + 1 >= static_cast<int>(points.size())) return crossing;
-  const Point& a = points[last_above];
-  const Point& b = points[last_above + 1];
-  const double fer_a = static_cast<double>(a.errors[curve]) / a.frames;
-  const double fer_b = std::max(static_cast<double>(b.errors[curve]), 0.5) / b.frames;
-  double a_low, a_high, b_low, b_high;
-  wilson(a.errors[curve], a.frames, a_low, a_high);
-  wilson(b.errors[curve], b.frames, b_low, b_high);
-  crossing.found = true;
-  crossing.estimate = interpolate(a.ebn0_db, fer_a, b.ebn0_db, fer_b);
-  crossing.low = interpolate(a.ebn0_db, std::max(a_low, kTargetFer), b.ebn0_db,
-                             std::min(b_low, kTargetFer * 0.999));
-  crossing.high = interpolate(a.ebn0_db, std::max(a_high, kTargetFer), b.ebn0_db,
-                              std::min(b_high, kTargetFer * 0.999));
   return crossing;
+}
+
+void locate(const Sweep& sweep, const std::map<int, Count>& counts, Crossing& crossing) {
+  const Count& a = counts.at(crossing.below - 1);
+  const Count& b = counts.at(crossing.below);
+  const double xa = sweep.ebn0(crossing.below - 1);
+  const double xb = sweep.ebn0(crossing.below);
+  double a_low, a_high, b_low, b_high;
+  wilson(a, a_low, a_high);
+  wilson(b, b_low, b_high);
+  crossing.estimate = interpolate(xa, a.fer(), xb, std::max(b.errors, 1u) / double(b.frames));
+  crossing.low = interpolate(xa, a_low, xb, b_low);
+  crossing.high = interpolate(xa, a_high, xb, b_high);
 }
 
 void usage() {
   std::printf(
       "accuracy [--start dB] [--stop dB] [--step dB] [--frames N] [--errors N]\n"
+      "         [--pilot-stride N] [--pilot-frames N] [--pilot-errors N] [--budget s]\n"
       "         [--threads N] [--siso S] [--seed N]\n");
 }
 
@@ -170,6 +229,10 @@ int main(int argc, char** argv) {
     else if (option == "--step") settings.step_db = std::atof(value);
     else if (option == "--frames") settings.max_frames = std::atoi(value);
     else if (option == "--errors") settings.min_errors = std::atoi(value);
+    else if (option == "--pilot-stride") settings.pilot_stride = std::max(1, std::atoi(value));
+    else if (option == "--pilot-frames") settings.pilot_frames = std::atoi(value);
+    else if (option == "--pilot-errors") settings.pilot_errors = std::atoi(value);
+    else if (option == "--budget") settings.budget_s = std::atof(value);
     else if (option == "--threads") settings.threads = std::max(1, std::atoi(value));
     else if (option == "--siso") settings.num_siso = std::atoi(value);
     else if (option == "--seed") settings.seed = std::strtoull(value, nullptr, 0);
@@ -179,91 +242,133 @@ int main(int argc, char** argv) {
     }
   }
 
-  const auto began = std::chrono::steady_clock::now();
-  const CircularBuffer cb = circular_buffer(kBlock, 0, kLteColumnPermutation);
-  std::printf("K=%u f1=%u f2=%u, rate 1/3 (E=%u), %u iterations, S=%u, seed %llu\n", kBlock, kF1,
-              kF2, 3 * (kBlock + 4), kIterations, settings.num_siso,
-              static_cast<unsigned long long>(settings.seed));
-  std::printf("%8s %7s %12s %12s %12s\n", "Eb/N0", "frames", "double", "fixed LM", "fixed MLM");
+  Sweep sweep(settings);
+  std::printf("K=%u f1=%u f2=%u, rate 1/3 (E=%u), %u iterations, S=%u, seed %llu, %u threads\n",
+              kBlock, kF1, kF2, 3 * (kBlock + 4), kIterations, settings.num_siso,
+              static_cast<unsigned long long>(settings.seed), settings.threads);
+  std::fflush(stdout);
 
-  std::vector<Point> points;
-  const int steps = static_cast<int>(std::lround((settings.stop_db - settings.start_db) / settings.step_db));
-  for (int index = 0; index <= steps; ++index) {
-    Point point;
-    point.ebn0_db = settings.start_db + index * settings.step_db;
-
-    // Batches of a fixed size, so the result never depends on the thread count
-    while (point.frames < settings.max_frames) {
-      const unsigned count = std::min(settings.batch, settings.max_frames - point.frames);
-      std::vector<unsigned> masks(count, 0);
-      std::vector<std::thread> workers;
-      for (unsigned t = 0; t < settings.threads; ++t) {
-        workers.emplace_back([&, t]() {
-          for (unsigned f = t; f < count; f += settings.threads) {
-            masks[f] = run_frame(point.ebn0_db,
-                                 frame_seed(settings.seed, index, point.frames + f),
-                                 settings.num_siso, cb);
-          }
-        });
+  // Pilot pass
+  // Each curve steps up a coarse grid with a few errors a point until its FER drops below
+  // the target. This only places the main pass, whose points reuse the same frames.
+  int start[kCurves];
+  for (int c = 0; c < kCurves; ++c) {
+    start[c] = -1;
+    int previous = -1;
+    for (int index = 0; index <= sweep.last_index(); index += settings.pilot_stride) {
+      const Count& count = sweep.run(c, index, settings.pilot_errors, settings.pilot_frames);
+      std::printf("pilot %-20s %6.3f dB %6u frames %5u errors\n", kCurveNames[c],
+                  sweep.ebn0(index), count.frames, count.errors);
+      std::fflush(stdout);
+      if (count.fer() >= kTargetFer) {
+        previous = index;
+        continue;
       }
-      for (auto& worker : workers) worker.join();
-      for (unsigned mask : masks) {
-        for (int c = 0; c < kCurves; ++c) point.errors[c] += (mask >> c) & 1;
+      start[c] = index;
+      if (previous >= 0) {
+        const Count& above = sweep.counts(c).at(previous);
+        const double fer = std::max(count.errors, 1u) / static_cast<double>(count.frames);
+        const double x = interpolate(sweep.ebn0(previous), above.fer(), sweep.ebn0(index), fer);
+        start[c] = static_cast<int>(std::lround((x - settings.start_db) / settings.step_db));
       }
-      point.frames += count;
-      bool enough = true;
-      for (int c = 0; c < kCurves; ++c) enough &= point.errors[c] >= settings.min_errors;
-      if (enough) break;
+      break;
     }
-
-    std::printf("%8.2f %7u", point.ebn0_db, point.frames);
-    for (int c = 0; c < kCurves; ++c) {
-      std::printf(" %12.4g", static_cast<double>(point.errors[c]) / point.frames);
-    }
-    std::printf("\n");
-    std::fflush(stdout);
-    points.push_back(point);
-
-    bool all_below = true;
-    for (int c = 0; c < kCurves; ++c) {
-      all_below &= static_cast<double>(point.errors[c]) / point.frames < kTargetFer;
-    }
-    if (all_below) break;
   }
 
-  // Crossings and gaps
-  Crossing crossing[kCurves];
-  bool ok = true;
+  // Main pass
+  // Walk the fine grid from the pilot's estimate, down while a point is below the target and
+  // up while one is above, with every point run to the error count or the frame cap. The
+  // curves take turns in chunks of frames, so a time budget cuts all three alike.
+  int index[kCurves];
+  bool walking[kCurves];
   for (int c = 0; c < kCurves; ++c) {
-    crossing[c] = find_crossing(points, c);
+    index[c] = start[c];
+    walking[c] = start[c] >= 0;
+  }
+  while (!sweep.out_of_time() && (walking[0] || walking[1] || walking[2])) {
+    for (int c = 0; c < kCurves; ++c) {
+      if (!walking[c]) continue;
+      if (index[c] < 0 || index[c] > sweep.last_index()) {
+        walking[c] = false;
+        continue;
+      }
+      const unsigned frames = sweep.counts(c).count(index[c]) ? sweep.counts(c).at(index[c]).frames : 0;
+      const Count& count = sweep.run(c, index[c], settings.min_errors,
+                                     std::min(settings.max_frames, frames + settings.chunk));
+      if (count.errors < settings.min_errors && count.frames < settings.max_frames) continue;
+      std::printf("main  %-20s %6.3f dB %6u frames %5u errors at %.0f s\n", kCurveNames[c],
+                  sweep.ebn0(index[c]), count.frames, count.errors, sweep.seconds());
+      std::fflush(stdout);
+
+      const bool below = count.fer() < kTargetFer;
+      const auto& counts = sweep.counts(c);
+      const auto neighbour = counts.find(below ? index[c] - 1 : index[c] + 1);
+      if (neighbour != counts.end() && (neighbour->second.fer() < kTargetFer) != below
+          && (neighbour->second.errors >= settings.min_errors
+              || neighbour->second.frames >= settings.max_frames)) {
+        walking[c] = false;
+      }
+      index[c] += below ? -1 : 1;
+    }
+  }
+
+  // Points
+  std::printf("\n%-20s %7s %7s %6s %10s %10s %10s\n", "curve", "Eb/N0", "frames", "errors",
+              "FER", "95% low", "95% high");
+  for (int c = 0; c < kCurves; ++c) {
+    for (const auto& [index, count] : sweep.counts(c)) {
+      double low, high;
+      wilson(count, low, high);
+      std::printf("%-20s %7.3f %7u %6u %10.3e %10.3e %10.3e\n", kCurveNames[c], sweep.ebn0(index),
+                  count.frames, count.errors, count.fer(), low, high);
+    }
+  }
+
+  // Crossings
+  std::printf("\nFER 1e-2 crossing: linear in log10(FER) between the last grid point at or above\n"
+              "1e-2 and the next one; the 95%% interval puts both points' Wilson bounds through\n"
+              "the same rule, held to the bracketing points.\n");
+  Crossing crossing[kCurves];
+  bool short_points = false;
+  for (int c = 0; c < kCurves; ++c) {
+    crossing[c] = find_crossing(sweep.counts(c));
     if (!crossing[c].found) {
       std::printf("FAIL %s: no crossing of FER %.0e in the sweep\n", kCurveNames[c], kTargetFer);
-      ok = false;
       continue;
     }
-    std::printf("%-20s FER 1e-2 at %.3f dB (95%% band %.3f to %.3f dB)\n", kCurveNames[c],
-                crossing[c].estimate, crossing[c].low, crossing[c].high);
+    locate(sweep, sweep.counts(c), crossing[c]);
+    const Count& a = sweep.counts(c).at(crossing[c].below - 1);
+    const Count& b = sweep.counts(c).at(crossing[c].below);
+    const bool enough = a.errors >= settings.min_errors && b.errors >= settings.min_errors;
+    short_points |= !enough;
+    std::printf("%-20s %.3f dB (95%% %.3f to %.3f dB) between %.3f dB (%u/%u) and %.3f dB (%u/%u)%s\n",
+                kCurveNames[c], crossing[c].estimate, crossing[c].low, crossing[c].high,
+                sweep.ebn0(crossing[c].below - 1), a.errors, a.frames, sweep.ebn0(crossing[c].below),
+                b.errors, b.frames, enough ? "" : ", fewer errors than asked for");
   }
 
+  // Gaps
   int passed = 0, failed = 0;
-  for (int c = 1; c < kCurves && crossing[0].found; ++c) {
-    if (!crossing[c].found) {
+  for (int c = 1; c < kCurves; ++c) {
+    if (!crossing[0].found || !crossing[c].found) {
       ++failed;
       continue;
     }
     const double gap = crossing[c].estimate - crossing[0].estimate;
-    const double worst = crossing[c].high - crossing[0].low;
+    const double gap_low = crossing[c].low - crossing[0].high;
+    const double gap_high = crossing[c].high - crossing[0].low;
     const bool pass = gap <= kGapLimit[c];
-    std::printf("%s %-20s gap %.3f dB (limit %.2f dB, 95%% worst case %.3f dB)\n",
-                pass ? "PASS" : "FAIL", kCurveNames[c], gap, kGapLimit[c], worst);
+    std::printf("%s %-20s gap %.3f dB (95%% %.3f to %.3f dB), limit %.2f dB\n",
+                pass ? "PASS" : "FAIL", kCurveNames[c], gap, gap_low, gap_high, kGapLimit[c]);
     (pass ? passed : failed) += 1;
   }
-  if (!crossing[0].found) failed += 2;
-  if (!ok && failed == 0) failed = 1;
+  if (short_points) {
+    std::printf("FAIL a bracketing point has fewer than %u errors%s\n", settings.min_errors,
+                sweep.out_of_time() ? " (time budget spent)" : "");
+    ++failed;
+  }
 
-  const double seconds =
-      std::chrono::duration<double>(std::chrono::steady_clock::now() - began).count();
-  std::printf("run time %.0f s with %u threads\n", seconds, settings.threads);
+  std::printf("run time %.0f s with %u threads\n", sweep.seconds(), settings.threads);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
