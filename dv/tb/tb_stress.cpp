@@ -3,6 +3,7 @@
 #include <cstdlib>
 #include <deque>
 #include <numeric>
+#include <vector>
 
 #include "tb_commands.h"
 
@@ -21,7 +22,7 @@ uint64_t get_number(const std::map<std::string, std::string>& args, const char* 
 
 }  // namespace
 
-// stress seed=S steps=N [k_max=K] [abort=0] [log=1]
+// stress seed=S steps=N [k_max=K] [abort=0] [min_aborted=N] [min_flushed=N] [log=1]
 void CommandRunner::stress(const Args& args, TestOutcome& outcome) {
   Random random(get_number(args, "seed", 1));
   unsigned steps = static_cast<unsigned>(get_number(args, "steps", 200));
@@ -53,52 +54,94 @@ void CommandRunner::stress(const Args& args, TestOutcome& outcome) {
     }
   }
 
+  // One decode descriptor of at least k_floor bits, an invalid one now and then
+  auto descriptor = [&](unsigned q, unsigned k_least) {
+    unsigned k_floor = kSizes[0];
+    for (unsigned size : kSizes) {
+      if (size <= k_max && size <= k_least) k_floor = size;
+    }
+    unsigned k = 0;
+    do {
+      k = kSizes[pick(8)];
+    } while (k > k_max || k < k_floor || (k == 6144 && pick(4) != 0));
+    unsigned e = k + pick(3 * k + 12);
+    if (pick(3) == 0) e = 3 * k + 12;
+    std::string line = "submit q=" + queue_name(q) + " k=" + std::to_string(k) + " e=" + std::to_string(e);
+    unsigned fault = pick(100);
+    if (fault < 4) {
+      line += " f1=2 f2=4";
+    } else if (fault < 7) {
+      line += " f1=auto rsvd=5:" + std::to_string(pick(32));
+    } else if (fault < 9) {
+      line += " f1=auto it_max=0";
+    } else {
+      line += " f1=auto";
+    }
+    line += " rv=" + std::to_string(pick(4));
+    line += pick(2) ? " algo=logmap" : " algo=maxlog scale=0.75";
+    const char* harq[] = {"none", "store", "combine"};
+    line += std::string(" harq=") + harq[pick(3)];
+    const char* crc[] = {"none", "poly1", "poly2"};
+    const char* stop[] = {"none", "crc", "stability", "either"};
+    line += std::string(" crc=") + crc[pick(3)] + " stop=" + stop[pick(4)];
+    if (fault >= 9) line += " it_min=" + std::to_string(pick(2)) + " it_max=" + std::to_string(2 + pick(4));
+    const char* snr[] = {"0.5", "1.5", "3", "8"};
+    line += std::string(" snr=") + snr[pick(4)] + " seed=" + std::to_string(random.below(1000000));
+    run(line);
+  };
+
+  // A running queue with descriptors outstanding, else any queue with some, else q. An abort
+  // of a paused queue stops nothing, so running queues come first.
+  auto busy_queue = [&](unsigned q) {
+    std::vector<unsigned> busy;
+    std::vector<unsigned> running;
+    for (unsigned other = 0; other < queues; other++) {
+      const QueueState& queue = env_.queues[other];
+      if (queue.pending.empty()) continue;
+      busy.push_back(other);
+      if (queue.enabled && !queue.paused && !queue.flushing) running.push_back(other);
+    }
+    if (!running.empty()) return running[pick(static_cast<unsigned>(running.size()))];
+    return busy.empty() ? q : busy[pick(static_cast<unsigned>(busy.size()))];
+  };
+
   for (unsigned step = 0; step < steps; step++) {
     unsigned q = pick(queues);
     QueueState& state = env_.queues[q];
     unsigned action = pick(100);
 
-    if (action < 40) {
-      // One decode descriptor, an invalid one now and then
+    if (action < 36) {
       if (!env_.ring_has_room(q) || (state.flushing && state.pending.size() < 2)) continue;
-      unsigned k = 0;
-      do {
-        k = kSizes[pick(8)];
-      } while (k > k_max || (k == 6144 && pick(4) != 0));
-      unsigned e = k + pick(3 * k + 12);
-      if (pick(3) == 0) e = 3 * k + 12;
-      std::string line = "submit q=" + queue_name(q) + " k=" + std::to_string(k) + " e=" + std::to_string(e);
-      unsigned fault = pick(100);
-      if (fault < 4) {
-        line += " f1=2 f2=4";
-      } else if (fault < 7) {
-        line += " f1=auto rsvd=5:" + std::to_string(pick(32));
-      } else if (fault < 9) {
-        line += " f1=auto it_max=0";
-      } else {
-        line += " f1=auto";
-      }
-      line += " rv=" + std::to_string(pick(4));
-      line += pick(2) ? " algo=logmap" : " algo=maxlog scale=0.75";
-      const char* harq[] = {"none", "store", "combine"};
-      line += std::string(" harq=") + harq[pick(3)];
-      const char* crc[] = {"none", "poly1", "poly2"};
-      const char* stop[] = {"none", "crc", "stability", "either"};
-      line += std::string(" crc=") + crc[pick(3)] + " stop=" + stop[pick(4)];
-      if (fault >= 9) line += " it_min=" + std::to_string(pick(2)) + " it_max=" + std::to_string(2 + pick(4));
-      const char* snr[] = {"0.5", "1.5", "3", "8"};
-      line += std::string(" snr=") + snr[pick(4)] + " seed=" + std::to_string(random.below(1000000));
-      run(line);
-    } else if (action < 60) {
+      descriptor(q, 0);
+    } else if (action < 52) {
       run("wait " + std::to_string(50 + pick(3000)));
-    } else if (action < 68) {
+    } else if (action < 60) {
       run("queue " + queue_name(q) + (pick(2) ? " pause" : " resume"));
-    } else if (action < 72) {
+    } else if (action < 63) {
       run("queue " + queue_name(q) + " weight=" + std::to_string(1 + pick(15)));
+    } else if (action < 67) {
+      if (stops) run("queue " + queue_name(busy_queue(q)) + " abort");
+    } else if (action < 70) {
+      if (stops) run("queue " + queue_name(busy_queue(q)) + " flush");
     } else if (action < 76) {
-      if (stops) run("queue " + queue_name(q) + " abort");
+      // Long blocks into a running queue, aborted while they are fetched, recovered or decoded
+      if (!stops || state.flushing) continue;
+      if (!state.enabled) run("queue " + queue_name(q) + " enable");
+      if (state.paused) run("queue " + queue_name(q) + " resume");
+      unsigned count = 1 + pick(3);
+      for (unsigned i = 0; i < count && env_.ring_has_room(q); i++) descriptor(q, 512);
+      run("wait " + std::to_string(pick(800)));
+      run("queue " + queue_name(q) + " abort");
     } else if (action < 79) {
-      if (stops) run("queue " + queue_name(q) + " flush");
+      // Descriptors rung into a paused queue and flushed before it accepts them, then a resume
+      // as a driver would send it, so that the queue does not stay paused
+      if (!stops || state.flushing) continue;
+      run("queue " + queue_name(q) + " pause");
+      unsigned count = 1 + pick(3);
+      for (unsigned i = 0; i < count && env_.ring_has_room(q); i++) descriptor(q, 0);
+      run("wait " + std::to_string(pick(100)));
+      run("queue " + queue_name(q) + " flush");
+      run("queue " + queue_name(q) + " resume");
     } else if (action < 83) {
       // Fence a part of the array, refused when no engine would stay unfenced, or lift every fence
       unsigned engines = env_.build.num_siso;
@@ -175,6 +218,15 @@ void CommandRunner::stress(const Args& args, TestOutcome& outcome) {
               static_cast<unsigned long long>(get_number(args, "seed", 1)), total.ok, total.crc_fail,
               total.invalid, total.aborted, total.flushed, total.early_stop);
   run("qstat check");
+
+  // A mix that no longer reaches the stop paths fails rather than passing quietly
+  unsigned min_aborted = static_cast<unsigned>(get_number(args, "min_aborted", 0));
+  unsigned min_flushed = static_cast<unsigned>(get_number(args, "min_flushed", 0));
+  if (total.aborted < min_aborted || total.flushed < min_flushed) {
+    checks.fail("stress reached " + std::to_string(total.aborted) + " ABORTED and " +
+                std::to_string(total.flushed) + " FLUSHED records, below the " +
+                std::to_string(min_aborted) + " and " + std::to_string(min_flushed) + " asked for");
+  }
 }
 
 }  // namespace tb

@@ -1,2 +1,2 @@
 # Random traffic with pause, resume, weights, flush, abort, fences, tables and ring moves
-stress seed=3 steps=250
+stress seed=3 steps=250 min_aborted=3 min_flushed=3

@@ -1,2 +1,2 @@
 # Random traffic with pause, resume, weights, flush, abort, fences, tables and ring moves
-stress seed=4 steps=1000 k_max=6144
+stress seed=4 steps=1000 k_max=6144 min_aborted=3 min_flushed=3
