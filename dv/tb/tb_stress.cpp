@@ -54,7 +54,7 @@ void CommandRunner::stress(const Args& args, TestOutcome& outcome) {
     }
   }
 
-  // One decode descriptor of at least k_floor bits, an invalid one now and then
+  // One decode descriptor with K of at least k_least where k_max allows, an invalid one now and then
   auto descriptor = [&](unsigned q, unsigned k_least) {
     unsigned k_floor = kSizes[0];
     for (unsigned size : kSizes) {
