@@ -164,7 +164,7 @@ no normalization. Compare a with b by d = (a - b) mod 1024 read as a signed
 10-bit number: a wins when d is at least 0. max(a, b) is the winner. For
 Log-MAP
 
-  max*(a, b) = (max(a, b) + T(|d|)) mod 1024
+  max*(a, b) = (max(a, b) + T(\|d\|)) mod 1024
 
 with the correction table T(0) = 3, T(1..3) = 2, T(4..8) = 1 and T(9 or more)
 = 0, which is round(4·ln(1 + exp(-d/4))) for LLRs with two fractional bits.
@@ -212,7 +212,7 @@ are enough). For each symbol (u0, u1) and each start state s the path is
 unique and ends in state s''. Its term is α'(s) + γ(2j, u0, z0) +
 γ(2j+1, u1, z1) + β'(s''). The symbol metric m(u0 u1) is a max* tree over
 the eight terms in start-state order: pairs (0,1), (2,3), (4,5), (6,7), then
-pairs of those, then the last pair. Here max*(a, b) = max(a, b) + T(|a - b|)
+pairs of those, then the last pair. Here max*(a, b) = max(a, b) + T(\|a - b\|)
 for Log-MAP and max(a, b) for Max-Log-MAP. Then
 
   L(u0) = max*(m00, m01) - max*(m10, m11)
@@ -319,7 +319,7 @@ cross a sub-block boundary.
 In the large build the largest word index is reached at K = 6,104 (P = 14,
 M = 436, 218 rows): floor(217/16)·14 + 13 = 195. Extrinsic banks therefore
 have 196 words, and so does the largest code block region. The small build
-has a quarter of the banks, each four times deeper. The package computes
+has a quarter of the banks, each almost four times deeper. The package computes
 every size from the engine count by walking all legal K:
 
 ====================================  =========  =========
@@ -547,6 +547,47 @@ interleaver matrices, 3 × 193 × 32      flops, one whole column and the first
 output buffer, 32 beats                 ``mct_ram_1r1w`` and a prefetch queue
 ======================================  ==============================================
 
+Register file
+-------------
+
+The per-queue statistics (QSTAT registers of the interface specification)
+live in ``mct_regs_stats``. Every queue has its own live counters and its own
+snapshot, both in flops, but the adders are shared by all queues, because at
+most one completion record retires per cycle. A record goes through two
+stages.
+
+=======  ==================================  ==================================================
+stage    cycle                               work
+=======  ==================================  ==================================================
+fetch    the registered B response of the    the status picks one of the seven status
+         record's write                      counters, and that counter and the three sums of
+                                             the record's queue are read into flops
+update   the next one                        a 32-bit increment, the 48-bit bit sum and two
+                                             32-bit sums are formed and written back to the
+                                             queue's live counters
+=======  ==================================  ==================================================
+
+When two records of one queue come in consecutive cycles, the counters that
+the second one fetches do not hold the first yet. The fetch stage then takes
+the sums that the update stage is writing, and the status count too when
+both records pick the same counter. A QSTAT_CTRL clear zeroes the operand in
+whichever stage it meets a record. A record whose update falls in the cycle
+of a clear is therefore the first one counted after it, and a snapshot taken
+in that cycle does not hold it. This is the cycle behaviour of the earlier
+design with one set of adders per queue, so software sees no difference.
+
+Each adder runs from the update flops to the live counters, with only the
+clear gating in front and the write select behind, so no path holds two adds
+in a row. The queue multiplexer of the fetch stage ends in flops. In a generic
+Yosys synthesis with eight queues the module has 15,710 cells, against 20,010
+with an adder set per queue. Most of the rest is the 5,376 flops of the live
+counters and snapshots and the two read multiplexers.
+
+The bound checker ``mct_regs_stats_checker`` asserts that the operand of
+every update equals the live counters of its queue, and that every record of
+a defined status raises the sum of its queue's status counters by exactly
+one.
+
 Unit interfaces
 ---------------
 
@@ -669,8 +710,8 @@ B responses of its output writes.
 
 **Code block buffer ports.** There are three streams (0 systematic, 1 parity
 1, 2 parity 2), two halves and S banks. Addresses on the ports are the region
-base plus the word index, not yet wrapped; the buffer wraps them modulo
-CbPoolWords.
+base plus the word index, not yet wrapped. The buffer wraps them modulo the
+code block pool of the build (``cb_pool_words`` in the store table above).
 
 ==============================  =========  ============================================================
 signal                          direction  meaning
@@ -724,24 +765,25 @@ responses return in issue order.
 takes one radix-4 step (two trellis steps) per cycle, ascending, and gives the
 outputs of each window in descending order during the next window.
 
-==============================  =========  ============================================================
-signal                          direction  meaning
-==============================  =========  ============================================================
-cfg_algo, cfg_scale             in         job algorithm and scale, stable during a block
-in_valid                        in         one radix-4 step of input
-in_first, in_last               in         first and last radix-4 step of a window
-in_lane_first, in_lane_last     in         the window is the first, the last of its lane
-in_sys[2], in_apr[2], in_par[2] in         even step [0] and odd step [1]: Ls (ChW), La (ExtW), Lp (ChW)
-in_alpha_init[8]                in         alpha at the lane start, sampled with in_first of a
-                                           lane-first window
-in_beta_init[8]                 in         beta at the window end, sampled with in_first
-out_valid, out_last             out        one radix-4 step of output; out_last marks the window's
-                                           first step, which comes out last
-out_ext[2], out_hd[2]           out        scaled extrinsics and hard decisions, even [0] and odd [1]
-out_beta_valid, out_beta[8]     out        beta at the window start, once per window
-out_alpha_valid, out_alpha[8]   out        alpha at the lane end, once per lane
-idle                            out        no window input or backward pass in progress
-==============================  =========  ============================================================
+================================  =========  ============================================================
+signal                            direction  meaning
+================================  =========  ============================================================
+cfg_algo, cfg_scale               in         job algorithm and scale, stable during a block
+in_valid                          in         one radix-4 step of input
+in_first, in_last                 in         first and last radix-4 step of a window
+in_lane_first, in_lane_last       in         the window is the first, the last of its lane (sampled
+                                             with in_first and with in_last)
+in_sys[2], in_apr[2], in_par[2]   in         even step [0] and odd step [1]: Ls (ChW), La (ExtW), Lp (ChW)
+in_alpha_init[8]                  in         alpha at the lane start, sampled with in_first of a
+                                             lane-first window
+in_beta_init[8]                   in         beta at the window end, sampled with in_first
+out_valid, out_last               out        one radix-4 step of output; out_last marks the window's
+                                             first step, which comes out last
+out_ext[2], out_hd[2]             out        scaled extrinsics and hard decisions, even [0] and odd [1]
+out_beta_valid, out_beta[8]       out        beta at the window start, once per window
+out_alpha_valid, out_alpha[8]     out        alpha at the lane end, once per lane
+idle                              out        no window input or backward pass in progress
+================================  =========  ============================================================
 
 Window inputs arrive on consecutive cycles. The output of radix-4 step j of a
 window of n steps appears exactly SisoOutLat + n - 1 - j cycles after the
