@@ -26,8 +26,78 @@ the twelve tail bits and the first parity bits of a K = 40 block stepped
 through the trellis, k0 of every rv for three (K, Ncb) pairs, and null counts
 with filler.
 
-Accuracy is measured on the models alone by ``make accuracy``. It is not part
-of ``make test`` because one run takes about 23 minutes on two threads.
+Accuracy
+--------
+
+``make accuracy`` compares the frame error rate of the fixed-point decoder
+model with the double-precision Log-MAP model, on the models alone: K =
+6,144, rate 1/3, BPSK over AWGN, 8 iterations, the large build's 16 lanes.
+The fixed-point Log-MAP crossing of FER 1e-2 must lie within 0.25 dB of the
+double-precision one, and Max-Log-MAP with scale 0.75 within 0.4 dB. Each
+point that brackets a crossing should hold at least 100 frame errors, with
+the two points at most 0.1 dB apart. The reference model README (section
+Accuracy) gives the pilot pass, the 0.025 dB walk and the interval rule.
+The run is not part of ``make test``, because at 100 errors a point the
+double-precision curve alone needs more than an hour of one core.
+
+The last run was ``make accuracy ACCURACY_ARGS="--budget 5700"`` under
+``nice -n 15`` with 8 threads, on a machine shared with synthesis and
+simulation jobs, where it got about half a core on average. The budget was
+spent before every bracketing point reached 100 errors. These are all its
+points, with Eb/N0 in dB (those with 200 frames or fewer come from the pilot
+pass):
+
+====================  =======  =======  ======  ==========  =====================
+curve                 Eb/N0    frames   errors  FER         95 % interval
+====================  =======  =======  ======  ==========  =====================
+double Log-MAP        0.200    128      40      3.12e-01    2.39e-01 to 3.97e-01
+double Log-MAP        0.300    200      13      6.50e-02    3.84e-02 to 1.08e-01
+double Log-MAP        0.375    6,656    100     1.50e-02    1.24e-02 to 1.82e-02
+double Log-MAP        0.400    6,344    62      9.77e-03    7.63e-03 to 1.25e-02
+fixed Log-MAP         0.200    64       49      7.66e-01    6.49e-01 to 8.53e-01
+fixed Log-MAP         0.300    64       24      3.75e-01    2.67e-01 to 4.97e-01
+fixed Log-MAP         0.400    200      14      7.00e-02    4.21e-02 to 1.14e-01
+fixed Log-MAP         0.500    200      5       2.50e-02    1.07e-02 to 5.72e-02
+fixed Log-MAP         0.550    13,120   64      4.88e-03    3.82e-03 to 6.22e-03
+fixed Log-MAP         0.600    200      0       0           0 to 1.88e-02
+fixed Max-Log, 0.75   0.200    64       61      9.53e-01    8.71e-01 to 9.84e-01
+fixed Max-Log, 0.75   0.300    64       57      8.91e-01    7.91e-01 to 9.46e-01
+fixed Max-Log, 0.75   0.400    64       32      5.00e-01    3.81e-01 to 6.19e-01
+fixed Max-Log, 0.75   0.500    128      24      1.88e-01    1.29e-01 to 2.64e-01
+fixed Max-Log, 0.75   0.600    200      4       2.00e-02    7.80e-03 to 5.03e-02
+fixed Max-Log, 0.75   0.625    2,048    28      1.37e-02    9.48e-03 to 1.97e-02
+fixed Max-Log, 0.75   0.650    10,240   101     9.86e-03    8.13e-03 to 1.20e-02
+fixed Max-Log, 0.75   0.700    200      0       0           0 to 1.88e-02
+====================  =======  =======  ======  ==========  =====================
+
+The program reported these crossings, each interpolated linearly in
+log10(FER) between the last grid point at or above 1e-2 and the next one:
+
+=====================  ===========  =================  ============================  =========  =====  ======
+curve                  FER 1e-2 at  95 % interval      bracketing points             gap        limit  result
+=====================  ===========  =================  ============================  =========  =====  ======
+double Log-MAP         0.399 dB     0.386 to 0.400 dB  0.375 dB (100 errors),        reference
+                                                       0.400 dB (62 errors)
+fixed Log-MAP          none found                      0.550 dB below, 0.525 dB not  none       0.25   fail
+                                                       run
+fixed Max-Log, 0.75    0.649 dB     0.625 to 0.650 dB  0.625 dB (28 errors),         0.250 dB   0.40   pass
+                                                       0.650 dB (101 errors)
+=====================  ===========  =================  ============================  =========  =====  ======
+
+The Max-Log-MAP gap has a 95 % interval of 0.225 to 0.264 dB, so it meets
+its limit even at the unfavourable ends. The program needs two neighbouring
+grid points for a crossing, and the budget ran out before the fixed-point
+Log-MAP walk reached 0.525 dB. Its nearest points on either side are the
+pilot point at 0.500 dB (5 errors in 200 frames) and 0.550 dB (64 errors in
+13,120 frames), 0.05 dB apart. The same rule applied to those two points
+gives 0.528 dB (0.503 to 0.539 dB), a gap of 0.129 dB and at worst 0.153 dB,
+within the 0.25 dB limit. That figure rests on a pilot point with 5 errors
+and is not a result of the program. The run as a whole failed, because three
+of the five bracketing points have fewer than 100 errors and one crossing is
+missing. To reach 100 errors at every bracketing point, a run without a
+budget needs roughly 4,000 more frames at 0.400 dB for double Log-MAP, 5,000
+more at 0.625 dB for Max-Log-MAP, and 17,000 more for fixed-point Log-MAP at
+0.525 and 0.550 dB.
 
 Unit benches
 ------------
