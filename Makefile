@@ -11,7 +11,7 @@ JOBS ?= 2
 RTL_SV := $(shell sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' rtl/mct_common.f)
 SVA_SV := $(wildcard rtl/sva/*.sv)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top elab mutants synth synth-smu synth-qpp accuracy clean
+.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top elab mutants mutants-long synth synth-smu synth-qpp accuracy clean
 
 all: lint test elab
 
@@ -54,7 +54,13 @@ test-top:
 	@mkdir -p $(OUT)/logs
 	scripts/run_suite.sh top $(OUT)/logs
 
+# CI runs the first draw of the table, the later draws run in mutants-long
+MUTANT_CI_LAST := M37
+
 mutants:
+	MUTANT_LAST=$(MUTANT_CI_LAST) scripts/run_mutants.py dv/mutants/mutants.tsv $(OUT)/mutants $(MUTANT_UNITS)
+
+mutants-long:
 	scripts/run_mutants.py dv/mutants/mutants.tsv $(OUT)/mutants $(MUTANT_UNITS)
 
 synth:

@@ -286,8 +286,12 @@ on the abort paths of rate recovery and iteration control, restricted to
 lines that mention abort. The rewritten statistics and PERF counters got
 three and two rows after they reached main.
 
-``make mutants`` applies each row to a copy of the tree and runs the named
-suite, which stops at its first failure. A slang failure counts as not
+``make mutants`` applies each row of the first draws (M01 to M37, which hold
+the 30 faults spread over every unit) to a copy of the tree and runs the named
+suite, which stops at its first failure. The later draws (M38 onward) run in
+``make mutants-long`` outside CI, because the whole table takes about 260
+CPU-minutes, most of it in Verilator builds of the rate recovery and decoder
+benches, and CI would pass its time budget on two cores. A slang failure counts as not
 built, and an assertion, a failing test or a stopped simulation counts as a
 kill, which includes the cycle watchdog of a bench. A survivor needs a new
 test that kills it or an eqy proof that it is equivalent to the design. At

@@ -144,6 +144,14 @@ def main():
     table, out = Path(sys.argv[1]), Path(sys.argv[2])
     units = set(sys.argv[3:])
     rows = [r.split("\t") for r in table.read_text().splitlines() if r and not r.startswith("#")]
+    # MUTANT_LAST=Mnn keeps the rows up to that one, the part of the table that CI runs
+    last = os.environ.get("MUTANT_LAST")
+    if last:
+        ids = [r[0] for r in rows]
+        if last not in ids:
+            print(f"mutants: MUTANT_LAST={last} names no row of the table")
+            return 1
+        rows = rows[: ids.index(last) + 1]
     rows = [r for r in rows if not units or r[1] in units or r[0] in units]
     out.mkdir(parents=True, exist_ok=True)
     jobs = int(os.environ.get("MUTANT_JOBS", "2"))
