@@ -808,7 +808,7 @@ To make sure that the bench really runs the netlist, a copy of the flattened
 SISO netlist with one bit of ``out_ext`` inverted was run as well, and all 72
 tests failed. Started without reset, the reset checks of both blocks fail.
 
-On this machine, shared with other builds, one ``make gls`` took about 11
+On this machine, shared with other builds, one ``make gls`` took 6 to 11
 minutes for either block. Most of it is the Verilator build, and the QPP
 bench itself runs for about 7 minutes.
 
