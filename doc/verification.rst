@@ -361,96 +361,96 @@ The last run of ``make formal`` gave these results. Run times are for one
 proof, with the machine shared with other builds. The whole target, with the
 14 proofs and 14 Verilator runs one at a time (``JOBS=1``), took 13 minutes.
 
-======================  ==============================================  ==============  ====================  ======  =====
-module                  properties                                      size            proof                 result  time
-======================  ==============================================  ==============  ====================  ======  =====
-``mct_fifo``            every pop returns the oldest entry, occupancy   depth 3         abc pdr, unbounded    pass    2 s
-                        equals pushes minus pops, never full and
-                        empty together, count at most the depth
-``mct_fifo``            the same                                        depth 4         abc pdr, unbounded    pass    6 s
-``mct_dma_rr_arb``      grant only to a requester, one grant at most,   3 requesters    abc pdr, unbounded    pass    1 s
-                        a grant whenever there is a request, the last
-                        winner has the lowest priority, a waiting
-                        requester is passed over at most
-                        (requesters - 1) times
-``mct_dma_rr_arb``      the same                                        4 requesters    abc pdr, unbounded    pass    1 s
-``mct_dma_splitter``    burst length 1 to 16, no burst crosses a 4 KB   32-byte beat    k-induction, depth 8  pass    3 s
-                        page, bursts continue the request in address
-                        order and end on its last beat with the last
-                        flag, idle exactly when nothing is owed,
-                        output held while not ready, at most one
-                        bubble cycle
-``mct_dma_splitter``    the same                                        16-byte beat    k-induction, depth 8  pass    3 s
-``mct_dma_rd_buffer``   beats leave in write order, nothing lost or     3 words         abc pdr, unbounded    pass    11 s
-                        duplicated, valid only with data held, empty
-                        exactly when nothing is held, a held beat is
-                        offered within two cycles
-``mct_dma_rd_buffer``   the same                                        4 words         abc pdr, unbounded    pass    10 s
-``mct_regs_wrr``        accepts only a queue that was eligible, at      3 queues        abc pdr, unbounded    pass    33 s
-                        most weight acceptances in a row while
-                        another queue is eligible, at most five
-                        cycles without an acceptance while a queue is
-                        eligible, a queue that stays eligible is
-                        passed over at most 15 (queues - 1) times
-``mct_regs_wrr``        the same                                        4 queues        abc pdr, unbounded    pass    107 s
-``mct_qpp_agu``         row and sub-block index of both steps of        K 120, P 3      abc pdr, unbounded    pass    87 s
-                        every lane equal pi, for any order of init,
-                        forward, backward and load inside the lane,
-                        distinct sub-blocks across the lanes, a
-                        forward followed by a backward restores the
-                        state
-``mct_qpp_agu``         the same                                        K 104, P 2      abc pdr, unbounded    pass    228 s
-``mct_dma_slice``       beats leave in order, nothing lost or           4-bit data      abc pdr, unbounded    pass    1 s
-                        duplicated, valid exactly when data is held,
-                        at most two entries, output held while not
-                        ready, input ready except after a stalled
-                        cycle
-``mct_dma_read``        every client's credit at most its share,        32-bit bus      k-induction, depth 2  pass    255 s
-                        credit plus beats granted and not yet taken
-                        equals the share
-``mct_regs_ring``       SQ_TAIL, CQ_HEAD, the sizes and the completion  2 queues,       abc pdr, unbounded    pass    92 s
-                        indices equal a wrap-bit reference, doorbells   rings of 1 to
-                        and ring moves refused exactly by the           4 entries
-                        interface rules, a refused write changes no
-                        field, a free slot exactly when fewer than
-                        size slots are reserved past CQ_HEAD (so an
-                        empty and a full ring differ), slots written
-                        and jobs in flight match, no ring holds more
-                        than its size
-``mct_regs_ring``       the same                                        1 queue, rings  abc pdr, unbounded    pass    80 s
-                                                                        of 1 to 8
-``mct_regs_ring``       the same, with acceptances only in the cycle    1 queue, rings  abc pdr, unbounded    pass    36 s
-                        of a doorbell of their queue                    of 1 to 4
-``mct_regs_ring``       the same, with half of the CQ_HEAD writes at    1 queue, rings  abc pdr, unbounded    pass    21 s
-                        CQ_TAIL + size                                  of 1 to 4
-``mct_regs_flush``      flush busy rises only on a flush command and    2 queues, SQ    abc pdr, unbounded    pass    3 s
-                        pauses the queue, a flush ends only with        ring of 2, 2
-                        SQ_HEAD equal to SQ_TAIL, every slot written    CQ slots
-                        and no doorbell moving SQ_TAIL in that cycle,
-                        and it ends in the next cycle once these hold
-                        without a SQ_TAIL access, flush acceptances
-                        only with a descriptor and a free slot, pause
-                        and resume pending equal a reference, abort
-                        pulses only outside a flush
-``mct_regs_flush``      the same                                        1 queue, SQ     abc pdr, unbounded    pass    2 s
-                                                                        ring of 4, 3
-                                                                        CQ slots
-``mct_perm_net``        with the decoder's bank layout, in gather and   S 4, P 1 to 4   k-induction, depth 3  pass    2 s
-                        scatter mode: every active engine reaches
-                        bank (r + b) mod S of its sub-block b and
-                        takes or leaves exactly its own value, no two
-                        engines share a bank, a port without a
-                        lane stays invalid, data held while invalid
-``mct_perm_net``        the same                                        S 8, P 1 to 8   k-induction, depth 3  pass    10 s
-``mct_desc_ctx_retire`` records of one queue leave in acceptance        2 queues        k-induction, depth 5  pass    30 s
-                        order, FLUSHED records follow the queue's
-                        accepted jobs with consecutive ring slots and
-                        carry only their slot, a job table or
-                        encoder slot is read only while its
-                        completion is owed, empty exactly when
-                        nothing is owed, record held while not ready
-``mct_desc_ctx_retire`` the same                                        3 queues        k-induction, depth 5  pass    42 s
-======================  ==============================================  ==============  ====================  ======  =====
+========================  ==============================================  ==============  ====================  ======  =====
+module                    properties                                      size            proof                 result  time
+========================  ==============================================  ==============  ====================  ======  =====
+``mct_fifo``              every pop returns the oldest entry, occupancy   depth 3         abc pdr, unbounded    pass    2 s
+                          equals pushes minus pops, never full and
+                          empty together, count at most the depth
+``mct_fifo``              the same                                        depth 4         abc pdr, unbounded    pass    6 s
+``mct_dma_rr_arb``        grant only to a requester, one grant at most,   3 requesters    abc pdr, unbounded    pass    1 s
+                          a grant whenever there is a request, the last
+                          winner has the lowest priority, a waiting
+                          requester is passed over at most
+                          (requesters - 1) times
+``mct_dma_rr_arb``        the same                                        4 requesters    abc pdr, unbounded    pass    1 s
+``mct_dma_splitter``      burst length 1 to 16, no burst crosses a 4 KB   32-byte beat    k-induction, depth 8  pass    3 s
+                          page, bursts continue the request in address
+                          order and end on its last beat with the last
+                          flag, idle exactly when nothing is owed,
+                          output held while not ready, at most one
+                          bubble cycle
+``mct_dma_splitter``      the same                                        16-byte beat    k-induction, depth 8  pass    3 s
+``mct_dma_rd_buffer``     beats leave in write order, nothing lost or     3 words         abc pdr, unbounded    pass    11 s
+                          duplicated, valid only with data held, empty
+                          exactly when nothing is held, a held beat is
+                          offered within two cycles
+``mct_dma_rd_buffer``     the same                                        4 words         abc pdr, unbounded    pass    10 s
+``mct_regs_wrr``          accepts only a queue that was eligible, at      3 queues        abc pdr, unbounded    pass    33 s
+                          most weight acceptances in a row while
+                          another queue is eligible, at most five
+                          cycles without an acceptance while a queue is
+                          eligible, a queue that stays eligible is
+                          passed over at most 15 (queues - 1) times
+``mct_regs_wrr``          the same                                        4 queues        abc pdr, unbounded    pass    107 s
+``mct_qpp_agu``           row and sub-block index of both steps of        K 120, P 3      abc pdr, unbounded    pass    87 s
+                          every lane equal pi, for any order of init,
+                          forward, backward and load inside the lane,
+                          distinct sub-blocks across the lanes, a
+                          forward followed by a backward restores the
+                          state
+``mct_qpp_agu``           the same                                        K 104, P 2      abc pdr, unbounded    pass    228 s
+``mct_dma_slice``         beats leave in order, nothing lost or           4-bit data      abc pdr, unbounded    pass    1 s
+                          duplicated, valid exactly when data is held,
+                          at most two entries, output held while not
+                          ready, input ready except after a stalled
+                          cycle
+``mct_dma_read``          every client's credit at most its share,        32-bit bus      k-induction, depth 2  pass    255 s
+                          credit plus beats granted and not yet taken
+                          equals the share
+``mct_regs_ring``         SQ_TAIL, CQ_HEAD, the sizes and the completion  2 queues,       abc pdr, unbounded    pass    92 s
+                          indices equal a wrap-bit reference, doorbells   rings of 1 to
+                          and ring moves refused exactly by the           4 entries
+                          interface rules, a refused write changes no
+                          field, a free slot exactly when fewer than
+                          size slots are reserved past CQ_HEAD (so an
+                          empty and a full ring differ), slots written
+                          and jobs in flight match, no ring holds more
+                          than its size
+``mct_regs_ring``         the same                                        1 queue, rings  abc pdr, unbounded    pass    80 s
+                                                                          of 1 to 8
+``mct_regs_ring``         the same, with acceptances only in the cycle    1 queue, rings  abc pdr, unbounded    pass    36 s
+                          of a doorbell of their queue                    of 1 to 4
+``mct_regs_ring``         the same, with half of the CQ_HEAD writes at    1 queue, rings  abc pdr, unbounded    pass    21 s
+                          CQ_TAIL + size                                  of 1 to 4
+``mct_regs_flush``        flush busy rises only on a flush command and    2 queues, SQ    abc pdr, unbounded    pass    3 s
+                          pauses the queue, a flush ends only with        ring of 2, 2
+                          SQ_HEAD equal to SQ_TAIL, every slot written    CQ slots
+                          and no doorbell moving SQ_TAIL in that cycle,
+                          and it ends in the next cycle once these hold
+                          without a SQ_TAIL access, flush acceptances
+                          only with a descriptor and a free slot, pause
+                          and resume pending equal a reference, abort
+                          pulses only outside a flush
+``mct_regs_flush``        the same                                        1 queue, SQ     abc pdr, unbounded    pass    2 s
+                                                                          ring of 4, 3
+                                                                          CQ slots
+``mct_perm_net``          with the decoder's bank layout, in gather and   S 4, P 1 to 4   k-induction, depth 3  pass    2 s
+                          scatter mode: every active engine reaches
+                          bank (r + b) mod S of its sub-block b and
+                          takes or leaves exactly its own value, no two
+                          engines share a bank, a port without a
+                          lane stays invalid, data held while invalid
+``mct_perm_net``          the same                                        S 8, P 1 to 8   k-induction, depth 3  pass    10 s
+``mct_desc_ctx_retire``   records of one queue leave in acceptance        2 queues        k-induction, depth 5  pass    30 s
+                          order, FLUSHED records follow the queue's
+                          accepted jobs with consecutive ring slots and
+                          carry only their slot, a job table or
+                          encoder slot is read only while its
+                          completion is owed, empty exactly when
+                          nothing is owed, record held while not ready
+``mct_desc_ctx_retire``   the same                                        3 queues        k-induction, depth 5  pass    42 s
+========================  ==============================================  ==============  ====================  ======  =====
 
 The splitter proof reads four internal registers in helper assertions, so
 that induction closes. The read engine proof does the same on a larger scale.
