@@ -176,9 +176,13 @@ was never accepted, so it carries only its ring slot (tag, K and every flag
 
 For DMA_ERROR the reason is the channel (1 LLR read, 2 HARQ-in read, 3
 HARQ-out write, 4 output write, 5 encoder input read, 6 encoder output write),
-plus 128 when the response was DECERR rather than SLVERR. A decode job whose
-CRC fails after it_max completes with status OK, crc_checked set and crc_pass
-clear.
+plus 128 when the response was DECERR rather than SLVERR. A DMA_ERROR record
+carries the tag, ring slot and K of its descriptor, the encode bit and
+harq_partial. When the output write (channel 4) failed, the decoder has
+already finished, and iterations, crc_pass, crc_checked and early_stop hold
+its result as in an OK record. For every other channel they are 0. A decode
+job whose CRC fails after it_max completes with status OK, crc_checked set and
+crc_pass clear.
 
 Registers
 ---------
@@ -426,8 +430,9 @@ first failing queue until software clears it.
 
 Where two requests meet on one resource, the outcome is as follows:
 
-* An APB write to SQ_TAIL in the same cycle as an acceptance of that queue
-  uses the accepted head; the new descriptors are fetched afterwards.
+* An APB write to SQ_TAIL or CQ_HEAD in the same cycle as an acceptance of
+  that queue is checked against SQ_HEAD and the completion slot reservations
+  as the acceptance leaves them. New descriptors are fetched afterwards.
 * A CQ_HEAD write and a completion write of the same queue can overlap; the
   completion uses the slot reserved at acceptance, so the order is free.
 * APPLY in the same cycle as an acceptance: the accepted job keeps the old
