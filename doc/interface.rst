@@ -248,13 +248,15 @@ offset  name             access  reset  fields
 0x0C    SQ_BASE_LO       RW      0      31:6 ring base, 64-byte aligned
 0x10    SQ_BASE_HI       RW      0      7:0 ring base bits 39:32
 0x14    SQ_SIZE          RW      0      3:0 log2 of the ring size in entries, 0 to 12
-0x18    SQ_TAIL          RW      0      12:0 producer index with wrap bit (doorbell)
+0x18    SQ_TAIL          RW      0      12:0 producer index with wrap bit (doorbell,
+                                        forward only)
 0x1C    SQ_HEAD          RO      0      12:0 consumer index with wrap bit
 0x20    CQ_BASE_LO       RW      0      31:4 completion ring base, 16-byte aligned
 0x24    CQ_BASE_HI       RW      0      7:0 completion ring base bits 39:32
 0x28    CQ_SIZE          RW      0      3:0 log2 of the completion ring size, 0 to 12
 0x2C    CQ_TAIL          RO      0      12:0 producer index with wrap bit
-0x30    CQ_HEAD          RW      0      12:0 consumer index with wrap bit (doorbell)
+0x30    CQ_HEAD          RW      0      12:0 consumer index with wrap bit (doorbell,
+                                        forward only)
 0x34    IRQ_COALESCE     RW      0x1    7:0 count threshold (0 reads as 1), 31:16 timer in
                                         units of 16 cycles (0 for none)
 0x38    STAT_DONE        RO      0      completions written with an OKAY response
@@ -341,16 +343,41 @@ FENCE_SET, FENCE_CLEAR             at the next half-iteration boundary of the ac
                                    once when the array is idle; FENCE_ACK bit e rises when engine e
                                    has finished its last work
 SQ/CQ base and size                only while the queue is drained, otherwise PSLVERR
-SQ_TAIL                            at once; PSLVERR if the new tail is 2·size or more, or more than
-                                   size ahead of SQ_HEAD
-CQ_HEAD                            at once; PSLVERR if the new head is 2·size or more, passes
-                                   CQ_TAIL, or falls more than one ring behind the reserved
-                                   slots
+SQ_TAIL                            at once, if the write moves it forward (see Doorbells)
+CQ_HEAD                            at once, if the write moves it forward (see Doorbells)
 =================================  ==============================================================
 
 An accepted write to SQ_BASE or SQ_SIZE clears SQ_HEAD and SQ_TAIL, and one
 to CQ_BASE or CQ_SIZE clears CQ_HEAD, CQ_TAIL and the completion slot
 reservations. A size above 12 is refused with PSLVERR.
+
+Doorbells
+---------
+
+SQ_TAIL and CQ_HEAD only ever move forward. A write of SQ_TAIL is accepted
+when the new index lies between the current SQ_TAIL and SQ_HEAD + size, both
+included, which in index arithmetic (modulo 2·size) is
+
+   0 ≤ new − SQ_TAIL ≤ size − (SQ_TAIL − SQ_HEAD).
+
+A write of CQ_HEAD is accepted when the new index lies between the current
+CQ_HEAD and CQ_TAIL, both included:
+
+   0 ≤ new − CQ_HEAD ≤ CQ_TAIL − CQ_HEAD.
+
+In either case the new index must also be below 2·size. Writing the current
+value is accepted and changes nothing. Any other write completes with PSLVERR
+and leaves the register as it was. SQ_HEAD is taken as it stands after an
+acceptance of the queue in the same cycle. CQ_TAIL is taken before a
+completion of the queue in the same cycle.
+
+For example, with a ring of four entries, SQ_HEAD 6 and SQ_TAIL 7, the
+accepted values of SQ_TAIL are 7, 0, 1 and 2. Writing 6 or 3 gets PSLVERR.
+
+Because both indices only move forward, the descriptors posted and the free
+completion slots that the block sees can only grow through a doorbell. The
+block decides an acceptance on queue state sampled a few cycles earlier, and
+this rule keeps that sample valid until the acceptance.
 
 Abort and flush
 ---------------
@@ -430,9 +457,9 @@ first failing queue until software clears it.
 
 Where two requests meet on one resource, the outcome is as follows:
 
-* An APB write to SQ_TAIL or CQ_HEAD in the same cycle as an acceptance of
-  that queue is checked against SQ_HEAD and the completion slot reservations
-  as the acceptance leaves them. New descriptors are fetched afterwards.
+* An APB write to SQ_TAIL in the same cycle as an acceptance of that queue is
+  checked against SQ_HEAD as the acceptance leaves it. New descriptors are
+  fetched afterwards.
 * A CQ_HEAD write and a completion write of the same queue can overlap; the
   completion uses the slot reserved at acceptance, so the order is free.
 * APPLY in the same cycle as an acceptance: the accepted job keeps the old

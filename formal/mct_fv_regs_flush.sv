@@ -117,11 +117,14 @@ module mct_fv_regs_flush
   logic [NumQueues-1:0] tail_moves;
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_ring
-    logic tail_accepted;
+    logic   tail_accepted;
+    index_t head_after;
 
-    // SQ_TAIL within a ring ahead of SQ_HEAD, as the register file checks it
+    // SQ_TAIL moves forward only, to at most a ring past SQ_HEAD as an
+    // acceptance in the same cycle leaves it, as the register file checks it
+    assign head_after = accept[q] ? ((head_q[q] + 1'b1) & LastIndex) : head_q[q];
     assign tail_accepted = tail_access[q] && (new_tail <= LastIndex) &&
-        (((new_tail - head_q[q]) & LastIndex) <= Entries);
+        (((new_tail - tail_q[q]) & LastIndex) <= Entries - ((tail_q[q] - head_after) & LastIndex));
     assign tail_moves[q] = tail_accepted && (new_tail != tail_q[q]);
 
     assign done[q] = stim[17] && (NumQueues == 1 || stim[18] == 1'(q)) && (jobs_q[q] != '0);

@@ -5,7 +5,7 @@ module mct_fv_regs_ring
     parameter int unsigned NumQueues         = 2,
     parameter int unsigned MaxSizeLog2       = 2,
     parameter bit          SameCycleDoorbell = 1'b0,
-    parameter bit          FullRingHead      = 1'b0
+    parameter bit          MoveBack          = 1'b0
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -60,9 +60,9 @@ module mct_fv_regs_ring
   logic                   error;
   logic                   write;
   logic   [         31:0] read_data;
-  logic                   head_jump;
+  logic                   move_back;
   logic                   doorbell;
-  index_t                 jump_head;
+  index_t                 back_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -76,7 +76,7 @@ module mct_fv_regs_ring
   assign queue_sel = (NumQueues > 1) ? QueueIdW'(stim[2]) : '0;
   assign queue_onehot = NumQueues'(1) << queue_sel;
   assign queue_offset = stim[3] ? (stim[4] ? OffSqTail : OffCqHead) : {stim[8:5], 2'b00};
-  assign pstrb = (stim[9] && !head_jump) ? stim[13:10] : 4'hF;
+  assign pstrb = (stim[9] && !move_back) ? stim[13:10] : 4'hF;
 
   // Index values are mostly small, so that random runs hit the ring limits
   assign pwdata_any = stim[14] ? {stim[63:58], stim[63:51], stim[50:38]} : 32'(stim[18:15]);
@@ -86,11 +86,13 @@ module mct_fv_regs_ring
   assign size_field = stim[19] ? ((stim[21:20] == 2'd3) ? 4'd15 : 4'd13 + 4'(stim[21:20])) :
       ((32'(stim[21:20]) > MaxSizeLog2) ? 4'(MaxSizeLog2) : 4'(stim[21:20]));
   // The two switches steer random runs into the same-cycle doorbell and the
-  // CQ_HEAD write a full ring past CQ_TAIL, which plain stimulus rarely meets.
-  // With FullRingHead half of the CQ_HEAD writes carry CQ_TAIL + size, and with
-  // SameCycleDoorbell acceptances come only alongside a doorbell of their queue.
-  assign head_jump = FullRingHead && stim[35] && (queue_offset == OffCqHead);
-  assign pwdata = head_jump ? 32'(jump_head) : size_offset ? {pwdata_any[31:4], size_field} :
+  // backward doorbell, which plain stimulus rarely meets. With MoveBack half of
+  // the doorbells move their index back by one or two, or write CQ_HEAD as
+  // CQ_TAIL + size. With SameCycleDoorbell acceptances come only alongside a
+  // doorbell of their queue.
+  assign move_back = MoveBack && stim[35] &&
+      ((queue_offset == OffCqHead) || (queue_offset == OffSqTail));
+  assign pwdata = move_back ? 32'(back_index) : size_offset ? {pwdata_any[31:4], size_field} :
       pwdata_any;
 
   assign write = access && pwrite && !error;
@@ -142,7 +144,9 @@ module mct_fv_regs_ring
   index_t [NumQueues-1:0]      ref_cq_reserve_q;
   index_t [NumQueues-1:0]      ref_cq_write_q;
 
-  // Acceptances, taken records and written records that the queue state allows
+  // Acceptances, taken records and written records that the queue state allows.
+  // Like the queue manager, we accept on a sample of the queue state taken two
+  // cycles earlier, with no acceptance of that queue in between.
   logic                        accept_valid;
   logic   [ QueueIdW-1:0]      accept_queue;
   logic                        take_valid;
@@ -150,6 +154,11 @@ module mct_fv_regs_ring
   logic                        done_valid;
   logic   [ QueueIdW-1:0]      done_queue;
   logic   [NumQueues-1:0]      accept_allowed;
+  logic   [NumQueues-1:0]      accept_sample;
+  logic   [NumQueues-1:0]      sample_q1;
+  logic   [NumQueues-1:0]      sample_q2;
+  logic   [NumQueues-1:0]      accepted_q1;
+  logic   [NumQueues-1:0]      accepted_q2;
   logic   [NumQueues-1:0]      take_allowed;
   logic   [NumQueues-1:0]      done_allowed;
 
@@ -158,7 +167,42 @@ module mct_fv_regs_ring
   assign done_queue = (NumQueues > 1) ? QueueIdW'(stim[27]) : '0;
   assign accept_valid = stim[22] && accept_allowed[accept_queue[0]] &&
       (!SameCycleDoorbell || (doorbell && (accept_queue == queue_sel)));
-  assign jump_head = ref_cq_tail_q[queue_sel[0]] ^ index_t'(entries(ref_cq_size_q[queue_sel[0]]));
+
+  // Index of a backward doorbell
+  logic   [3:0] back_size;
+  index_t       back_raw;
+
+  always_comb begin
+    if (queue_offset == OffSqTail) begin
+      back_size = ref_sq_size_q[queue_sel[0]];
+      back_raw  = ref_sq_tail_q[queue_sel[0]] - 1'b1 - index_t'(stim[36]);
+    end else if (stim[36]) begin
+      back_size = ref_cq_size_q[queue_sel[0]];
+      back_raw  = ref_cq_tail_q[queue_sel[0]] + index_t'(entries(back_size));
+    end else begin
+      back_size = ref_cq_size_q[queue_sel[0]];
+      back_raw  = ref_cq_head_q[queue_sel[0]] - 1'b1 - index_t'(stim[37]);
+    end
+  end
+
+  assign back_index = back_raw & last_index(back_size);
+
+  assign accept_allowed = sample_q2 & ~accepted_q1 & ~accepted_q2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_q1   <= '0;
+      sample_q2   <= '0;
+      accepted_q1 <= '0;
+      accepted_q2 <= '0;
+    end else begin
+      sample_q1   <= accept_sample;
+      sample_q2   <= sample_q1;
+      accepted_q1 <= accept_valid ? NumQueues'(1) << accept_queue : '0;
+      accepted_q2 <= accepted_q1;
+    end
+  end
+
   assign take_valid = stim[24] && take_allowed[take_queue[0]];
   assign done_valid = stim[26] && done_allowed[done_queue[0]];
 
@@ -253,12 +297,11 @@ module mct_fv_regs_ring
     logic   tail_refused;
     logic   head_refused;
     logic   size_refused;
-    count_t cq_claimed;
+    count_t sq_room;
     count_t cq_unread;
     logic   accepted;
     logic   accept_here;
     index_t sq_head_after;
-    index_t cq_reserve_after;
     logic   sq_move;
     logic   cq_move;
     count_t cq_free;
@@ -280,31 +323,29 @@ module mct_fv_regs_ring
       pstrb[0] ? pwdata[7:0] : ref_cq_head_q[q][7:0]
     };
 
-    // Doorbell limits. SQ_TAIL must lie within a ring ahead of SQ_HEAD. CQ_HEAD must
-    // lie within a ring behind the reserved slots and not past CQ_TAIL, which we
-    // check as CQ_TAIL lying between the new head and the reservations. An
-    // acceptance in the same cycle counts as already made.
+    // Doorbells move forward only. SQ_TAIL may advance by up to the free
+    // descriptor slots, counted after an acceptance in the same cycle, and
+    // CQ_HEAD by up to the records written and not yet read.
     assign accept_here = accept_valid && (accept_queue == QueueIdW'(q));
     assign sq_head_after = accept_here ? advance(
         ref_sq_head_q[q], ref_sq_size_q[q]
     ) : ref_sq_head_q[q];
-    assign cq_reserve_after = accept_here ? advance(
-        ref_cq_reserve_q[q], ref_cq_size_q[q]
-    ) : ref_cq_reserve_q[q];
-    assign cq_claimed = distance(cq_reserve_after, new_cq_head, ref_cq_size_q[q]);
-    assign cq_unread = distance(ref_cq_tail_q[q], new_cq_head, ref_cq_size_q[q]);
+    assign sq_room = entries(
+        ref_sq_size_q[q]
+    ) - distance(
+        ref_sq_tail_q[q], sq_head_after, ref_sq_size_q[q]
+    );
+    assign cq_unread = distance(ref_cq_tail_q[q], ref_cq_head_q[q], ref_cq_size_q[q]);
     assign tail_refused = (new_sq_tail > last_index(
         ref_sq_size_q[q]
     )) || (distance(
-        new_sq_tail, sq_head_after, ref_sq_size_q[q]
-    ) > entries(
-        ref_sq_size_q[q]
-    ));
+        new_sq_tail, ref_sq_tail_q[q], ref_sq_size_q[q]
+    ) > sq_room);
     assign head_refused = (new_cq_head > last_index(
         ref_cq_size_q[q]
-    )) || (cq_claimed > entries(
-        ref_cq_size_q[q]
-    )) || (cq_unread > cq_claimed);
+    )) || (distance(
+        new_cq_head, ref_cq_head_q[q], ref_cq_size_q[q]
+    ) > cq_unread);
     assign size_refused = !drained || (pstrb[0] && (pwdata[3:0] > LargestSizeLog2));
 
     always_comb begin
@@ -332,7 +373,7 @@ module mct_fv_regs_ring
     ) - distance(
         ref_cq_reserve_q[q], ref_cq_head_q[q], ref_cq_size_q[q]
     );
-    assign accept_allowed[q] = (ref_enable_q[q] || flush_busy_q[q]) &&
+    assign accept_sample[q] = (ref_enable_q[q] || flush_busy_q[q]) &&
         (ref_sq_head_q[q] != ref_sq_tail_q[q]) && (cq_free != '0);
     assign take_allowed[q] = ref_cq_write_q[q] != ref_cq_reserve_q[q];
     assign done_allowed[q] = ref_cq_tail_q[q] != ref_cq_write_q[q];

@@ -142,8 +142,6 @@ module mct_regs_ring
     logic                     accept_here;
     logic      [RingIdxW-1:0] sq_head_next;
     logic      [RingIdxW-1:0] sq_head_after;
-    logic      [RingIdxW-1:0] cq_reserve_next;
-    logic      [RingIdxW-1:0] cq_reserve_after;
     logic      [RingIdxW-1:0] new_sq_tail;
     logic      [RingIdxW-1:0] new_cq_head;
     wide_idx_t                jobs;
@@ -151,9 +149,10 @@ module mct_regs_ring
     wide_idx_t                sq_slots;
     wide_idx_t                cq_mask;
     wide_idx_t                cq_slots;
+    wide_idx_t                sq_posted;
     wide_idx_t                sq_ahead;
-    wide_idx_t                cq_owed;
-    wide_idx_t                cq_claimed;
+    wide_idx_t                cq_unread;
+    wide_idx_t                cq_step;
     wide_idx_t                cq_used;
 
     assign sq_mask = ring_mask(sq_size_q[q]);
@@ -169,30 +168,28 @@ module mct_regs_ring
         (ctx_regs_sq_head[q] == sq_tail_q[q]) && !ctx_regs_head_valid[q] && !ctx_regs_fetch_busy[q];
 
     // A doorbell in the cycle of an acceptance of its queue is checked against
-    // SQ_HEAD and the reservations as they stand after that acceptance, because
-    // the old ones would let the ring overfill. We advance the indices rather
-    // than hold off the grant, which keeps the fix inside this unit, and the
-    // extra mux sits on the register side, off the PWDATA path.
+    // SQ_HEAD as that acceptance leaves it. We advance the index rather than
+    // hold off the grant, which keeps the fix inside this unit, and the extra
+    // mux sits on the register side, off the PWDATA path.
     assign accept_here = accept_valid && (accept_queue == QueueIdW'(q));
     assign sq_head_next = ring_next(ctx_regs_sq_head[q], sq_size_q[q]);
     assign sq_head_after = accept_here ? sq_head_next : ctx_regs_sq_head[q];
-    assign cq_reserve_next = ring_next(cq_reserve_q[q], cq_size_q[q]);
-    assign cq_reserve_after = accept_here ? cq_reserve_next : cq_reserve_q[q];
 
-    // Doorbells must stay inside the index range and within one ring of the consumer
+    // SQ_TAIL moves forward only, to at most a full ring past SQ_HEAD. We
+    // measure both indices from SQ_HEAD, so the PWDATA side needs one
+    // subtraction and the posted count is ready early.
     assign new_sq_tail = RingIdxW'(merge(32'(sq_tail_q[q]), pwdata, pstrb));
+    assign sq_posted = ring_dist(sq_tail_q[q], sq_head_after, sq_size_q[q]);
     assign sq_ahead = ring_dist(new_sq_tail, sq_head_after, sq_size_q[q]);
-    assign sq_tail_bad[q] = (wide_idx_t'(new_sq_tail) > sq_mask) || (sq_ahead > sq_slots);
+    assign sq_tail_bad[q] = (wide_idx_t'(new_sq_tail) > sq_mask) || (sq_ahead > sq_slots) ||
+        (sq_ahead < sq_posted);
 
-    // A new CQ_HEAD may not fall more than a ring behind the reservations, nor
-    // pass CQ_TAIL. We test the second as fewer slots claimed from the new head
-    // than completions still owed, because a distance to CQ_TAIL alone cannot
-    // tell a head a full ring past CQ_TAIL from one a full ring behind it.
+    // CQ_HEAD moves forward only, up to CQ_TAIL. Free slots then only grow
+    // between the arbiter's sample and its acceptance, two cycles later.
     assign new_cq_head = RingIdxW'(merge(32'(cq_head_q[q]), pwdata, pstrb));
-    assign cq_owed = ring_dist(cq_reserve_after, cq_tail_q[q], cq_size_q[q]);
-    assign cq_claimed = ring_dist(cq_reserve_after, new_cq_head, cq_size_q[q]);
-    assign cq_head_bad[q] = (wide_idx_t'(new_cq_head) > cq_mask) || (cq_claimed > cq_slots) ||
-        (cq_claimed < cq_owed);
+    assign cq_unread = ring_dist(cq_tail_q[q], cq_head_q[q], cq_size_q[q]);
+    assign cq_step = ring_dist(new_cq_head, cq_head_q[q], cq_size_q[q]);
+    assign cq_head_bad[q] = (wide_idx_t'(new_cq_head) > cq_mask) || (cq_step > cq_unread);
 
     // A slot is free when fewer than a ring's worth are reserved past the consumer
     assign cq_used = ring_dist(cq_reserve_q[q], cq_head_q[q], cq_size_q[q]);
