@@ -493,29 +493,51 @@ void test_ring_checks(Bench& b) {
   b.expect(!b.write(queue_reg(0, kCqHead), 1), "CQ_HEAD passing CQ_TAIL accepted");
   b.expect(!b.write(queue_reg(0, kCqHead), 9), "CQ_HEAD beyond 2*size accepted");
 
+  // Doorbells move forward only
+  b.expect(!b.write(queue_reg(0, kSqTail), 0), "SQ_TAIL moved back to SQ_HEAD accepted");
+  b.expect(!b.write(queue_reg(0, kSqTail), 3), "SQ_TAIL moved back by one accepted");
+  b.expect(b.write(queue_reg(0, kSqTail), 4), "SQ_TAIL rewritten with its own value refused");
+  b.expect(b.read(queue_reg(0, kSqTail)) == 4, "SQ_TAIL after the refused writes");
+
   // Not drained: ring moves refused
   b.expect((b.read(queue_reg(0, kQStatus)) & 1) == 0, "queue with posted descriptors drained");
   b.expect(!b.write(queue_reg(0, kSqBaseLo), 0x1000), "SQ_BASE_LO while not drained accepted");
   b.expect(!b.write(queue_reg(0, kCqSize), 3), "CQ_SIZE while not drained accepted");
-  b.expect(b.write(queue_reg(0, kSqTail), 0), "SQ_TAIL back to the head");
-  b.expect(b.read(queue_reg(0, kQStatus)) & 1, "queue drained again");
+
+  // Run the four jobs, then CQ_HEAD may follow CQ_TAIL forward
   b.expect(b.write(queue_reg(0, kQCtrl), 0x101), "enable");
+  b.run_until([&] { return b.read(queue_reg(0, kCqTail)) == 4; }, 2000);
+  b.expect(b.accepts.size() == 4, "four acceptances");
   b.expect(!b.write(queue_reg(0, kSqBaseLo), 0x1000), "SQ_BASE_LO while enabled accepted");
+  b.expect(!b.write(queue_reg(0, kCqHead), 5), "CQ_HEAD past CQ_TAIL accepted");
+  b.expect(b.write(queue_reg(0, kCqHead), 2), "CQ_HEAD forward refused");
+  b.expect(!b.write(queue_reg(0, kCqHead), 1), "CQ_HEAD moved back accepted");
+  b.expect(b.write(queue_reg(0, kCqHead), 2), "CQ_HEAD rewritten with its own value refused");
+  b.expect(b.write(queue_reg(0, kCqHead), 4), "CQ_HEAD up to CQ_TAIL refused");
+  b.expect(b.read(queue_reg(0, kCqHead)) == 4, "CQ_HEAD");
   b.expect(b.write(queue_reg(0, kQCtrl), 0x100), "disable");
+  b.expect(b.read(queue_reg(0, kQStatus)) & 1, "queue drained after its jobs");
   b.expect(b.write(queue_reg(0, kSqBaseLo), 0x1040), "SQ_BASE_LO while drained refused");
   b.expect(b.read(queue_reg(0, kSqBaseLo)) == 0x1040, "SQ_BASE_LO readback");
 }
 
-// Starts a write so that its access cycle meets the acceptance due six cycles
-// after the last one, and checks that the two did meet
-bool write_with_next_accept(Bench& b, uint32_t address, uint32_t data, const std::string& what) {
+// Starts a write so that its access cycle comes lead cycles before the
+// acceptance due six cycles after the last one, and checks that the
+// acceptance came then
+bool write_before_next_accept(Bench& b, uint32_t address, uint32_t data, uint64_t lead,
+                              const std::string& what) {
   uint64_t due = b.accept_cycles.back() + 6;
-  while (b.cycle + 1 < due) b.tick();
+  while (b.cycle + 1 + lead < due) b.tick();
   size_t accepted = b.accepts.size();
   bool ok = b.write(address, data);
+  b.run_until([&] { return b.cycle > due; }, 10);
   b.expect(b.accepts.size() == accepted + 1 && b.accept_cycles.back() == due,
-           what + ": no acceptance in the access cycle");
+           what + ": no acceptance when due");
   return ok;
+}
+
+bool write_with_next_accept(Bench& b, uint32_t address, uint32_t data, const std::string& what) {
+  return write_before_next_accept(b, address, data, 0, what);
 }
 
 void test_doorbell_race(Bench& b) {
@@ -551,6 +573,51 @@ void test_doorbell_race(Bench& b) {
   c.expect(c.read(queue_reg(0, kCqHead)) == 2, "CQ_HEAD after the refused write");
   std::string failure = c.take_failure();
   b.expect(failure.empty(), failure);
+}
+
+void test_cq_head_back_before_accept(Bench& b) {
+  // Two-slot completion ring with CQ_HEAD 2, CQ_TAIL 2 and reservations at 3.
+  // The arbiter sampled a free slot two cycles before its acceptance, so
+  // moving CQ_HEAD back to 1 in between would let it reserve a third slot.
+  for (uint64_t lead : {1, 2}) {
+    Bench c;
+    c.reset();
+    c.cpl_delay = 40;
+    configure_queue(c, 0, 2, 1, 0x53'0000'0000ull);
+    c.expect(c.write(queue_reg(0, kSqTail), 4), "doorbell");
+    c.expect(c.write(queue_reg(0, kQCtrl), 0x101), "enable");
+    c.run_until([&] { return c.read(queue_reg(0, kCqTail)) == 2; }, 500);
+    c.expect(c.accepts.size() == 2, "acceptance beyond the completion ring");
+    c.expect(c.write(queue_reg(0, kCqHead), 2), "CQ_HEAD");
+    c.run_until([&] { return c.accepts.size() == 3; }, 200);
+    std::string what = "CQ_HEAD " + std::to_string(lead) + " cycles before an acceptance";
+    c.expect(!write_before_next_accept(c, queue_reg(0, kCqHead), 1, lead, what),
+             what + ": moved back without PSLVERR");
+    c.expect(c.read(queue_reg(0, kCqHead)) == 2, what + ": CQ_HEAD after the refused write");
+    c.run_until([&] { return false; }, 60);
+    c.expect(c.accepts.size() == 4, what + ": acceptance into a full completion ring");
+    std::string failure = c.take_failure();
+    b.expect(failure.empty(), failure);
+  }
+}
+
+void test_sq_tail_back_held_head(Bench& b) {
+  // SQ_HEAD 0 and SQ_TAIL 1 with the head held for want of decode room. The
+  // context unit keeps a held head valid whatever SQ_TAIL does (the model
+  // here would drop it), so SQ_TAIL = 0 must be refused.
+  b.room_decode = false;
+  configure_queue(b, 0, 1, 3, 0x54'0000'0000ull);
+  b.expect(b.write(queue_reg(0, kSqTail), 1), "doorbell");
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x101), "enable");
+  b.run_until([&] { return (b.read(queue_reg(0, kQStatus)) & 0x4) != 0; }, 200);
+  b.expect(b.accepts.empty(), "acceptance without decode room");
+  b.expect(!b.write(queue_reg(0, kSqTail), 0), "SQ_TAIL moved back past a held head accepted");
+  b.expect(b.read(queue_reg(0, kSqTail)) == 1, "SQ_TAIL after the refused write");
+  b.room_decode = true;
+  b.run_until([&] { return false; }, 100);
+  b.expect(b.accepts.size() == 1, "one acceptance of the held head");
+  b.expect(b.read(queue_reg(0, kSqHead)) == 1 && b.read(queue_reg(0, kSqTail)) == 1,
+           "SQ indices after the held head was accepted");
 }
 
 void test_cq_head_full_ring(Bench& b) {
@@ -1110,6 +1177,8 @@ int main(int argc, char** argv) {
       {"ring_checks", test_ring_checks},
       {"doorbell_race", test_doorbell_race},
       {"cq_head_full_ring", test_cq_head_full_ring},
+      {"cq_head_back_before_accept", test_cq_head_back_before_accept},
+      {"sq_tail_back_held_head", test_sq_tail_back_held_head},
       {"completion_flow", test_completion_flow},
       {"weighted_round_robin", test_weighted_round_robin},
       {"grant_order", test_grant_order},
