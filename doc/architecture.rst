@@ -644,7 +644,9 @@ SQ_TAIL, each with a free completion slot, and only when
 in the previous cycle, so a descriptor read that started before the flush has
 finished. The context unit keeps
 head_valid and room stable until an accept, so the queue manager may
-arbitrate on registered copies. The live global tables reach the context unit
+arbitrate on registered copies. SQ_TAIL and CQ_HEAD only move forward, so the
+free completion slots that the arbiter sampled two cycles before an
+acceptance are still free when it comes. The live global tables reach the context unit
 as ``regs_ctx_crc_poly1``, ``regs_ctx_crc_poly2`` and ``regs_ctx_colperm``.
 
 **Context unit, rate recovery and code block buffer.** The context unit

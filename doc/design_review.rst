@@ -172,9 +172,12 @@ that is open is also a known issue in the README.
      - A completely full ring read as empty, and a doorbell past the consumer
        index went unnoticed.
      - minor
-     - Indices carry a wrap bit. A doorbell beyond the ring or past the
-       consumer is refused with PSLVERR.
-     - top ``reg_doorbell``
+     - Indices carry a wrap bit, and doorbells move forward only. A
+       doorbell beyond the ring, past the consumer or behind the current
+       index is refused with PSLVERR.
+     - top ``reg_doorbell``; ``regs`` bench ``ring_checks``,
+       ``cq_head_back_before_accept`` and ``sq_tail_back_held_head``;
+       proofs ``regs_ring_race`` and ``regs_ring_head``
      - covered, passes
    * - S1
      - The plan used one row-column interleaver for all three streams, but

@@ -256,7 +256,7 @@ module                  properties                                      size    
 ``mct_dma_read``        every client's credit at most its share,        32-bit bus      k-induction, depth 2  pass    255 s
                         credit plus beats granted and not yet taken
                         equals the share
-``mct_regs_ring``       SQ_TAIL, CQ_HEAD, the sizes and the completion  2 queues,       abc pdr, unbounded    pass    92 s
+``mct_regs_ring``       SQ_TAIL, CQ_HEAD, the sizes and the completion  2 queues,       abc pdr, unbounded    pass    471 s
                         indices equal a wrap-bit reference, doorbells   rings of 1 to
                         and ring moves refused exactly by the           4 entries
                         interface rules, a refused write changes no
@@ -265,12 +265,13 @@ module                  properties                                      size    
                         empty and a full ring differ), slots written
                         and jobs in flight match, no ring holds more
                         than its size
-``mct_regs_ring``       the same                                        1 queue, rings  abc pdr, unbounded    pass    80 s
+``mct_regs_ring``       the same                                        1 queue, rings  abc pdr, unbounded    pass    227 s
                                                                         of 1 to 8
-``mct_regs_ring``       the same, with acceptances only in the cycle    1 queue, rings  abc pdr, unbounded    pass    36 s
+``mct_regs_ring``       the same, with acceptances only in the cycle    1 queue, rings  abc pdr, unbounded    pass    74 s
                         of a doorbell of their queue                    of 1 to 4
-``mct_regs_ring``       the same, with half of the CQ_HEAD writes at    1 queue, rings  abc pdr, unbounded    pass    21 s
-                        CQ_TAIL + size                                  of 1 to 4
+``mct_regs_ring``       the same, with half of the doorbells moving     1 queue, rings  abc pdr, unbounded    pass    75 s
+                        their index back by one or two, or writing      of 1 to 4
+                        CQ_HEAD as CQ_TAIL + size
 ``mct_regs_flush``      flush busy rises only on a flush command and    2 queues, SQ    abc pdr, unbounded    pass    3 s
                         pauses the queue, a flush ends only with        ring of 2, 2
                         SQ_HEAD equal to SQ_TAIL, every slot written    CQ slots
@@ -370,16 +371,21 @@ The ring harness drives ``mct_regs_ring`` the way the APB port does, with one
 access every other cycle, any byte strobes and index values that are mostly
 small. Its reference holds every index and size from the interface rules and
 plays the context unit, which advances SQ_HEAD on acceptance and clears it on
-a ring move. An acceptance needs an enabled or flushing queue, a descriptor
-and a free completion slot, and a record is written back only after it was
-taken. Sizes are written as 0 to 2 (0 to 3 for one queue) or as the refused 13
-to 15. We read "beyond 2·size" as an index of 2·size or more, and "passes
-CQ_TAIL" as CQ_TAIL not lying between the new head and the reserved slots.
-A doorbell in the cycle of an acceptance of its queue is checked against
-SQ_HEAD and the reservations as that acceptance leaves them. The six ring and
-flush rows of the table come from two runs of those proofs with
+a ring move. Like the queue manager, it accepts on a sample of the queue
+state taken two cycles earlier, with no acceptance of that queue in between.
+The sample must show an enabled or flushing queue, a descriptor and a free
+completion slot. A record is written back only after it was taken. Sizes are
+written as 0 to 2 (0 to 3 for one queue) or as the refused 13 to 15. The
+reference takes a doorbell only when it moves its index forward within the
+limits of the interface specification, with SQ_HEAD as an acceptance in the
+same cycle leaves it. The four ring rows of the table come from one run of
+those proofs and the two flush rows from another, both with
 ``scripts/run_formal.py`` and their names, two at a time, and all six
-Verilator runs of those harnesses passed as well.
+Verilator runs of those harnesses passed as well. The machine was busy with
+other builds during the ring run. The two-queue ring proof took 92 s before
+the harness accepted on a delayed sample and 471 s after, so the 13 minutes
+given above for the whole target no longer hold. The whole target has not
+been run since.
 
 The flush harness plays SQ_HEAD, SQ_TAIL and its doorbells under the SQ_TAIL
 rule, a count of reserved completion slots, and the arbiter. The arbiter
@@ -413,6 +419,34 @@ and ``regs_ring_head`` on a scratch copy with the ring unit from before the
 fix, and all three proofs and all three simulations failed (every simulation
 on ``a_refusal``). The regs unit bench has a directed case for each fault
 (``doorbell_race`` and ``cq_head_full_ring``), and both expect PSLVERR.
+
+Two more faults came from doorbells that moved an index back, which the
+interface rules used to allow within limits.
+
+* The queue manager accepts two cycles after it sampled the free completion
+  slots. With a completion ring of two entries, CQ_HEAD 2, CQ_TAIL 2 and
+  reservations at 3, a write of CQ_HEAD = 1 with its access cycle one or two
+  cycles before the next acceptance was taken, and the acceptance then
+  reserved a third slot. The checker of ``mct_regs_queues`` failed on
+  ``a_accept_slot``.
+* The context unit keeps a held head valid whatever SQ_TAIL does. With
+  SQ_HEAD 0 and SQ_TAIL 1 and the head held, a write of SQ_TAIL = 0 was taken,
+  and the held head would then be accepted, leaving SQ_HEAD 1 and SQ_TAIL 0.
+  We found this by reading the code and did not run it on the whole design.
+
+The interface rules now let doorbells move forward only. The ring harness
+accepts on the delayed sample as described above, and ``regs_ring_head``
+steers half of the doorbells backward. On a scratch copy with the ring unit
+from before this change, ``regs_ring_race`` and ``regs_ring_head`` failed on
+``a_refusal``, because the reference follows the new rule. With the old rule
+put back into the reference of that copy, so that ``a_refusal`` agreed with
+the old unit, both proofs failed on ``a_occupancy`` (the race proof also on
+``a_free``). The race simulation failed on ``a_occupancy`` and the head
+simulation on ``a_free``.
+The regs unit bench has a directed case for each fault
+(``cq_head_back_before_accept`` and ``sq_tail_back_held_head``), both expect
+PSLVERR, and on the old unit the first stopped the bench on
+``a_accept_slot`` and the second failed on the missing PSLVERR.
 
 To check that these proofs can fail, we planted one bug at a time in scratch
 copies of the two units and ran the proof and the simulation of the first

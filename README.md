@@ -192,15 +192,6 @@ suites, a missed target or a weakness found so far.
   heads wait for room in the job table, which is when they matter. The
   top-level `queues` test checks the exact grant order in that situation.
 - The queue manager accepts at most one descriptor every six cycles.
-- An acceptance is issued two cycles after the free completion slots that
-  allowed it were sampled. A CQ_HEAD write that moves the head
-  back until the completion ring is full, with its access cycle one or two
-  cycles before the acceptance, is therefore taken, and the acceptance then
-  reserves one slot more than the ring holds. The queue manager's checker
-  fails on `a_accept_slot` in that case. It was seen in a scratch run of the
-  regs unit bench and has no test in the suites, because the failing checker
-  stops that bench. A fix would drop an acceptance whose slot is no longer
-  free.
 - Only power-of-two engine counts (2, 4, 8, 16) elaborate.
 - The testbench allows a job accepted before an abort to complete normally
   only within a bound for its retiring context (K/8 cycles for the final CRC
