@@ -14,10 +14,20 @@ read SQ_TAIL(0) value=4
 read SQ_HEAD(0) value=0
 write SQ_TAIL(0) 5 err
 read SQ_TAIL(0) value=4
+
+# Doorbells move forward only, and rewriting the current value is allowed
+write SQ_TAIL(0) 3 err
+write SQ_TAIL(0) 4
+read SQ_TAIL(0) value=4
 queue 0 enable
 wait idle
 read SQ_HEAD(0) value=4
 read CQ_TAIL(0) value=4
+wait 100
+read CQ_HEAD(0) value=4
+write CQ_HEAD(0) 3 err
+write CQ_HEAD(0) 4
+read CQ_HEAD(0) value=4
 
 # Past the consumer index, then the indices wrap
 write SQ_TAIL(0) 1 err
