@@ -83,7 +83,7 @@ regs_header           the software register header against the block: every addr
                       shifts, descriptor and record layouts against the model, and five
                       records of different kinds read back through the header
 reg_tables            staging and APPLY of the global tables
-reg_doorbell          doorbell checks with wrap-bit indices and a full ring
+reg_doorbell          doorbell checks with wrap-bit indices, a full ring and backward writes
 reg_ring_move         ring base writes refused unless the queue is drained
 reg_fence             fencing every engine is refused
 decode_k40            the smallest block, one lane and one window
