@@ -443,14 +443,14 @@ module                    properties                                      size  
                           engines share a bank, a port without a
                           lane stays invalid, data held while invalid
 ``mct_perm_net``          the same                                        S 8, P 1 to 8   k-induction, depth 3  pass    10 s
-``mct_desc_ctx_retire`` records of one queue leave in acceptance2 queues  k-induction, depth 5pass              30 s
+``mct_desc_ctx_retire``   records of one queue leave in acceptance        2 queues        k-induction, depth 5  pass    30 s
                           order, FLUSHED records follow the queue's
                           accepted jobs with consecutive ring slots and
                           carry only their slot, a job table or
                           encoder slot is read only while its
                           completion is owed, empty exactly when
                           nothing is owed, record held while not ready
-``mct_desc_ctx_retire`` the same3 queues                                  k-induction, depth 5pass              42 s
+``mct_desc_ctx_retire``   the same                                        3 queues        k-induction, depth 5  pass    42 s
 ========================  ==============================================  ==============  ====================  ======  =====
 
 The splitter proof reads four internal registers in helper assertions, so
