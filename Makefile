@@ -11,7 +11,7 @@ JOBS ?= 2
 RTL_SV := $(shell sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' rtl/mct_common.f)
 SVA_SV := $(wildcard rtl/sva/*.sv)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top elab mutants synth synth-smu synth-qpp accuracy clean
+.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top elab mutants synth synth-smu synth-qpp pnr accuracy clean
 
 all: lint test elab
 
@@ -65,6 +65,10 @@ synth-smu:
 
 synth-qpp:
 	syn/mct_qpp_agu/run.sh $(OUT)/synth_qpp
+
+# Block layouts of one build, or of one block with BLOCK=<module>
+pnr:
+	syn/pnr/run.sh $(BUILD) $(BLOCK)
 
 accuracy:
 	$(MAKE) -C dv/model accuracy

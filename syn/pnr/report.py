@@ -1,0 +1,113 @@
+#!/usr/bin/env python3
+"""Tabulate the routed blocks of one build from the flow's own reports."""
+import json
+import re
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+TIMING = {
+    "setup_ws": r"^corner WC setup worst slack (-?[0-9.]+)$",
+    "setup_tns": r"^corner WC setup tns (-?[0-9.]+)$",
+    "hold_ws": r"^corner BC hold worst slack (-?[0-9.]+)$",
+}
+
+
+def fail(message):
+    sys.exit(f"report.py: {message}")
+
+
+def read(path):
+    if not path.is_file():
+        fail(f"missing {path}")
+    return path.read_text()
+
+
+def metric(metrics, key, path):
+    if key not in metrics:
+        fail(f"no {key} in {path}")
+    return metrics[key]
+
+
+def wc_power(report_path):
+    # The finish report holds one power table per corner, each ending in a Total row
+    text = read(report_path)
+    section = re.search(r"^Corner: WC\n(.*?)(?=^Corner: |\Z)", text, re.M | re.S)
+    if not section:
+        fail(f"no WC power table in {report_path}")
+    total = re.search(r"^Total\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)", section.group(1), re.M)
+    if not total:
+        fail(f"no Total row in the WC power table of {report_path}")
+    return float(total.group(4))
+
+
+def block_row(build_dir, block):
+    work = build_dir / block
+    logs = work / "logs" / "asap7" / block / "base"
+    reports = work / "reports" / "asap7" / block / "base"
+
+    finish_path = logs / "6_report.json"
+    finish = json.loads(read(finish_path))
+    route_path = logs / "5_2_route.json"
+    route = json.loads(read(route_path))
+
+    timing_text = read(work / "timing.log")
+    timing = {}
+    for name, pattern in TIMING.items():
+        found = re.findall(pattern, timing_text, re.M)
+        if len(found) != 1:
+            fail(f"expected one {name} line in {work / 'timing.log'}, found {len(found)}")
+        timing[name] = float(found[0])
+
+    return {
+        "block": block,
+        "cells": int(metric(finish, "finish__design__instance__count", finish_path)),
+        "area": float(metric(finish, "finish__design__instance__area", finish_path)),
+        "util": 100 * float(metric(finish, "finish__design__instance__utilization", finish_path)),
+        "macros": int(metric(finish, "finish__design__instance__count__macros", finish_path)),
+        "drc": int(metric(route, "detailedroute__route__drc_errors", route_path)),
+        "power": 1000 * wc_power(reports / "6_finish.rpt"),
+        **timing,
+    }
+
+
+def main():
+    if len(sys.argv) < 3:
+        fail("usage: report.py large|small build/pnr/<build> [block ...]")
+    build, build_dir = sys.argv[1], Path(sys.argv[2])
+    blocks = sys.argv[3:]
+    if not blocks:
+        for line in read(HERE / "blocks.txt").splitlines():
+            if line.split()[:1] == [build]:
+                blocks = line.split()[1:]
+    if not blocks:
+        fail(f"no blocks listed for the {build} build")
+
+    rows = [block_row(build_dir, block) for block in blocks]
+    header = (f"{'block':<18}{'cells':>9}{'area um2':>11}{'util %':>8}{'macros':>8}"
+              f"{'WC WNS ps':>11}{'WC TNS ps':>11}{'BC hold ps':>12}{'DRC':>6}{'WC mW':>9}")
+    lines = [f"Layout of the {build} build, 3,125 ps clock, after detailed routing", header]
+    for row in rows:
+        lines.append(
+            f"{row['block']:<18}{row['cells']:>9,}{row['area']:>11,.0f}{row['util']:>8.1f}"
+            f"{row['macros']:>8}{row['setup_ws']:>11.1f}{row['setup_tns']:>11.1f}"
+            f"{row['hold_ws']:>12.1f}{row['drc']:>6}{row['power']:>9.2f}")
+
+    # Units that stay out of layout, with their cells from whole-design synthesis
+    skipped = [line.split(None, 3) for line in read(HERE / "not_laid_out.txt").splitlines()
+               if line.split()[:1] == [build]]
+    if skipped:
+        lines.append("Not laid out:")
+        for _, unit, cells, reason in skipped:
+            lines.append(f"  {unit:<18}{int(cells):>10,} cells  {reason}")
+
+    misses = [row["block"] for row in rows
+              if row["setup_ws"] < 0 or row["hold_ws"] < 0 or row["drc"] > 0]
+    lines.append("Targets met" if not misses else "Targets missed: " + " ".join(misses))
+    text = "\n".join(lines) + "\n"
+    (build_dir / "report.txt").write_text(text)
+    print(text, end="")
+
+
+if __name__ == "__main__":
+    main()

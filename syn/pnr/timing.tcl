@@ -1,0 +1,19 @@
+# Worst setup slack and TNS at WC, worst hold slack at BC, on the routed block
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+
+set spef $::env(RESULTS_DIR)/6_final.spef
+if { ![file exists $spef] } {
+  error "no extracted parasitics in $spef"
+}
+read_spef $spef
+set_propagated_clock [all_clocks]
+
+puts "corner WC setup worst slack [format %.1f [sta::worst_slack -scene WC -max]]"
+puts "corner WC setup tns [format %.1f [sta::total_negative_slack -scene WC -max]]"
+puts "corner BC hold worst slack [format %.1f [sta::worst_slack -scene BC -min]]"
+puts "corner BC setup worst slack [format %.1f [sta::worst_slack -scene BC -max]]"
+puts "corner WC hold worst slack [format %.1f [sta::worst_slack -scene WC -min]]"
+
+report_checks -path_delay max -scenes WC -format full_clock_expanded -digits 1
+report_checks -path_delay min -scenes BC -format full_clock_expanded -digits 1
