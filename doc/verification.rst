@@ -403,6 +403,90 @@ peaked at 4.3 GB. The large build took about 2 hours 15 minutes (1 hour 58
 minutes in Yosys, 11 minutes in OpenSTA), and OpenSTA peaked near 18 GB, so it
 needs a machine to itself.
 
+Layout
+------
+
+The whole subsystem is too large to place and route on our machine, so we lay
+it out block by block. ``make pnr BUILD=large`` (or ``BUILD=small``) runs the
+stock OpenROAD flow on each block of that build in turn, and ``make pnr
+BUILD=large BLOCK=mct_siso`` runs one. Every block has its own ``config.mk``
+and SDC under ``syn/pnr/<block>/``, and ``syn/pnr/block.mk`` holds what they
+share: ASAP7, one 3,125 ps clock on ``clk``, the WC and BC corners, the
+fakeram7 and fakeregfile macros behind the RAM wrappers with a 2 µm halo, the
+slang frontend and four threads. The block parameters come from
+``rtl/mct_large.f`` or ``rtl/mct_small.f``, as in the whole-design synthesis.
+After routing, ``syn/pnr/timing.tcl`` times the block with its extracted
+parasitics per corner, and ``syn/pnr/report.py`` collects every block of the
+build into ``build/pnr/<build>/report.txt``. The script fails when a report,
+a section of it or a figure is missing.
+
+Blocks
+~~~~~~
+
+A block is a unit of ``mct_top`` or of the decoder that stays under about
+60,000 cells after synthesis. The laid-out blocks, in the order they run, are
+the SISO engine, the QPP address unit as the decoder instantiates it, the AXI
+DMA master, the register file and queue manager, and the context unit. The
+SISO engine has no parameters and is the same module in both builds, so it is
+laid out once, in the large build. The other units are flop RAMs with their
+read multiplexers, iteration control, or the encoder, and are listed below
+as not laid out.
+
+Port budgets
+~~~~~~~~~~~~
+
+Each SDC puts a minimum and a maximum delay on every port, so hold is checked
+at the ports as well as setup. The budget of a port depends on what drives or
+receives it in ``mct_top``:
+
+==========================================  ==============  ========
+port                                        max (ps)        min (ps)
+==========================================  ==============  ========
+input from a neighbour flop                 150             20
+input through a few gates of a neighbour    625 (20 %)      20
+input through a neighbour's datapath        1,250 (40 %)    20
+output into a neighbour flop                100             0
+output into a neighbour's logic             1,250 (40 %)    0
+APB and AXI ports of ``mct_top``            625 (20 %)      20 or 0
+==========================================  ==============  ========
+
+A flop input costs the neighbour's clock-to-output time and a wire at WC, and
+its minimum is the clock-to-output time at BC with no wire. The input and
+output shares on the two sides of a boundary add up to less than one period,
+so a path that crosses two blocks still closes when both meet their budgets.
+Each SDC names the neighbour logic it assumed in a short comment per group of
+ports. For example, ``cmd_init`` and ``cmd_forward`` of the QPP unit come from
+the sequencer's pass logic, which adds the popcount of the fence mask to the
+pass base, so they get 40 % of the period. Its rows and sub-block indices go
+straight into the decoder's s1 and w1 flops and get the flop budget.
+
+Results
+~~~~~~~
+
+No block layout has finished yet.
+
+
+Not laid out
+~~~~~~~~~~~~
+
+The units below stay out of layout. Their cell counts come from the
+whole-design synthesis described above (``make synth``), taken before the
+encoder was added, except for the encoder, whose count is of Yosys generic
+gates after flattening.
+
+=======================  ===========  ===========  ====================================
+unit                     build        cells        reason
+=======================  ===========  ===========  ====================================
+rate recovery            large        1,048,400    over 60,000 cells (flop RAM banks)
+code block buffer        large        1,407,005    over 60,000 cells (flop RAM banks)
+boundary store           large        508,640      over 60,000 cells (flop RAM banks)
+extrinsic memory         large        277,344      over 60,000 cells (flop RAM banks)
+iteration control        large        135,028      over 60,000 cells
+encoder                  large        161,023      over 60,000 cells, stages not run
+rate recovery            small        977,304      over 60,000 cells (flop RAM banks)
+iteration control        small        128,665      over 60,000 cells
+=======================  ===========  ===========  ====================================
+
 Not run yet
 -----------
 

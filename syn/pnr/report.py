@@ -99,7 +99,8 @@ def main():
     if skipped:
         lines.append("Not laid out:")
         for _, unit, cells, reason in skipped:
-            lines.append(f"  {unit:<18}{int(cells):>10,} cells  {reason}")
+            count = f"{int(cells):>10,} cells" if cells != "-" else f"{'-':>10} cells"
+            lines.append(f"  {unit:<18}{count}  {reason}")
 
     misses = [row["block"] for row in rows
               if row["setup_ws"] < 0 or row["hold_ws"] < 0 or row["drc"] > 0]
