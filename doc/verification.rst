@@ -52,6 +52,10 @@ dma                ``mct_axi_dma``                             data integrity, o
                                                                error mapping under random latency
 regs               ``mct_regs_queues``                         directed register, doorbell and arbitration
                                                                tests
+regs (stats)       ``mct_regs_stats``                          every snapshot word, every cycle, against a
+                                                               cycle model under random records, snapshots
+                                                               and clears, with runs of back-to-back records
+                                                               of one queue
 ctx                ``mct_desc_ctx``                            every validation reason, QPP pairs, derived
                                                                values for every K, error paths, table capture,
                                                                per-queue completion order, abort in every
@@ -74,6 +78,10 @@ assertions on. The CI list runs on both builds:
 test                  purpose
 ====================  ===============================================================
 registers             identification and reset values, access errors
+regs_header           the software register header against the block: every address it
+                      names answers, reset values and fields through its masks and
+                      shifts, descriptor and record layouts against the model, and five
+                      records of different kinds read back through the header
 reg_tables            staging and APPLY of the global tables
 reg_doorbell          doorbell checks with wrap-bit indices and a full ring
 reg_ring_move         ring base writes refused unless the queue is drained
@@ -190,7 +198,12 @@ and once as concurrent SVA that a Verilator build drives with random stimulus
 for 200,000 cycles. ``formal/proofs.txt`` lists the proofs, and the target
 prints one line per proof and per simulation and ends with ``N passed, N
 failed``. A failed, undecided or timed-out proof (15 minutes) fails the
-target.
+target, and so do a proof whose model holds no assertion and a proof name on
+the command line that is not in the list. A proof or simulation listed in
+``dv/known_failures.txt`` as ``formal/NAME`` or ``formal/sim_NAME`` is printed
+as known failing and does not fail the target when it fails with a
+counterexample or an assertion. An undecided proof or a broken build always
+fails it.
 
 The last run of ``make formal`` gave these results. Run times are for one
 proof, with the machine shared with other builds. The whole target, with the
@@ -240,18 +253,92 @@ module                  properties                                      size    
                         at most two entries, output held while not
                         ready, input ready except after a stalled
                         cycle
-``mct_dma_read``        every client's credit at most its share,        32-bit bus      BMC, depth 16         pass    33 s
+``mct_dma_read``        every client's credit at most its share,        32-bit bus      k-induction, depth 2  pass    255 s
                         credit plus beats granted and not yet taken
                         equals the share
+``mct_regs_ring``       SQ_TAIL, CQ_HEAD, the sizes and the completion  2 queues,       abc pdr, unbounded    pass    92 s
+                        indices equal a wrap-bit reference, doorbells   rings of 1 to
+                        and ring moves refused exactly by the           4 entries
+                        interface rules, a refused write changes no
+                        field, a free slot exactly when fewer than
+                        size slots are reserved past CQ_HEAD (so an
+                        empty and a full ring differ), slots written
+                        and jobs in flight match, no ring holds more
+                        than its size
+``mct_regs_ring``       the same                                        1 queue, rings  abc pdr, unbounded    pass    80 s
+                                                                        of 1 to 8
+``mct_regs_ring``       the same, with acceptances only in the cycle    1 queue, rings  abc pdr, unbounded    pass    36 s
+                        of a doorbell of their queue                    of 1 to 4
+``mct_regs_ring``       the same, with half of the CQ_HEAD writes at    1 queue, rings  abc pdr, unbounded    pass    21 s
+                        CQ_TAIL + size                                  of 1 to 4
+``mct_regs_flush``      flush busy rises only on a flush command and    2 queues, SQ    abc pdr, unbounded    pass    3 s
+                        pauses the queue, a flush ends only with        ring of 2, 2
+                        SQ_HEAD equal to SQ_TAIL, every slot written    CQ slots
+                        and no doorbell moving SQ_TAIL in that cycle,
+                        and it ends in the next cycle once these hold
+                        without a SQ_TAIL access, flush acceptances
+                        only with a descriptor and a free slot, pause
+                        and resume pending equal a reference, abort
+                        pulses only outside a flush
+``mct_regs_flush``      the same                                        1 queue, SQ     abc pdr, unbounded    pass    2 s
+                                                                        ring of 4, 3
+                                                                        CQ slots
+``mct_perm_net``        with the decoder's bank layout, in gather and   S 4, P 1 to 4   k-induction, depth 3  pass    2 s
+                        scatter mode: every active engine reaches
+                        bank (r + b) mod S of its sub-block b and
+                        takes or leaves exactly its own value, no two
+                        engines share a bank, a port without a
+                        lane stays invalid, data held while invalid
+``mct_perm_net``        the same                                        S 8, P 1 to 8   k-induction, depth 3  pass    10 s
+``mct_desc_ctx_retire`` records of one queue leave in acceptance        2 queues        k-induction, depth 5  pass    30 s
+                        order, FLUSHED records follow the queue's
+                        accepted jobs with consecutive ring slots and
+                        carry only their slot, a job table or
+                        encoder slot is read only while its
+                        completion is owed, empty exactly when
+                        nothing is owed, record held while not ready
+``mct_desc_ctx_retire`` the same                                        3 queues        k-induction, depth 5  pass    42 s
 ======================  ==============================================  ==============  ====================  ======  =====
 
 The splitter proof reads four internal registers in helper assertions, so
-that induction closes. The read engine is too large for an unbounded proof,
-and a run to depth 24 was still solving step 17 after seven minutes, so its
-proof is bounded at 16 cycles, enough for a request to pass from the client
-to the memory and back. Its memory model answers bursts in address order and
-does not interleave IDs. The QPP unit is proved for two interleaved
-configurations and not for natural order.
+that induction closes. The read engine proof does the same on a larger scale.
+Its helpers say that every beat a client is owed sits in exactly one place (an
+AR slice entry, a burst the memory model still answers, the R capture
+register or the client's buffer), that the buffer's output stage never holds
+more than three beats, that a splitter offers only bursts of 1 to 16 beats,
+and that the memory model's beat count stays inside its head burst. With these
+the credit properties close by induction over one step, so they hold in every
+reachable state. The memory model answers bursts in address order and does
+not interleave IDs. Only ``bitwuzla`` finished this proof (4 to 8 minutes on
+the shared machine), while ``yices`` was still solving after 20 minutes. The QPP
+unit is proved for two interleaved configurations and not for natural order.
+The read engine, network and retire rows come from one run of those five
+proofs with ``scripts/run_formal.py`` and their names, two at a time, in which
+their five simulations passed too.
+
+The network harness instantiates one gather and one scatter network, as the
+decoder's read and write paths use them. Each cycle it draws P, a row r and a
+sub-block for every engine, takes the engine's select as (r + b) mod S, and
+fences engines at random. The sub-blocks come from swapping every entry of the
+identity with any other, which reaches every assignment of sub-blocks to
+engines. A bank holds the value of the sub-block that the layout places there,
+so a gather that reads the wrong bank, or a scatter that writes one, returns
+the wrong value. S must be a power of two, and the proofs cover S = 4 and 8.
+
+The retire harness plays the queue manager and the job table. Every accepted
+record carries a per-queue sequence number in its tag and the next slot of a
+small submission ring in its sq_index, and a completion must match the oldest
+owed record of its queue. The stimulus follows the acceptance rules: a job
+table or encoder slot is reused only after its completion was taken, a refused
+head needs ``error_room``, no job is accepted while FLUSHED records of its
+queue are owed, and a queue owes at most four completions. A ring is resized
+(1 to 8 entries) only while its queue owes nothing, and then restarts at slot
+0. So FLUSHED runs wrap the ring at every size. The helper assertions tie
+every order FIFO entry, refused head and FLUSHED count to the record it stands
+for. Without them ``abc pdr`` proved three of the five properties and was
+still working on order and emptiness after 17 minutes. With them
+``bitwuzla`` closes the induction in under a minute and ``yices`` had not
+finished after ten.
 
 To check that the checks can fail, one property of every harness was broken
 on purpose (and once the page limit was removed from a copy of the
@@ -259,9 +346,96 @@ splitter), and both the proof and the simulation failed each time. In those
 runs Verilator 5.052 never reported a sequence over several cycles whose terms
 were written inline (``(a && !b) [*2] |=> c``), while the same sequence over
 named signals fired, so the harnesses name every term of such a sequence.
-A failing ``abc pdr`` proof ends in ``ERROR`` rather than ``FAIL``, because
-Yosys cannot turn its counterexample into a trace. The runner counts both as
-failures, and a trace can be had by running the same task with ``smtbmc``.
+A failing ``abc pdr`` proof may end in ``ERROR`` rather than ``FAIL`` when
+Yosys cannot turn its counterexample into a trace, and a trace can then be had
+by running the same task with ``smtbmc``. The failing ring proofs below ended
+in ``FAIL`` with a trace. The runner counts both as failures, but only
+``FAIL`` can be excused by a known-failure entry.
+
+For the networks and the retire unit the broken properties were a scatter
+model shifted by one bank and a FLUSHED record expected one ring slot late.
+Both proofs ended in ``FAIL`` with a trace. Yosys samples a clocked assertion
+one cycle late, so the base case of a depth-N proof sees N - 1 cycles, and the
+depths of 3 and 5 are chosen so that it reaches the first checked output (the
+first completion leaves in cycle 3). The read engine proof keeps depth 2, the
+least that closes, because it already takes minutes, so its base case sees
+only the reset cycle. Two
+broken copies were tried there, an owed count that misses the last beat of
+every request and a balance one beat short for client 0. Both proofs ended in
+``UNKNOWN`` and both simulations failed. A bounded run of the second copy
+found the trace at step 2, while one of the first copy was still solving step
+10 after ten minutes.
+
+The ring harness drives ``mct_regs_ring`` the way the APB port does, with one
+access every other cycle, any byte strobes and index values that are mostly
+small. Its reference holds every index and size from the interface rules and
+plays the context unit, which advances SQ_HEAD on acceptance and clears it on
+a ring move. An acceptance needs an enabled or flushing queue, a descriptor
+and a free completion slot, and a record is written back only after it was
+taken. Sizes are written as 0 to 2 (0 to 3 for one queue) or as the refused 13
+to 15. We read "beyond 2·size" as an index of 2·size or more, and "passes
+CQ_TAIL" as CQ_TAIL not lying between the new head and the reserved slots.
+A doorbell in the cycle of an acceptance of its queue is checked against
+SQ_HEAD and the reservations as that acceptance leaves them. The six ring and
+flush rows of the table come from two runs of those proofs with
+``scripts/run_formal.py`` and their names, two at a time, and all six
+Verilator runs of those harnesses passed as well.
+
+The flush harness plays SQ_HEAD, SQ_TAIL and its doorbells under the SQ_TAIL
+rule, a count of reserved completion slots, and the arbiter. The arbiter
+decides a cycle ahead and leaves five quiet cycles after each acceptance, as
+``mct_regs_wrr`` does. A resume written during a flush
+must leave the queue paused until the flush ends and then clear the pause. A
+pause write or a failed completion write cancels it. The interface document
+does not say what a failed completion write does to a pending resume, and we
+expect it to cancel it because the write must leave the queue paused.
+
+The ring proofs found two faults, both now fixed in ``mct_regs_ring``.
+
+* A doorbell in the cycle of an acceptance of its queue was checked against
+  the indices before the acceptance. For example, with a ring of two entries,
+  SQ_HEAD 0 and SQ_TAIL 1, an acceptance and a write of SQ_TAIL = 0 in the
+  same cycle left SQ_HEAD at 1 and SQ_TAIL at 0 with no PSLVERR, and the ring
+  then read as three descriptors. A CQ_HEAD write that moved the head back in
+  the cycle of an acceptance could overfill the completion ring the same way.
+* With every completion slot reserved and none written, a CQ_HEAD write of
+  CQ_TAIL + size was taken. For example, with a ring of one entry, CQ_TAIL 0
+  and one slot reserved, a write of CQ_HEAD = 1 got no PSLVERR. The ring then
+  looked empty while a completion was still owed. The check compared the
+  distance from the new head to CQ_TAIL with the ring size, and that distance
+  cannot tell this head from one a full ring behind CQ_TAIL.
+
+The first two ring proofs used to leave these cases out of their stimulus,
+and they now include both. The proofs ``regs_ring_race`` and
+``regs_ring_head`` steer the stimulus toward one case each, so that their
+random simulations reach it too. We ran ``regs_ring_2x4``, ``regs_ring_race``
+and ``regs_ring_head`` on a scratch copy with the ring unit from before the
+fix, and all three proofs and all three simulations failed (every simulation
+on ``a_refusal``). The regs unit bench has a directed case for each fault
+(``doorbell_race`` and ``cq_head_full_ring``), and both expect PSLVERR.
+
+To check that these proofs can fail, we planted one bug at a time in scratch
+copies of the two units and ran the proof and the simulation of the first
+configuration. Every bug made both fail:
+
+=================================================  =====================  =============
+planted bug                                        proof fails in         simulation
+                                                                          fails in
+=================================================  =====================  =============
+ring indices lose the wrap bit (mask of size - 1)  a_indices, a_free      a_refusal
+a SQ_TAIL doorbell that fills the ring is refused  a_refusal              a_refusal
+a slot counts as free with size slots reserved     a_free, a_empty_full   a_free
+a refused write still updates the register         a_clear                a_unchanged
+a flush ends with completions still unwritten      a_end                  a_end
+a resume during a flush takes effect at once       a_pause                a_pause
+a flush ends in the cycle of a SQ_TAIL access      a_end                  a_end
+=================================================  =====================  =============
+
+Verilator 5.052 sampled nets declared inside a generate loop after the clock
+edge when a concurrent assertion in the same loop read them, so a correct
+property of the flush harness failed in simulation. The flush and ring
+harnesses therefore keep every term of their simulation assertions at module
+level.
 
 Coverage
 --------
