@@ -637,7 +637,42 @@ straight into the decoder's s1 and w1 flops and get the flop budget.
 Results
 ~~~~~~~
 
-No block layout has finished yet.
+No layout has reached the end of the flow yet, so the table of
+``report.py`` is not filled in. The SISO engine was in detailed routing at
+this commit, with the QPP unit and the DMA queued behind it, and the register
+file, context unit and encoder stages were not started. The small build has
+not been run. The figures of the SISO engine so far come from the flow's own
+metrics (``make pnr BUILD=large BLOCK=mct_siso``). Slack is the worst over
+both corners with the flow's estimated parasitics.
+
+==========================  ==============  ==============
+figure                      after CTS       after global
+                                            routing
+==========================  ==============  ==============
+cells (macros included)     52,187          52,187
+area (µm²)                  6,889           6,889
+utilization                 47.8 %          47.8 %
+macros                      4               4
+worst setup slack           +691 ps         +584 ps
+worst hold slack            +0.03 ps        +2.6 ps
+TNS (setup and hold)        0               0
+hold buffers inserted       3,999           none more
+==========================  ==============  ==============
+
+Synthesis gave 47,803 cells for the engine and 28,603 for the QPP unit of the
+large build. Before placement, the QPP unit's path from ``cmd_init`` (at its
+40 % budget) into ``delta_next_q`` had +698 ps of slack at WC.
+
+Note that the minimum input delays leave out the clock insertion delay of the
+neighbour, which in the SISO engine is 240 to 380 ps at WC after CTS. Every
+input that reaches a flop directly is therefore padded for hold, and those
+3,999 buffers are about 8 % of the engine's cells. A minimum budget that
+includes the insertion delay would avoid them.
+
+The flow stayed under 1 GB of memory for the SISO engine up to global
+routing. It took about two hours to get there, because the machine was
+shared with other builds (a load of about 30 on eight cores), and pin access
+alone took over 25 minutes in both global and detailed routing.
 
 
 Not laid out
