@@ -26,8 +26,78 @@ the twelve tail bits and the first parity bits of a K = 40 block stepped
 through the trellis, k0 of every rv for three (K, Ncb) pairs, and null counts
 with filler.
 
-Accuracy is measured on the models alone by ``make accuracy``. It is not part
-of ``make test`` because one run takes about 23 minutes on two threads.
+Accuracy
+--------
+
+``make accuracy`` compares the frame error rate of the fixed-point decoder
+model with the double-precision Log-MAP model, on the models alone: K =
+6,144, rate 1/3, BPSK over AWGN, 8 iterations, the large build's 16 lanes.
+The fixed-point Log-MAP crossing of FER 1e-2 must lie within 0.25 dB of the
+double-precision one, and Max-Log-MAP with scale 0.75 within 0.4 dB. Each
+point that brackets a crossing should hold at least 100 frame errors, with
+the two points at most 0.1 dB apart. The reference model README (section
+Accuracy) gives the pilot pass, the 0.025 dB walk and the interval rule.
+The run is not part of ``make test``, because at 100 errors a point the
+double-precision curve alone needs more than an hour of one core.
+
+The last run was ``make accuracy ACCURACY_ARGS="--budget 5700"`` under
+``nice -n 15`` with 8 threads, on a machine shared with synthesis and
+simulation jobs, where it got about half a core on average. The budget was
+spent before every bracketing point reached 100 errors. These are all its
+points, with Eb/N0 in dB (those with 200 frames or fewer come from the pilot
+pass):
+
+====================  =======  =======  ======  ==========  =====================
+curve                 Eb/N0    frames   errors  FER         95 % interval
+====================  =======  =======  ======  ==========  =====================
+double Log-MAP        0.200    128      40      3.12e-01    2.39e-01 to 3.97e-01
+double Log-MAP        0.300    200      13      6.50e-02    3.84e-02 to 1.08e-01
+double Log-MAP        0.375    6,656    100     1.50e-02    1.24e-02 to 1.82e-02
+double Log-MAP        0.400    6,344    62      9.77e-03    7.63e-03 to 1.25e-02
+fixed Log-MAP         0.200    64       49      7.66e-01    6.49e-01 to 8.53e-01
+fixed Log-MAP         0.300    64       24      3.75e-01    2.67e-01 to 4.97e-01
+fixed Log-MAP         0.400    200      14      7.00e-02    4.21e-02 to 1.14e-01
+fixed Log-MAP         0.500    200      5       2.50e-02    1.07e-02 to 5.72e-02
+fixed Log-MAP         0.550    13,120   64      4.88e-03    3.82e-03 to 6.22e-03
+fixed Log-MAP         0.600    200      0       0           0 to 1.88e-02
+fixed Max-Log, 0.75   0.200    64       61      9.53e-01    8.71e-01 to 9.84e-01
+fixed Max-Log, 0.75   0.300    64       57      8.91e-01    7.91e-01 to 9.46e-01
+fixed Max-Log, 0.75   0.400    64       32      5.00e-01    3.81e-01 to 6.19e-01
+fixed Max-Log, 0.75   0.500    128      24      1.88e-01    1.29e-01 to 2.64e-01
+fixed Max-Log, 0.75   0.600    200      4       2.00e-02    7.80e-03 to 5.03e-02
+fixed Max-Log, 0.75   0.625    2,048    28      1.37e-02    9.48e-03 to 1.97e-02
+fixed Max-Log, 0.75   0.650    10,240   101     9.86e-03    8.13e-03 to 1.20e-02
+fixed Max-Log, 0.75   0.700    200      0       0           0 to 1.88e-02
+====================  =======  =======  ======  ==========  =====================
+
+The program reported these crossings, each interpolated linearly in
+log10(FER) between the last grid point at or above 1e-2 and the next one:
+
+=====================  ===========  =================  ============================  =========  =====  ======
+curve                  FER 1e-2 at  95 % interval      bracketing points             gap        limit  result
+=====================  ===========  =================  ============================  =========  =====  ======
+double Log-MAP         0.399 dB     0.386 to 0.400 dB  0.375 dB (100 errors),        reference
+                                                       0.400 dB (62 errors)
+fixed Log-MAP          none found                      0.550 dB below, 0.525 dB not  none       0.25   fail
+                                                       run
+fixed Max-Log, 0.75    0.649 dB     0.625 to 0.650 dB  0.625 dB (28 errors),         0.250 dB   0.40   pass
+                                                       0.650 dB (101 errors)
+=====================  ===========  =================  ============================  =========  =====  ======
+
+The Max-Log-MAP gap has a 95 % interval of 0.225 to 0.264 dB, so it meets
+its limit even at the unfavourable ends. The program needs two neighbouring
+grid points for a crossing, and the budget ran out before the fixed-point
+Log-MAP walk reached 0.525 dB. Its nearest points on either side are the
+pilot point at 0.500 dB (5 errors in 200 frames) and 0.550 dB (64 errors in
+13,120 frames), 0.05 dB apart. The same rule applied to those two points
+gives 0.528 dB (0.503 to 0.539 dB), a gap of 0.129 dB and at worst 0.153 dB,
+within the 0.25 dB limit. That figure rests on a pilot point with 5 errors
+and is not a result of the program. The run as a whole failed, because three
+of the five bracketing points have fewer than 100 errors and one crossing is
+missing. To reach 100 errors at every bracketing point, a run without a
+budget needs roughly 4,000 more frames at 0.400 dB for double Log-MAP, 5,000
+more at 0.625 dB for Max-Log-MAP, and 17,000 more for fixed-point Log-MAP at
+0.525 and 0.550 dB.
 
 Unit benches
 ------------
@@ -154,6 +224,41 @@ changes with APPLY and ring moves, from a fixed seed. Each needs one record per
 descriptor in ring order, bit-exact results, FLUSHED and ABORTED only where the
 specification puts them, and no hang.
 
+An abort or a flush of an idle queue returns no record, so the mix aims them
+at work. Plain aborts and flushes go to a running queue with descriptors
+outstanding, an abort burst rings blocks of K = 512 or more into a running
+queue and aborts it within 800 cycles, and a paused flush rings descriptors
+into a paused queue and flushes them. A stress test fails when it gets fewer
+than three ABORTED or three FLUSHED records. The last run of
+``make -C dv/tb run BUILD=large TESTS="stress_1 stress_2 stress_3"``, the
+same for the small build and of the four long seeds in the large build gave
+these totals. The "before" column gives aborted, flushed and cycles for the
+same seeds with the previous mix, which aimed neither command at a busy
+queue. The testbench prints cycles only for a passing test.
+
+=============  =====  =======  =======  ===========  ===============  ======
+test           build  aborted  flushed  cycles       before           result
+=============  =====  =======  =======  ===========  ===============  ======
+stress_1       large  5        19       65,492       1, 4, 87,071     pass
+stress_2       large  15       13       not printed  0, 12, 92,117    fail
+stress_3       large  24       10       not printed  5, 5, 82,551     fail
+stress_1       small  13       15       65,157       0, 8, 98,648     pass
+stress_2       small  5        21       71,121       2, 1, 101,394    pass
+stress_3       small  35       11       57,575       8, 15, 94,262    pass
+stress_long_4  large  32       37       not printed  not run          fail
+stress_long_5  large  33       38       276,487      not run          pass
+stress_long_6  large  22       56       257,218      not run          pass
+stress_long_7  large  32       39       not printed  not run          fail
+=============  =====  =======  =======  ===========  ===============  ======
+
+The failures are one case, listed in ``dv/known_failures.txt``. An aborted
+job whose HARQ-out write requests were already accepted completes those
+bursts with every strobe off, as the rate recovery unit is built to do, but
+its record still has harq_partial set, so the testbench finds the flag set
+on a buffer of which no byte changed. In ``stress_2`` of the large build this
+is tag 4 (K = 512, harq combine from a separate input buffer, rv 1) in
+queue 3, stopped by a plain abort of that queue behind a K = 1,024 block.
+
 The two mixed-traffic tests fail when decode bits per clock fall by more than
 2 % beside the encode queue. Both runs start from the same memory seed, but
 the encode traffic changes the latencies the decode jobs see. In the large build
@@ -170,17 +275,64 @@ filler varied, and ``encode_large_e`` runs two jobs with the largest E.
 Mutants
 -------
 
-One-line faults were drawn across the units with their own benches
-(``dv/mutants/mutants.tsv``): six in the SISO engine, four each in the register
-file, the DMA master, the context unit and rate recovery, six in the decoder
-core and two in the code block buffer, half of each share on control lines.
-Three rows turned out to be rejected by slang (M04 and M31 hit the same line,
-M26 indexes past a bank array), so three replacements were drawn, giving 33
-rows. ``make mutants`` applies each one to a copy of the tree and runs the
-named suite. A slang failure counts as not built, and an assertion, a failing
-test or a stopped simulation counts as a kill. The last full run killed 27,
-waived 2 as equivalent with their reasons, and left one (M27) as a known issue
-that still needs a test that reaches its path.
+One-line faults are drawn into ``dv/mutants/mutants.tsv`` for every unit with
+a bench of its own, half of each share on control lines. The first draws put
+six rows in the SISO engine, four each in the register file, the DMA master,
+the context unit and rate recovery, six in the decoder core, two in the code
+block buffer and four in the encoder, with three replacements for rows that
+slang rejects. A later draw added three rows for the flush controller, three
+for the retire unit, two for each of the six encoder stages, and three each
+on the abort paths of rate recovery and iteration control, restricted to
+lines that mention abort. The rewritten statistics and PERF counters got
+three and two rows after they reached main.
+
+``make mutants`` applies each row of the first draws (M01 to M37, which hold
+the 30 faults spread over every unit) to a copy of the tree and runs the named
+suite, which stops at its first failure. The later draws (M38 onward) run in
+``make mutants-long`` outside CI, because the whole table takes about 260
+CPU-minutes, most of it in Verilator builds of the rate recovery and decoder
+benches, and CI would pass its time budget on two cores. A slang failure counts as not
+built, and an assertion, a failing test or a stopped simulation counts as a
+kill, which includes the cycle watchdog of a bench. A survivor needs a new
+test that kills it or an eqy proof that it is equivalent to the design. At
+most two survivors are waived, and the runner counts a waiver only when the
+row's script in ``formal/equiv`` proves equivalence. A survivor with neither
+is listed in ``dv/known_failures.txt``.
+
+The table below counts the rows by their last run. Rows M01 to M37 were last
+run together in the CI run recorded in the README, except M05, M07, M20 and
+M36, which were run again with the new proofs. Rows M38 to M66 were run
+once each. M56 keeps the back stage of rate recovery busy after an error or an abort, so
+the rate recovery bench now ends a run after 100,000 cycles without a
+finished job to turn such a hang into a failure.
+
+==========  =====  ======  =========  ======  ========  ====
+rows        total  killed  not built  waived  survived  gone
+==========  =====  ======  =========  ======  ========  ====
+M01 to M37  37     30      3          1       2         1
+M38 to M61  24     21      1          1       1         0
+M62 to M66  5      5       0          0       0         0
+==========  =====  ======  =========  ======  ========  ====
+
+The two waivers carry eqy proofs with the ``sby`` strategy. M05 (the
+extrinsic saturation compare made ``>=``) was proved on ``mct_llr_ext`` in 209
+partitions, and M49 (the held-row loop of encoder staging run over stream 2,
+whose held row nothing reads) on ``mct_enc_staging`` in 177 partitions.
+Together they take about 7 minutes of process time. The ``sat`` strategy is
+not used, because it passed a flop whose reset value differs between gold
+and gate.
+
+Three survivors still need a proof:
+
+- M20 sets the reset value of ``stop_q`` in iteration control to 1. The
+  sequencer sees an abort until the first block commits and clears the flag,
+  which changes nothing while it is idle. eqy fails the ``stop_q``
+  partition, because the module's state does differ until that commit.
+- M36 lets low column port 1 of bit selection read row 63 of v0 and rows 31
+  and 32 of v1 and v2. M51 drives the parity rows that a low port can never
+  reach to one instead of zero. Port p starts at least (p - 1)·R + 1 rows into
+  the window, so those rows always fall past the window's last slot. A
+  partition proof cannot use that invariant of the walk registers.
 
 Formal proofs
 -------------
@@ -209,96 +361,96 @@ The last run of ``make formal`` gave these results. Run times are for one
 proof, with the machine shared with other builds. The whole target, with the
 14 proofs and 14 Verilator runs one at a time (``JOBS=1``), took 13 minutes.
 
-======================  ==============================================  ==============  ====================  ======  =====
-module                  properties                                      size            proof                 result  time
-======================  ==============================================  ==============  ====================  ======  =====
-``mct_fifo``            every pop returns the oldest entry, occupancy   depth 3         abc pdr, unbounded    pass    2 s
-                        equals pushes minus pops, never full and
-                        empty together, count at most the depth
-``mct_fifo``            the same                                        depth 4         abc pdr, unbounded    pass    6 s
-``mct_dma_rr_arb``      grant only to a requester, one grant at most,   3 requesters    abc pdr, unbounded    pass    1 s
-                        a grant whenever there is a request, the last
-                        winner has the lowest priority, a waiting
-                        requester is passed over at most
-                        (requesters - 1) times
-``mct_dma_rr_arb``      the same                                        4 requesters    abc pdr, unbounded    pass    1 s
-``mct_dma_splitter``    burst length 1 to 16, no burst crosses a 4 KB   32-byte beat    k-induction, depth 8  pass    3 s
-                        page, bursts continue the request in address
-                        order and end on its last beat with the last
-                        flag, idle exactly when nothing is owed,
-                        output held while not ready, at most one
-                        bubble cycle
-``mct_dma_splitter``    the same                                        16-byte beat    k-induction, depth 8  pass    3 s
-``mct_dma_rd_buffer``   beats leave in write order, nothing lost or     3 words         abc pdr, unbounded    pass    11 s
-                        duplicated, valid only with data held, empty
-                        exactly when nothing is held, a held beat is
-                        offered within two cycles
-``mct_dma_rd_buffer``   the same                                        4 words         abc pdr, unbounded    pass    10 s
-``mct_regs_wrr``        accepts only a queue that was eligible, at      3 queues        abc pdr, unbounded    pass    33 s
-                        most weight acceptances in a row while
-                        another queue is eligible, at most five
-                        cycles without an acceptance while a queue is
-                        eligible, a queue that stays eligible is
-                        passed over at most 15 (queues - 1) times
-``mct_regs_wrr``        the same                                        4 queues        abc pdr, unbounded    pass    107 s
-``mct_qpp_agu``         row and sub-block index of both steps of        K 120, P 3      abc pdr, unbounded    pass    87 s
-                        every lane equal pi, for any order of init,
-                        forward, backward and load inside the lane,
-                        distinct sub-blocks across the lanes, a
-                        forward followed by a backward restores the
-                        state
-``mct_qpp_agu``         the same                                        K 104, P 2      abc pdr, unbounded    pass    228 s
-``mct_dma_slice``       beats leave in order, nothing lost or           4-bit data      abc pdr, unbounded    pass    1 s
-                        duplicated, valid exactly when data is held,
-                        at most two entries, output held while not
-                        ready, input ready except after a stalled
-                        cycle
-``mct_dma_read``        every client's credit at most its share,        32-bit bus      k-induction, depth 2  pass    255 s
-                        credit plus beats granted and not yet taken
-                        equals the share
-``mct_regs_ring``       SQ_TAIL, CQ_HEAD, the sizes and the completion  2 queues,       abc pdr, unbounded    pass    92 s
-                        indices equal a wrap-bit reference, doorbells   rings of 1 to
-                        and ring moves refused exactly by the           4 entries
-                        interface rules, a refused write changes no
-                        field, a free slot exactly when fewer than
-                        size slots are reserved past CQ_HEAD (so an
-                        empty and a full ring differ), slots written
-                        and jobs in flight match, no ring holds more
-                        than its size
-``mct_regs_ring``       the same                                        1 queue, rings  abc pdr, unbounded    pass    80 s
-                                                                        of 1 to 8
-``mct_regs_ring``       the same, with acceptances only in the cycle    1 queue, rings  abc pdr, unbounded    pass    36 s
-                        of a doorbell of their queue                    of 1 to 4
-``mct_regs_ring``       the same, with half of the CQ_HEAD writes at    1 queue, rings  abc pdr, unbounded    pass    21 s
-                        CQ_TAIL + size                                  of 1 to 4
-``mct_regs_flush``      flush busy rises only on a flush command and    2 queues, SQ    abc pdr, unbounded    pass    3 s
-                        pauses the queue, a flush ends only with        ring of 2, 2
-                        SQ_HEAD equal to SQ_TAIL, every slot written    CQ slots
-                        and no doorbell moving SQ_TAIL in that cycle,
-                        and it ends in the next cycle once these hold
-                        without a SQ_TAIL access, flush acceptances
-                        only with a descriptor and a free slot, pause
-                        and resume pending equal a reference, abort
-                        pulses only outside a flush
-``mct_regs_flush``      the same                                        1 queue, SQ     abc pdr, unbounded    pass    2 s
-                                                                        ring of 4, 3
-                                                                        CQ slots
-``mct_perm_net``        with the decoder's bank layout, in gather and   S 4, P 1 to 4   k-induction, depth 3  pass    2 s
-                        scatter mode: every active engine reaches
-                        bank (r + b) mod S of its sub-block b and
-                        takes or leaves exactly its own value, no two
-                        engines share a bank, a port without a
-                        lane stays invalid, data held while invalid
-``mct_perm_net``        the same                                        S 8, P 1 to 8   k-induction, depth 3  pass    10 s
-``mct_desc_ctx_retire`` records of one queue leave in acceptance        2 queues        k-induction, depth 5  pass    30 s
-                        order, FLUSHED records follow the queue's
-                        accepted jobs with consecutive ring slots and
-                        carry only their slot, a job table or
-                        encoder slot is read only while its
-                        completion is owed, empty exactly when
-                        nothing is owed, record held while not ready
-``mct_desc_ctx_retire`` the same                                        3 queues        k-induction, depth 5  pass    42 s
-======================  ==============================================  ==============  ====================  ======  =====
+========================  ==============================================  ==============  ====================  ======  =====
+module                    properties                                      size            proof                 result  time
+========================  ==============================================  ==============  ====================  ======  =====
+``mct_fifo``              every pop returns the oldest entry, occupancy   depth 3         abc pdr, unbounded    pass    2 s
+                          equals pushes minus pops, never full and
+                          empty together, count at most the depth
+``mct_fifo``              the same                                        depth 4         abc pdr, unbounded    pass    6 s
+``mct_dma_rr_arb``        grant only to a requester, one grant at most,   3 requesters    abc pdr, unbounded    pass    1 s
+                          a grant whenever there is a request, the last
+                          winner has the lowest priority, a waiting
+                          requester is passed over at most
+                          (requesters - 1) times
+``mct_dma_rr_arb``        the same                                        4 requesters    abc pdr, unbounded    pass    1 s
+``mct_dma_splitter``      burst length 1 to 16, no burst crosses a 4 KB   32-byte beat    k-induction, depth 8  pass    3 s
+                          page, bursts continue the request in address
+                          order and end on its last beat with the last
+                          flag, idle exactly when nothing is owed,
+                          output held while not ready, at most one
+                          bubble cycle
+``mct_dma_splitter``      the same                                        16-byte beat    k-induction, depth 8  pass    3 s
+``mct_dma_rd_buffer``     beats leave in write order, nothing lost or     3 words         abc pdr, unbounded    pass    11 s
+                          duplicated, valid only with data held, empty
+                          exactly when nothing is held, a held beat is
+                          offered within two cycles
+``mct_dma_rd_buffer``     the same                                        4 words         abc pdr, unbounded    pass    10 s
+``mct_regs_wrr``          accepts only a queue that was eligible, at      3 queues        abc pdr, unbounded    pass    33 s
+                          most weight acceptances in a row while
+                          another queue is eligible, at most five
+                          cycles without an acceptance while a queue is
+                          eligible, a queue that stays eligible is
+                          passed over at most 15 (queues - 1) times
+``mct_regs_wrr``          the same                                        4 queues        abc pdr, unbounded    pass    107 s
+``mct_qpp_agu``           row and sub-block index of both steps of        K 120, P 3      abc pdr, unbounded    pass    87 s
+                          every lane equal pi, for any order of init,
+                          forward, backward and load inside the lane,
+                          distinct sub-blocks across the lanes, a
+                          forward followed by a backward restores the
+                          state
+``mct_qpp_agu``           the same                                        K 104, P 2      abc pdr, unbounded    pass    228 s
+``mct_dma_slice``         beats leave in order, nothing lost or           4-bit data      abc pdr, unbounded    pass    1 s
+                          duplicated, valid exactly when data is held,
+                          at most two entries, output held while not
+                          ready, input ready except after a stalled
+                          cycle
+``mct_dma_read``          every client's credit at most its share,        32-bit bus      k-induction, depth 2  pass    255 s
+                          credit plus beats granted and not yet taken
+                          equals the share
+``mct_regs_ring``         SQ_TAIL, CQ_HEAD, the sizes and the completion  2 queues,       abc pdr, unbounded    pass    92 s
+                          indices equal a wrap-bit reference, doorbells   rings of 1 to
+                          and ring moves refused exactly by the           4 entries
+                          interface rules, a refused write changes no
+                          field, a free slot exactly when fewer than
+                          size slots are reserved past CQ_HEAD (so an
+                          empty and a full ring differ), slots written
+                          and jobs in flight match, no ring holds more
+                          than its size
+``mct_regs_ring``         the same                                        1 queue, rings  abc pdr, unbounded    pass    80 s
+                                                                          of 1 to 8
+``mct_regs_ring``         the same, with acceptances only in the cycle    1 queue, rings  abc pdr, unbounded    pass    36 s
+                          of a doorbell of their queue                    of 1 to 4
+``mct_regs_ring``         the same, with half of the CQ_HEAD writes at    1 queue, rings  abc pdr, unbounded    pass    21 s
+                          CQ_TAIL + size                                  of 1 to 4
+``mct_regs_flush``        flush busy rises only on a flush command and    2 queues, SQ    abc pdr, unbounded    pass    3 s
+                          pauses the queue, a flush ends only with        ring of 2, 2
+                          SQ_HEAD equal to SQ_TAIL, every slot written    CQ slots
+                          and no doorbell moving SQ_TAIL in that cycle,
+                          and it ends in the next cycle once these hold
+                          without a SQ_TAIL access, flush acceptances
+                          only with a descriptor and a free slot, pause
+                          and resume pending equal a reference, abort
+                          pulses only outside a flush
+``mct_regs_flush``        the same                                        1 queue, SQ     abc pdr, unbounded    pass    2 s
+                                                                          ring of 4, 3
+                                                                          CQ slots
+``mct_perm_net``          with the decoder's bank layout, in gather and   S 4, P 1 to 4   k-induction, depth 3  pass    2 s
+                          scatter mode: every active engine reaches
+                          bank (r + b) mod S of its sub-block b and
+                          takes or leaves exactly its own value, no two
+                          engines share a bank, a port without a
+                          lane stays invalid, data held while invalid
+``mct_perm_net``          the same                                        S 8, P 1 to 8   k-induction, depth 3  pass    10 s
+``mct_desc_ctx_retire``   records of one queue leave in acceptance        2 queues        k-induction, depth 5  pass    30 s
+                          order, FLUSHED records follow the queue's
+                          accepted jobs with consecutive ring slots and
+                          carry only their slot, a job table or
+                          encoder slot is read only while its
+                          completion is owed, empty exactly when
+                          nothing is owed, record held while not ready
+``mct_desc_ctx_retire``   the same                                        3 queues        k-induction, depth 5  pass    42 s
+========================  ==============================================  ==============  ====================  ======  =====
 
 The splitter proof reads four internal registers in helper assertions, so
 that induction closes. The read engine proof does the same on a larger scale.
@@ -695,6 +847,89 @@ encoder                  large        161,023      over 60,000 cells, stages not
 rate recovery            small        977,304      over 60,000 cells (flop RAM banks)
 iteration control        small        128,665      over 60,000 cells
 =======================  ===========  ===========  ====================================
+
+Gate-level test
+---------------
+
+``make gls BLOCK=siso`` and ``make gls BLOCK=qpp`` run a netlist of one SISO
+engine or of the decoder's QPP address unit (16 lanes, as in the large build)
+through the unit bench of that block. They take the routed netlist that
+``make pnr`` writes for the large build, and ``NETLIST=<file>`` points them at
+another one. A missing netlist fails the target. The target is not part of
+CI.
+
+Verilator cannot read the user-defined primitives in the ASAP7 Verilog cell
+models, so Yosys first reads the cell functions from the platform's Liberty
+files (RVT, typical corner), flattens the netlist into them and writes it out
+again. The unit bench is then built on that netlist in place of the RTL, with
+the project's models of the fakeregfile macros, and makes the same checks as
+in the unit suite. Only the build rule differs. It leaves out the bound
+checker of the replaced module, whose internal signals are gone, and in the
+QPP bench the two permutation networks stay RTL. The simulation has no
+delays, so it says nothing about timing.
+
+Icarus Verilog then runs the netlist as the flow wrote it, with the
+platform's own cell models (the ``*RVT*.v`` files and ``empty.v``), starting
+from unknown state. A small testbench per block in ``dv/gls`` checks that the
+control outputs are known (not X) from reset on:
+
+=====  ==============================================================================
+block  checks
+=====  ==============================================================================
+siso   ``out_valid``, ``out_last``, ``out_beta_valid``, ``out_alpha_valid`` and
+       ``idle`` in every cycle through reset, eight idle cycles and one window of
+       20 steps, every data output while its valid is asserted, then 20 output
+       steps, one beta and one alpha, and ``idle`` at the end
+qpp    ``state``, ``row_even`` and ``sub_even`` (reset flops) through reset, all
+       outputs after ``cmd_init`` and through eight forward and eight backward
+       commands, and the step field at 16 and back at 0
+=====  ==============================================================================
+
+The QPP unit has no valid or idle output, and its odd-step registers are not
+reset, so ``row_odd`` and ``sub_odd`` are checked only once ``cmd_init`` has
+loaded them.
+
+Results
+~~~~~~~
+
+The routed netlists were not ready when these runs were made, so the table
+gives the netlists of the earlier stages that were. The SISO engine ran after
+placement, after clock tree synthesis and after global routing of ``make
+pnr``, with netlists written from its databases by OpenROAD's
+``write_verilog``, as the flow writes ``6_final.v``. From clock tree synthesis
+on, the netlist has 309 clock buffers between ``clk`` and the flops. The QPP
+unit ran on the netlist of the synthesis step of ``make pnr``, because its
+layout had not started. Both blocks also ran on a netlist from the flow's
+synthesis step alone, with a configuration of our own that read only the
+block's sources.
+
+====================================================  ====================  ===========
+netlist                                               unit bench            reset check
+====================================================  ====================  ===========
+``mct_siso``, synthesis step alone                    72 passed, 0 failed   passed
+``mct_siso``, ``make pnr`` after placement            72 passed, 0 failed   passed
+``mct_siso``, ``make pnr`` after clock tree           72 passed, 0 failed   passed
+``mct_siso``, ``make pnr`` after global routing       72 passed, 0 failed   passed
+``mct_qpp_agu``, 16 lanes, synthesis step alone       6 passed, 0 failed    passed
+``mct_qpp_agu``, 16 lanes, ``make pnr`` synthesis     6 passed, 0 failed    passed
+====================================================  ====================  ===========
+
+Each SISO bench run made all its 72 tests with 18,530 checks. The QPP bench
+ran its 16-lane build, which covers every P from 1 to 16. Its 4-lane build
+(the small build) was not run, because the target covers the large build
+only. The tail beta bench and the RAM wrapper bench were not run either,
+since their units are not part of these netlists.
+
+The routed ``6_final.v`` of either block has not been run yet, so ``make gls``
+with its default netlist is still to be done for both blocks.
+
+To make sure that the bench really runs the netlist, a copy of the flattened
+SISO netlist with one bit of ``out_ext`` inverted was run as well, and all 72
+tests failed. Started without reset, the reset checks of both blocks fail.
+
+On this machine, shared with other builds, one ``make gls`` took 6 to 11
+minutes for either block. Most of it is the Verilator build, and the QPP
+bench itself runs for about 7 minutes.
 
 Not run yet
 -----------
