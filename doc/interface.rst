@@ -405,8 +405,10 @@ encode job                          the next burst boundary of its input read or
 
 A job that has already seen a response error completes with DMA_ERROR rather
 than ABORTED, and an accepted descriptor that failed validation or could not
-be read keeps its INVALID or FETCH_ERROR record, because it moves no data. The harq_partial flag of an aborted job is set when HARQ-out
-writing began and did not finish. The job's code block region and every other
+be read keeps its INVALID or FETCH_ERROR record, because it moves no data. The harq_partial flag of an aborted job is set when at least one
+HARQ-out write burst was issued and the HARQ-out stream did not finish. A
+burst whose address was issued before the abort is completed with every
+byte strobe off, so the buffer can be unchanged while the flag is set. The job's code block region and every other
 resource it held are freed. Jobs accepted after the abort write are not
 affected, and an abort of a queue with no job in the block changes nothing.
 The output and HARQ-out buffers of an aborted job are undefined, except that

@@ -715,8 +715,16 @@ void Env::check_aborted(const PendingJob& job, const uint32_t record[4]) {
     fail("ABORTED with harq_partial clear, but the HARQ-out buffer is partly written (" +
          std::to_string(new_bytes) + " bytes new, " + std::to_string(old_bytes) + " bytes old)");
   }
-  bool separate = !(job.job.harq == mct::kHarqCombine && job.job.harq_in_addr == job.job.harq_out_addr);
-  if (partial && separate && untouched) fail("ABORTED with harq_partial set, but the HARQ-out buffer was never written");
+  // The flag itself follows the bus: a HARQ-out burst reached the buffer and not every byte was written.
+  // Bursts issued before the abort finish with no strobes, so an unchanged buffer can go with the flag.
+  if (job.harq_out_shared || job.harq_out_written.empty()) return;
+  size_t written = std::count(job.harq_out_written.begin(), job.harq_out_written.end(), true);
+  bool began = job.harq_out_bursts > 0 && written < job.harq_out_written.size();
+  if (partial != began) {
+    fail(std::string("ABORTED with harq_partial ") + (partial ? "set" : "clear") + " after " +
+         std::to_string(job.harq_out_bursts) + " HARQ-out bursts with " + std::to_string(written) + " of " +
+         std::to_string(job.harq_out_written.size()) + " bytes written");
+  }
 }
 
 void Env::check_normal(unsigned q, const PendingJob& job, const uint32_t record[4]) {
