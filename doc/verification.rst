@@ -153,7 +153,7 @@ regs_header           the software register header against the block: every addr
                       shifts, descriptor and record layouts against the model, and five
                       records of different kinds read back through the header
 reg_tables            staging and APPLY of the global tables
-reg_doorbell          doorbell checks with wrap-bit indices and a full ring
+reg_doorbell          doorbell checks with wrap-bit indices, a full ring and backward writes
 reg_ring_move         ring base writes refused unless the queue is drained
 reg_fence             fencing every engine is refused
 reg_cq_head_behind    a CQ_HEAD write more than a ring behind the reserved slots is
@@ -419,7 +419,7 @@ module                    properties                                      size  
 ``mct_dma_read``          every client's credit at most its share,        32-bit bus      k-induction, depth 2  pass    255 s
                           credit plus beats granted and not yet taken
                           equals the share
-``mct_regs_ring``         SQ_TAIL, CQ_HEAD, the sizes and the completion  2 queues,       abc pdr, unbounded    pass    92 s
+``mct_regs_ring``         SQ_TAIL, CQ_HEAD, the sizes and the completion  2 queues,       abc pdr, unbounded    pass    471 s
                           indices equal a wrap-bit reference, doorbells   rings of 1 to
                           and ring moves refused exactly by the           4 entries
                           interface rules, a refused write changes no
@@ -428,12 +428,13 @@ module                    properties                                      size  
                           empty and a full ring differ), slots written
                           and jobs in flight match, no ring holds more
                           than its size
-``mct_regs_ring``         the same                                        1 queue, rings  abc pdr, unbounded    pass    80 s
+``mct_regs_ring``         the same                                        1 queue, rings  abc pdr, unbounded    pass    227 s
                                                                           of 1 to 8
-``mct_regs_ring``         the same, with acceptances only in the cycle    1 queue, rings  abc pdr, unbounded    pass    36 s
+``mct_regs_ring``         the same, with acceptances only in the cycle    1 queue, rings  abc pdr, unbounded    pass    74 s
                           of a doorbell of their queue                    of 1 to 4
-``mct_regs_ring``         the same, with half of the CQ_HEAD writes at    1 queue, rings  abc pdr, unbounded    pass    21 s
-                          CQ_TAIL + size                                  of 1 to 4
+``mct_regs_ring``         the same, with half of the doorbells moving     1 queue, rings  abc pdr, unbounded    pass    75 s
+                          their index back by one or two, or writing      of 1 to 4
+                          CQ_HEAD as CQ_TAIL + size
 ``mct_regs_flush``        flush busy rises only on a flush command and    2 queues, SQ    abc pdr, unbounded    pass    3 s
                           pauses the queue, a flush ends only with        ring of 2, 2
                           SQ_HEAD equal to SQ_TAIL, every slot written    CQ slots
@@ -533,16 +534,21 @@ The ring harness drives ``mct_regs_ring`` the way the APB port does, with one
 access every other cycle, any byte strobes and index values that are mostly
 small. Its reference holds every index and size from the interface rules and
 plays the context unit, which advances SQ_HEAD on acceptance and clears it on
-a ring move. An acceptance needs an enabled or flushing queue, a descriptor
-and a free completion slot, and a record is written back only after it was
-taken. Sizes are written as 0 to 2 (0 to 3 for one queue) or as the refused 13
-to 15. We read "beyond 2·size" as an index of 2·size or more, and "passes
-CQ_TAIL" as CQ_TAIL not lying between the new head and the reserved slots.
-A doorbell in the cycle of an acceptance of its queue is checked against
-SQ_HEAD and the reservations as that acceptance leaves them. The six ring and
-flush rows of the table come from two runs of those proofs with
+a ring move. Like the queue manager, it accepts on a sample of the queue
+state taken two cycles earlier, with no acceptance of that queue in between.
+The sample must show an enabled or flushing queue, a descriptor and a free
+completion slot. A record is written back only after it was taken. Sizes are
+written as 0 to 2 (0 to 3 for one queue) or as the refused 13 to 15. The
+reference takes a doorbell only when it moves its index forward within the
+limits of the interface specification, with SQ_HEAD as an acceptance in the
+same cycle leaves it. The four ring rows of the table come from one run of
+those proofs and the two flush rows from another, both with
 ``scripts/run_formal.py`` and their names, two at a time, and all six
-Verilator runs of those harnesses passed as well.
+Verilator runs of those harnesses passed as well. The machine was busy with
+other builds during the ring run. The two-queue ring proof took 92 s before
+the harness accepted on a delayed sample and 471 s after, so the 13 minutes
+given above for the whole target no longer hold. The whole target has not
+been run since.
 
 The flush harness plays SQ_HEAD, SQ_TAIL and its doorbells under the SQ_TAIL
 rule, a count of reserved completion slots, and the arbiter. The arbiter
@@ -576,6 +582,34 @@ and ``regs_ring_head`` on a scratch copy with the ring unit from before the
 fix, and all three proofs and all three simulations failed (every simulation
 on ``a_refusal``). The regs unit bench has a directed case for each fault
 (``doorbell_race`` and ``cq_head_full_ring``), and both expect PSLVERR.
+
+Two more faults came from doorbells that moved an index back, which the
+interface rules used to allow within limits.
+
+* The queue manager accepts two cycles after it sampled the free completion
+  slots. With a completion ring of two entries, CQ_HEAD 2, CQ_TAIL 2 and
+  reservations at 3, a write of CQ_HEAD = 1 with its access cycle one or two
+  cycles before the next acceptance was taken, and the acceptance then
+  reserved a third slot. The checker of ``mct_regs_queues`` failed on
+  ``a_accept_slot``.
+* The context unit keeps a held head valid whatever SQ_TAIL does. With
+  SQ_HEAD 0 and SQ_TAIL 1 and the head held, a write of SQ_TAIL = 0 was taken,
+  and the held head would then be accepted, leaving SQ_HEAD 1 and SQ_TAIL 0.
+  We found this by reading the code and did not run it on the whole design.
+
+The interface rules now let doorbells move forward only. The ring harness
+accepts on the delayed sample as described above, and ``regs_ring_head``
+steers half of the doorbells backward. On a scratch copy with the ring unit
+from before this change, ``regs_ring_race`` and ``regs_ring_head`` failed on
+``a_refusal``, because the reference follows the new rule. With the old rule
+put back into the reference of that copy, so that ``a_refusal`` agreed with
+the old unit, both proofs failed on ``a_occupancy`` (the race proof also on
+``a_free``). The race simulation failed on ``a_occupancy`` and the head
+simulation on ``a_free``.
+The regs unit bench has a directed case for each fault
+(``cq_head_back_before_accept`` and ``sq_tail_back_held_head``), both expect
+PSLVERR, and on the old unit the first stopped the bench on
+``a_accept_slot`` and the second failed on the missing PSLVERR.
 
 To check that these proofs can fail, we planted one bug at a time in scratch
 copies of the two units and ran the proof and the simulation of the first
@@ -1067,6 +1101,125 @@ The small build took about 45 minutes (39 of them in Yosys, 4 in OpenSTA) and
 peaked at 4.3 GB. The large build took about 2 hours 15 minutes (1 hour 58
 minutes in Yosys, 11 minutes in OpenSTA), and OpenSTA peaked near 18 GB, so it
 needs a machine to itself.
+
+Layout
+------
+
+The whole subsystem is too large to place and route on our machine, so we lay
+it out block by block. ``make pnr BUILD=large`` (or ``BUILD=small``) runs the
+stock OpenROAD flow on each block of that build in turn, and ``make pnr
+BUILD=large BLOCK=mct_siso`` runs one. Every block has its own ``config.mk``
+and SDC under ``syn/pnr/<block>/``, and ``syn/pnr/block.mk`` holds what they
+share: ASAP7, one 3,125 ps clock on ``clk``, the WC and BC corners, the
+fakeram7 and fakeregfile macros behind the RAM wrappers with a 2 µm halo, the
+slang frontend and four threads. The block parameters come from
+``rtl/mct_large.f`` or ``rtl/mct_small.f``, as in the whole-design synthesis.
+After routing, ``syn/pnr/timing.tcl`` times the block with its extracted
+parasitics per corner, and ``syn/pnr/report.py`` collects every block of the
+build into ``build/pnr/<build>/report.txt``. The script fails when a report,
+a section of it or a figure is missing.
+
+Blocks
+~~~~~~
+
+A block is a unit of ``mct_top`` or of the decoder that stays under about
+60,000 cells after synthesis. The laid-out blocks, in the order they run, are
+the SISO engine, the QPP address unit as the decoder instantiates it, the AXI
+DMA master, the register file and queue manager, and the context unit. The
+SISO engine has no parameters and is the same module in both builds, so it is
+laid out once, in the large build. The other units are flop RAMs with their
+read multiplexers, iteration control, or the encoder, and are listed below
+as not laid out.
+
+Port budgets
+~~~~~~~~~~~~
+
+Each SDC puts a minimum and a maximum delay on every port, so hold is checked
+at the ports as well as setup. The budget of a port depends on what drives or
+receives it in ``mct_top``:
+
+==========================================  ==============  ========
+port                                        max (ps)        min (ps)
+==========================================  ==============  ========
+input from a neighbour flop                 150             20
+input through a few gates of a neighbour    625 (20 %)      20
+input through a neighbour's datapath        1,250 (40 %)    20
+output into a neighbour flop                100             0
+output into a neighbour's logic             1,250 (40 %)    0
+APB and AXI ports of ``mct_top``            625 (20 %)      20 or 0
+==========================================  ==============  ========
+
+A flop input costs the neighbour's clock-to-output time and a wire at WC, and
+its minimum is the clock-to-output time at BC with no wire. The input and
+output shares on the two sides of a boundary add up to less than one period,
+so a path that crosses two blocks still closes when both meet their budgets.
+Each SDC names the neighbour logic it assumed in a short comment per group of
+ports. For example, ``cmd_init`` and ``cmd_forward`` of the QPP unit come from
+the sequencer's pass logic, which adds the popcount of the fence mask to the
+pass base, so they get 40 % of the period. Its rows and sub-block indices go
+straight into the decoder's s1 and w1 flops and get the flop budget.
+
+Results
+~~~~~~~
+
+No layout has reached the end of the flow yet, so the table of
+``report.py`` is not filled in. The SISO engine was in detailed routing at
+this commit, with the QPP unit and the DMA queued behind it, and the register
+file, context unit and encoder stages were not started. The small build has
+not been run. The figures of the SISO engine so far come from the flow's own
+metrics (``make pnr BUILD=large BLOCK=mct_siso``). Slack is the worst over
+both corners with the flow's estimated parasitics.
+
+==========================  ==============  ==============
+figure                      after CTS       after global
+                                            routing
+==========================  ==============  ==============
+cells (macros included)     52,187          52,187
+area (µm²)                  6,889           6,889
+utilization                 47.8 %          47.8 %
+macros                      4               4
+worst setup slack           +691 ps         +584 ps
+worst hold slack            +0.03 ps        +2.6 ps
+TNS (setup and hold)        0               0
+hold buffers inserted       3,999           none more
+==========================  ==============  ==============
+
+Synthesis gave 47,803 cells for the engine and 28,603 for the QPP unit of the
+large build. Before placement, the QPP unit's path from ``cmd_init`` (at its
+40 % budget) into ``delta_next_q`` had +698 ps of slack at WC.
+
+Note that the minimum input delays leave out the clock insertion delay of the
+neighbour, which in the SISO engine is 240 to 380 ps at WC after CTS. Every
+input that reaches a flop directly is therefore padded for hold, and those
+3,999 buffers are about 8 % of the engine's cells. A minimum budget that
+includes the insertion delay would avoid them.
+
+The flow stayed under 1 GB of memory for the SISO engine up to global
+routing. It took about two hours to get there, because the machine was
+shared with other builds (a load of about 30 on eight cores), and pin access
+alone took over 25 minutes in both global and detailed routing.
+
+
+Not laid out
+~~~~~~~~~~~~
+
+The units below stay out of layout. Their cell counts come from the
+whole-design synthesis described above (``make synth``), taken before the
+encoder was added, except for the encoder, whose count is of Yosys generic
+gates after flattening.
+
+=======================  ===========  ===========  ====================================
+unit                     build        cells        reason
+=======================  ===========  ===========  ====================================
+rate recovery            large        1,048,400    over 60,000 cells (flop RAM banks)
+code block buffer        large        1,407,005    over 60,000 cells (flop RAM banks)
+boundary store           large        508,640      over 60,000 cells (flop RAM banks)
+extrinsic memory         large        277,344      over 60,000 cells (flop RAM banks)
+iteration control        large        135,028      over 60,000 cells
+encoder                  large        161,023      over 60,000 cells, stages not run
+rate recovery            small        977,304      over 60,000 cells (flop RAM banks)
+iteration control        small        128,665      over 60,000 cells
+=======================  ===========  ===========  ====================================
 
 Gate-level test
 ---------------
