@@ -678,25 +678,26 @@ only when a source changes, so a change of these options needs a removed
 Results
 ~~~~~~~
 
-The figures below come from one run of each build over the CI list of 53
-tests, in which every test passed. The two builds ran side by side on this
-machine while it was shared with other builds (load average near 30 on eight
-cores). The large build took 11 minutes to build and its tests 4, and the
-small build took 7.5 minutes to build and its tests 2.5.
+The figures below come from one run of each build over the CI list of 54
+tests, made after every other branch had been merged, in which every test
+passed. The two builds ran side by side on this machine while it was shared
+with other jobs (load average near 18 on eight cores). The large build took
+5.7 minutes to build and its tests 3.5, and the small build took 4.1 minutes
+to build and its tests 2.2.
 
 =======================  ===================  ===================  ===================  ===================
 unit                     large line           large branch         small line           small branch
 =======================  ===================  ===================  ===================  ===================
-``mct_regs_queues``      98.7 % (149/151)     98.8 % (170/172)     98.7 % (149/151)     98.8 % (170/172)
-``mct_desc_ctx``         97.1 % (166/171)     99.4 % (314/316)     97.1 % (166/171)     99.1 % (313/316)
+``mct_regs_queues``      98.7 % (149/151)     98.9 % (172/174)     98.7 % (149/151)     98.9 % (172/174)
+``mct_desc_ctx``         97.7 % (167/171)     99.1 % (313/316)     97.1 % (166/171)     99.4 % (314/316)
 ``mct_axi_dma``          90.0 % (63/70)       100 % (200/200)      90.0 % (63/70)       100 % (200/200)
 ``mct_rate_recovery``    98.1 % (206/210)     99.1 % (331/334)     98.1 % (206/210)     99.1 % (331/334)
 ``mct_cb_buffer``        100 % (6/6)          100 % (18/18)        100 % (6/6)          100 % (18/18)
-``mct_decoder``          97.8 % (306/313)     98.1 % (461/470)     97.8 % (306/313)     98.1 % (461/470)
+``mct_decoder``          97.4 % (305/313)     97.9 % (460/470)     97.8 % (306/313)     97.9 % (460/470)
 ``mct_encoder``          96.9 % (188/194)     95.8 % (293/306)     96.9 % (188/194)     95.1 % (291/306)
 ``mct_reset_sync``       100 % (1/1)          100 % (2/2)          100 % (1/1)          100 % (2/2)
 package functions        100 % (5/5)          75.0 % (3/4)         100 % (5/5)          75.0 % (3/4)
-total                    97.2 % (1090/1121)   98.4 % (1792/1822)   97.2 % (1090/1121)   98.2 % (1789/1822)
+total                    97.2 % (1090/1121)   98.2 % (1792/1824)   97.2 % (1090/1121)   98.2 % (1791/1824)
 =======================  ===================  ===================  ===================  ===================
 
 Both builds count the same lines and branches, because the instances of a
@@ -758,9 +759,10 @@ The points mean the following:
   the record itself (``c_clear_with_update``, ``c_clear_with_fetch``).
 
 In the small build the fence of all but one engine is a fence of three. Note
-that only ``abort_retiring`` reaches a retiring block. The retiring step of
-``abort_stages`` writes its abort after the first B response of the output,
-and by then the decoder has already reported the block. The table names up
+that of the directed tests only ``abort_retiring`` reaches a retiring block.
+The retiring step of ``abort_stages`` writes its abort after the first B
+response of the output, and by then the decoder has already reported the
+block. The table names up
 to three tests per build, directed tests first.
 
 ===============================  ======================  ==================================  ==================================
@@ -768,18 +770,19 @@ point                            measured in             large build            
 ===============================  ======================  ==================================  ==================================
 cpl_ok                           testbench               abort_harq_partial,                 abort_harq_partial,
                                                          abort_retiring, abort_stages and    abort_retiring, abort_stages and
-                                                         49 more                             49 more
+                                                         50 more                             50 more
 cpl_invalid                      testbench               decode_harq_m128, encode, qstat     decode_harq_m128, encode, qstat
                                                          and 8 more                          and 8 more
 cpl_aborted                      testbench               abort_harq_partial, abort_stages,   abort_harq_partial, abort_stages,
-                                                         encode_abort and 6 more             encode_abort and 7 more
+                                                         encode_abort and 7 more             encode_abort and 8 more
 cpl_flushed                      testbench               encode_abort, flush,                encode_abort, flush,
                                                          flush_one_slot and 9 more           flush_one_slot and 9 more
-cpl_dma_error                    testbench               dma_errors, encode_dma, qstat       dma_errors, encode_dma, qstat
+cpl_dma_error                    testbench               dma_error_record, dma_errors,       dma_error_record, dma_errors,
+                                                         encode_dma and 1 more               encode_dma and 1 more
 cpl_fetch_error                  testbench               fetch_error, qstat, queue_retire    fetch_error, qstat, queue_retire
 invalid_op                       testbench               validation                          validation
 invalid_k_range                  testbench               encode, validation                  encode, validation
-invalid_f1_even                  testbench               qstat, queue_retire, queues and 5   qstat, queue_retire, queues and 5
+invalid_f1_even                  testbench               qstat, queue_retire, queues and 4   qstat, queue_retire, queues and 3
                                                          more                                more
 invalid_f2_odd                   testbench               validation                          validation
 invalid_f_range                  testbench               validation                          validation
@@ -790,7 +793,7 @@ invalid_reserved                 testbench               encode, validation, str
                                                          more                                more
 invalid_filler                   testbench               validation                          validation
 invalid_ncb                      testbench               encode, validation                  encode, validation
-invalid_iter                     testbench               validation, stress_2, stress_3      validation, stress_2, stress_3
+invalid_iter                     testbench               validation, stress_3                validation, stress_3
 invalid_scale                    testbench               validation                          validation
 invalid_align                    testbench               encode, validation                  encode, validation
 dma_error_llr_slverr             testbench               dma_errors, qstat                   dma_errors, qstat
@@ -799,8 +802,8 @@ dma_error_harq_in_slverr         testbench               dma_errors             
 dma_error_harq_in_decerr         testbench               dma_errors                          dma_errors
 dma_error_harq_out_slverr        testbench               dma_errors                          dma_errors
 dma_error_harq_out_decerr        testbench               dma_errors                          dma_errors
-dma_error_output_slverr          testbench               dma_errors                          dma_errors
-dma_error_output_decerr          testbench               dma_errors                          dma_errors
+dma_error_output_slverr          testbench               dma_error_record, dma_errors        dma_error_record, dma_errors
+dma_error_output_decerr          testbench               dma_error_record, dma_errors        dma_error_record, dma_errors
 dma_error_enc_in_slverr          testbench               encode_dma                          encode_dma
 dma_error_enc_in_decerr          testbench               encode_dma                          encode_dma
 dma_error_enc_out_slverr         testbench               encode_dma                          encode_dma
@@ -815,69 +818,65 @@ enc_in_read_slverr               DMA checker             encode_dma             
 enc_in_read_decerr               DMA checker             encode_dma                          encode_dma
 harq_out_write_slverr            DMA checker             dma_errors                          dma_errors
 harq_out_write_decerr            DMA checker             dma_errors                          dma_errors
-dec_out_write_slverr             DMA checker             dma_errors                          dma_errors
-dec_out_write_decerr             DMA checker             dma_errors                          dma_errors
+dec_out_write_slverr             DMA checker             dma_error_record, dma_errors        dma_error_record, dma_errors
+dec_out_write_decerr             DMA checker             dma_error_record, dma_errors        dma_error_record, dma_errors
 enc_out_write_slverr             DMA checker             encode_dma                          encode_dma
 enc_out_write_decerr             DMA checker             encode_dma                          encode_dma
 cpl_write_slverr                 DMA checker             cpl_write_error                     cpl_write_error
 cpl_write_decerr                 DMA checker             cpl_write_decerr                    cpl_write_decerr
 maxlog_no_stop_no_harq           context checker         decode_algo, decode_k40,            decode_algo, decode_k40,
-                                                         decode_modes and 5 more             decode_modes and 6 more
+                                                         decode_modes and 5 more             decode_modes and 4 more
 maxlog_no_stop_harq_store        context checker         decode_modes, regs_header,          decode_modes, regs_header,
-                                                         stress_1 and 2 more                 stress_1 and 2 more
-maxlog_no_stop_harq_combine      context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_2
-                                                         and 1 more
-maxlog_crc_stop_no_harq          context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_3
-                                                         and 1 more
+                                                         stress_3                            stress_1 and 1 more
+maxlog_no_stop_harq_combine      context checker         decode_modes, stress_2, stress_3    decode_modes, stress_2, stress_3
+maxlog_crc_stop_no_harq          context checker         decode_modes, stress_1              decode_modes, stress_1, stress_3
 maxlog_crc_stop_harq_store       context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_2
                                                          and 1 more                          and 1 more
-maxlog_crc_stop_harq_combine     context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_2
-                                                         and 1 more                          and 1 more
-maxlog_stable_stop_no_harq       context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_2
-                                                         and 1 more                          and 1 more
-maxlog_stable_stop_harq_store    context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_2
-                                                         and 1 more                          and 1 more
-maxlog_stable_stop_harq_combine  context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_2
-                                                         and 1 more                          and 1 more
-maxlog_either_stop_no_harq       context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_2
-                                                         and 1 more                          and 1 more
-maxlog_either_stop_harq_store    context checker         decode_modes, stress_1, stress_3    decode_modes, stress_1, stress_3
-maxlog_either_stop_harq_combine  context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_3
+maxlog_crc_stop_harq_combine     context checker         decode_modes, stress_1, stress_2    decode_modes, stress_2, stress_3
                                                          and 1 more
+maxlog_stable_stop_no_harq       context checker         decode_modes, stress_2              decode_modes, stress_3
+maxlog_stable_stop_harq_store    context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_3
+                                                         and 1 more
+maxlog_stable_stop_harq_combine  context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_2
+                                                         and 1 more
+maxlog_either_stop_no_harq       context checker         decode_modes, dma_error_record,     decode_modes, dma_error_record,
+                                                         stress_1 and 2 more                 stress_1 and 2 more
+maxlog_either_stop_harq_store    context checker         decode_modes, stress_1, stress_3    decode_modes, stress_1, stress_3
+maxlog_either_stop_harq_combine  context checker         decode_modes, stress_1, stress_3    decode_modes, stress_1, stress_3
 logmap_no_stop_no_harq           context checker         abort_harq_partial,                 abort_harq_partial,
                                                          abort_retiring, abort_stages and    abort_retiring, abort_stages and
-                                                         40 more                             41 more
+                                                         42 more                             41 more
 logmap_no_stop_harq_store        context checker         abort_stages, decode_harq,          abort_stages, decode_harq,
-                                                         decode_modes and 5 more             decode_modes and 6 more
+                                                         decode_modes and 6 more             decode_modes and 4 more
 logmap_no_stop_harq_combine      context checker         abort_harq_partial,                 abort_harq_partial,
                                                          axi_interleave, decode_harq and 8   axi_interleave, decode_harq and 8
                                                          more                                more
 logmap_crc_stop_no_harq          context checker         decode_filler, decode_modes,        decode_filler, decode_modes,
-                                                         decode_stop and 8 more              decode_stop and 7 more
-logmap_crc_stop_harq_store       context checker         decode_modes, stress_2              decode_modes, stress_1, stress_2
-                                                                                             and 1 more
+                                                         decode_stop and 8 more              decode_stop and 9 more
+logmap_crc_stop_harq_store       context checker         decode_modes, stress_2              decode_modes, stress_1, stress_3
 logmap_crc_stop_harq_combine     context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_2
-                                                         and 1 more                          and 1 more
+                                                         and 1 more
 logmap_stable_stop_no_harq       context checker         decode_modes, decode_stop,          decode_modes, decode_stop,
-                                                         stress_1 and 2 more                 stress_1 and 2 more
+                                                         dma_error_record and 3 more         dma_error_record and 2 more
 logmap_stable_stop_harq_store    context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_2
                                                          and 1 more                          and 1 more
-logmap_stable_stop_harq_combine  context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_2
-                                                         and 1 more                          and 1 more
+logmap_stable_stop_harq_combine  context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_3
+                                                         and 1 more
 logmap_either_stop_no_harq       context checker         decode_modes, decode_stop, qstat    decode_modes, decode_stop, qstat
                                                          and 3 more                          and 2 more
-logmap_either_stop_harq_store    context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_2
+logmap_either_stop_harq_store    context checker         decode_modes, stress_3              decode_modes, stress_1, stress_2
                                                                                              and 1 more
-logmap_either_stop_harq_combine  context checker         decode_modes, stress_1, stress_2    decode_modes, stress_1, stress_2
+logmap_either_stop_harq_combine  context checker         decode_modes, stress_2, stress_3    decode_modes, stress_1, stress_2
+                                                                                             and 1 more
 decode_rv0_below_ncb             context checker         abort_harq_partial,                 abort_harq_partial,
                                                          abort_retiring, abort_stages and    abort_retiring, abort_stages and
-                                                         44 more                             44 more
+                                                         45 more                             45 more
 decode_rv0_past_ncb              context checker         axi_interleave, decode_modes,       axi_interleave, decode_modes,
                                                          decode_rv and 8 more                decode_rv and 8 more
 decode_rv1_below_ncb             context checker         decode_harq, decode_modes,          decode_harq, decode_modes,
                                                          decode_rv and 4 more                decode_rv and 4 more
 decode_rv1_past_ncb              context checker         abort_harq_partial, decode_harq,    abort_harq_partial, decode_harq,
-                                                         decode_modes and 6 more             decode_modes and 5 more
+                                                         decode_modes and 6 more             decode_modes and 6 more
 decode_rv2_below_ncb             context checker         abort_harq_partial, decode_filler,  abort_harq_partial, decode_filler,
                                                          decode_harq and 9 more              decode_harq and 9 more
 decode_rv2_past_ncb              context checker         decode_modes, decode_rv, stress_2   decode_modes, decode_rv, stress_2
@@ -904,22 +903,24 @@ decode_filler                    context checker         decode_filler, encode_l
                                                          validation                          validation
 encode_filler                    context checker         encode, encode_loopback,            encode, encode_loopback,
                                                          encode_tables                       encode_tables
-abort_decode_job_table           job table checker       abort_stages, flush                 abort_stages, flush, stress_3
-abort_decode_shadow              job table checker       abort_stages, flush,                abort_stages, flush, stress_2 and
-                                                         flush_one_slot and 1 more           1 more
-abort_decode_rr_before_harq_out  rate recovery checker   abort_stages                        abort_stages, flush, qstat
+abort_decode_job_table           job table checker       abort_stages, flush, stress_1 and   abort_stages, flush, stress_1 and
+                                                         2 more                              2 more
+abort_decode_shadow              job table checker       abort_stages, flush,                abort_stages, flush, stress_1 and
+                                                         flush_one_slot and 1 more           2 more
+abort_decode_rr_before_harq_out  rate recovery checker   abort_stages, stress_2, stress_3    abort_stages, flush, qstat and 3
+                                                                                             more
 abort_decode_rr_harq_out         rate recovery checker   abort_harq_partial, abort_stages,   abort_harq_partial, abort_stages,
-                                                         flush and 1 more                    stress_3
-abort_decode_active              iteration checker       abort_stages, flush, qstat and 2    abort_stages, flush_one_slot,
-                                                         more                                flush_writes and 2 more
-abort_decode_retiring            iteration checker       abort_retiring                      abort_retiring
+                                                         flush and 3 more                    stress_2 and 1 more
+abort_decode_active              iteration checker       abort_stages, flush, qstat and 3    abort_stages, flush_one_slot,
+                                                         more                                flush_writes and 3 more
+abort_decode_retiring            iteration checker       abort_retiring, stress_1            abort_retiring
 fence_one_engine                 iteration checker       fence_running, stress_3             fence_running, stress_1
-fence_four_engines               iteration checker       fence_running                       none, because four engines are all
+fence_four_engines               iteration checker       fence_running, stress_2             none, because four engines are all
                                                                                              of them and such a fence is
                                                                                              refused, so fence_all_but_one
                                                                                              covers three instead
 fence_all_but_one                iteration checker       fence_decode, fence_running,        fence_decode, fence_running,
-                                                         reg_fence and 1 more                reg_fence and 1 more
+                                                         reg_fence                           reg_fence and 2 more
 decode_p1                        iteration checker       abort_stages, axi_interleave,       abort_stages, axi_interleave,
                                                          cpl_write_decerr and 25 more        cpl_write_decerr and 25 more
 decode_p2                        iteration checker       decode_lanes, decode_sizes,         decode_lanes, decode_sizes,
@@ -927,7 +928,7 @@ decode_p2                        iteration checker       decode_lanes, decode_si
 decode_p3                        iteration checker       decode_lanes                        decode_lanes
 decode_p4                        iteration checker       decode_lanes, validation_qpp        abort_harq_partial,
                                                                                              abort_retiring, abort_stages and
-                                                                                             40 more
+                                                                                             41 more
 decode_p5                        iteration checker       decode_lanes                        none, because P is at most 4 with
                                                                                              four engines
 decode_p6                        iteration checker       decode_lanes                        none, because P is at most 4 with
@@ -952,14 +953,14 @@ decode_p15                       iteration checker       decode_lanes, decode_si
                                                          reconfig and 1 more                 four engines
 decode_p16                       iteration checker       abort_harq_partial,                 none, because P is at most 4 with
                                                          abort_retiring, abort_stages and    four engines
-                                                         39 more
+                                                         40 more
 decode_k40                       iteration checker       abort_stages, axi_interleave,       abort_stages, axi_interleave,
                                                          cpl_write_decerr and 21 more        cpl_write_decerr and 21 more
 decode_k6104                     iteration checker       decode_sizes, fence_decode,         decode_sizes, fence_decode,
                                                          reconfig                            reconfig
 decode_k6144                     iteration checker       abort_harq_partial,                 abort_harq_partial,
                                                          abort_retiring, abort_stages and    abort_retiring, abort_stages and
-                                                         23 more                             22 more
+                                                         24 more                             23 more
 abort_encode_input               encoder checker         encode_abort                        encode_abort
 abort_encode_trellis             encoder checker         encode_abort                        encode_abort
 abort_encode_copy                encoder checker         encode_abort_stages                 encode_abort_stages
@@ -973,17 +974,18 @@ cq_head_behind_reserved          register checker        reg_cq_head_behind     
 flush_paused                     register checker        flush_paused, qstat, reg_ring_move  flush_paused, qstat, reg_ring_move
                                                          and 5 more                          and 5 more
 flush_slot_wait                  register checker        flush, flush_one_slot,              flush, flush_one_slot,
-                                                         flush_writes and 3 more             flush_writes and 1 more
-flush_ring_move                  register checker        flush_writes                        flush_writes
+                                                         flush_writes and 3 more             flush_writes and 3 more
+flush_ring_move                  register checker        flush_writes, stress_1              flush_writes, stress_2
 flush_second                     register checker        flush_writes                        flush_writes
-flush_resume                     register checker        flush_writes                        flush_writes, stress_1
+flush_resume                     register checker        flush_writes, stress_1, stress_2    flush_writes, stress_1, stress_2
+                                                         and 1 more                          and 1 more
 weights_with_paused_queue        register checker        queues, stress_1, stress_2 and 1    queues, stress_1, stress_2 and 1
                                                          more                                more
 irq_by_count                     register checker        irq                                 irq
 irq_by_timer                     register checker        irq                                 irq
 completion_ring_full             register checker        flush, flush_one_slot,              flush, flush_one_slot,
                                                          flush_writes and 3 more             flush_writes and 3 more
-c_same_queue_back_to_back        statistics checker      dma_errors, encode, encode_abort    abort_stages, dma_errors, encode
+c_same_queue_back_to_back        statistics checker      dma_errors, encode, encode_abort    abort_stages, encode, encode_dma
                                                          and 8 more                          and 11 more
 c_ok_after_ok                    statistics checker      none, because no two OK records of  encode_tables
                                                          one queue had their B responses in
