@@ -63,16 +63,22 @@ mutants:
 mutants-long:
 	scripts/run_mutants.py dv/mutants/mutants.tsv $(OUT)/mutants $(MUTANT_UNITS)
 
-# Gate-level run of one laid-out block of the large build (BLOCK=siso or BLOCK=qpp)
+# Gate-level run of one laid-out block of the large build (BLOCK=mct_siso or mct_qpp_agu, as
+# for make pnr, or the bench names siso and qpp)
+GLS_BENCH_mct_siso := siso
+GLS_BENCH_mct_qpp_agu := qpp
+GLS_BENCH_siso := siso
+GLS_BENCH_qpp := qpp
+GLS_BENCH := $(GLS_BENCH_$(BLOCK))
 GLS_MODULE_siso := mct_siso
 GLS_MODULE_qpp := mct_qpp_agu
-GLS_MODULE := $(GLS_MODULE_$(BLOCK))
+GLS_MODULE := $(GLS_MODULE_$(GLS_BENCH))
 GLS_NETLIST := build/pnr/large/$(GLS_MODULE)/results/asap7/$(GLS_MODULE)/base/6_final.v
 
 .PHONY: gls
 gls:
-	@test -n "$(GLS_MODULE)" || { echo "set BLOCK to siso or qpp"; exit 1; }
-	scripts/gls.sh $(BLOCK) $(or $(NETLIST),$(GLS_NETLIST)) $(OUT)/gls/$(BLOCK)
+	@test -n "$(GLS_MODULE)" || { echo "set BLOCK to mct_siso or mct_qpp_agu"; exit 1; }
+	scripts/gls.sh $(GLS_BENCH) $(or $(NETLIST),$(GLS_NETLIST)) $(OUT)/gls/$(GLS_BENCH)
 
 synth:
 	syn/mct_top/run.sh $(BUILD) $(OUT)/synth_$(BUILD)
