@@ -40,64 +40,57 @@ Accuracy) gives the pilot pass, the 0.025 dB walk and the interval rule.
 The run is not part of ``make test``, because at 100 errors a point the
 double-precision curve alone needs more than an hour of one core.
 
-The last run was ``make accuracy ACCURACY_ARGS="--budget 5700"`` under
-``nice -n 15`` with 8 threads, on a machine shared with synthesis and
-simulation jobs, where it got about half a core on average. The budget was
-spent before every bracketing point reached 100 errors. These are all its
-points, with Eb/N0 in dB (those with 200 frames or fewer come from the pilot
-pass):
+The last run was ``make accuracy ACCURACY_ARGS="--threads 6"`` without a
+budget, on six cores of a machine shared with synthesis, layout and CI jobs.
+It took 3,715 s and reached at least 100 frame errors at every point that
+brackets a crossing. These are all its points, with Eb/N0 in dB (those with
+200 frames or fewer come from the pilot pass):
 
 ====================  =======  =======  ======  ==========  =====================
 curve                 Eb/N0    frames   errors  FER         95 % interval
 ====================  =======  =======  ======  ==========  =====================
-double Log-MAP        0.200    128      40      3.12e-01    2.39e-01 to 3.97e-01
+double Log-MAP        0.200    128      40      3.13e-01    2.39e-01 to 3.97e-01
 double Log-MAP        0.300    200      13      6.50e-02    3.84e-02 to 1.08e-01
 double Log-MAP        0.375    6,656    100     1.50e-02    1.24e-02 to 1.82e-02
-double Log-MAP        0.400    6,344    62      9.77e-03    7.63e-03 to 1.25e-02
+double Log-MAP        0.400    9,736    101     1.04e-02    8.55e-03 to 1.26e-02
+double Log-MAP        0.425    21,760   100     4.60e-03    3.78e-03 to 5.59e-03
 fixed Log-MAP         0.200    64       49      7.66e-01    6.49e-01 to 8.53e-01
-fixed Log-MAP         0.300    64       24      3.75e-01    2.67e-01 to 4.97e-01
-fixed Log-MAP         0.400    200      14      7.00e-02    4.21e-02 to 1.14e-01
-fixed Log-MAP         0.500    200      5       2.50e-02    1.07e-02 to 5.72e-02
-fixed Log-MAP         0.550    13,120   64      4.88e-03    3.82e-03 to 6.22e-03
-fixed Log-MAP         0.600    200      0       0           0 to 1.88e-02
+fixed Log-MAP         0.300    64       24      3.75e-01    2.67e-01 to 4.98e-01
+fixed Log-MAP         0.400    200      14      7.00e-02    4.22e-02 to 1.14e-01
+fixed Log-MAP         0.500    5,960    101     1.69e-02    1.40e-02 to 2.06e-02
+fixed Log-MAP         0.525    10,688   100     9.36e-03    7.70e-03 to 1.14e-02
+fixed Log-MAP         0.550    20,864   100     4.79e-03    3.94e-03 to 5.83e-03
+fixed Log-MAP         0.600    200      0       0           0 to 1.89e-02
 fixed Max-Log, 0.75   0.200    64       61      9.53e-01    8.71e-01 to 9.84e-01
 fixed Max-Log, 0.75   0.300    64       57      8.91e-01    7.91e-01 to 9.46e-01
 fixed Max-Log, 0.75   0.400    64       32      5.00e-01    3.81e-01 to 6.19e-01
 fixed Max-Log, 0.75   0.500    128      24      1.88e-01    1.29e-01 to 2.64e-01
 fixed Max-Log, 0.75   0.600    200      4       2.00e-02    7.80e-03 to 5.03e-02
-fixed Max-Log, 0.75   0.625    2,048    28      1.37e-02    9.48e-03 to 1.97e-02
+fixed Max-Log, 0.75   0.625    7,360    100     1.36e-02    1.12e-02 to 1.65e-02
 fixed Max-Log, 0.75   0.650    10,240   101     9.86e-03    8.13e-03 to 1.20e-02
-fixed Max-Log, 0.75   0.700    200      0       0           0 to 1.88e-02
+fixed Max-Log, 0.75   0.700    200      0       0           0 to 1.89e-02
 ====================  =======  =======  ======  ==========  =====================
 
 The program reported these crossings, each interpolated linearly in
-log10(FER) between the last grid point at or above 1e-2 and the next one:
+log10(FER) between the last grid point at or above 1e-2 and the next one,
+with the 95 % interval from both points' Wilson bounds put through the same
+rule and held to the bracketing points:
 
-=====================  ===========  =================  ============================  =========  =====  ======
-curve                  FER 1e-2 at  95 % interval      bracketing points             gap        limit  result
-=====================  ===========  =================  ============================  =========  =====  ======
-double Log-MAP         0.399 dB     0.386 to 0.400 dB  0.375 dB (100 errors),        reference
-                                                       0.400 dB (62 errors)
-fixed Log-MAP          none found                      0.550 dB below, 0.525 dB not  none       0.25   fail
-                                                       run
-fixed Max-Log, 0.75    0.649 dB     0.625 to 0.650 dB  0.625 dB (28 errors),         0.250 dB   0.40   pass
+=====================  ===========  =================  ============================  ==========================  =====  ======
+curve                  FER 1e-2 at  95 % interval      bracketing points             gap (95 % interval)         limit  result
+=====================  ===========  =================  ============================  ==========================  =====  ======
+double Log-MAP         0.401 dB     0.400 to 0.407 dB  0.400 dB (101 errors),        reference
+                                                       0.425 dB (100 errors)
+fixed Log-MAP          0.522 dB     0.514 to 0.525 dB  0.500 dB (101 errors),        0.121 dB (0.107 to 0.125)   0.25   pass
+                                                       0.525 dB (100 errors)
+fixed Max-Log, 0.75    0.649 dB     0.634 to 0.650 dB  0.625 dB (100 errors),        0.248 dB (0.227 to 0.250)   0.40   pass
                                                        0.650 dB (101 errors)
-=====================  ===========  =================  ============================  =========  =====  ======
+=====================  ===========  =================  ============================  ==========================  =====  ======
 
-The Max-Log-MAP gap has a 95 % interval of 0.225 to 0.264 dB, so it meets
-its limit even at the unfavourable ends. The program needs two neighbouring
-grid points for a crossing, and the budget ran out before the fixed-point
-Log-MAP walk reached 0.525 dB. Its nearest points on either side are the
-pilot point at 0.500 dB (5 errors in 200 frames) and 0.550 dB (64 errors in
-13,120 frames), 0.05 dB apart. The same rule applied to those two points
-gives 0.528 dB (0.503 to 0.539 dB), a gap of 0.129 dB and at worst 0.153 dB,
-within the 0.25 dB limit. That figure rests on a pilot point with 5 errors
-and is not a result of the program. The run as a whole failed, because three
-of the five bracketing points have fewer than 100 errors and one crossing is
-missing. To reach 100 errors at every bracketing point, a run without a
-budget needs roughly 4,000 more frames at 0.400 dB for double Log-MAP, 5,000
-more at 0.625 dB for Max-Log-MAP, and 17,000 more for fixed-point Log-MAP at
-0.525 and 0.550 dB.
+Because the intervals are held to the bracketing points, they are no wider
+than the 0.025 dB grid step, and a crossing close to a grid point gets a
+one-sided interval. The interval of the gap combines the two crossings'
+intervals at their unfavourable ends.
 
 Unit benches
 ------------
@@ -1098,7 +1091,8 @@ threshold, so these three and rate recovery make up 70 % of the cells, almost
 all of them flop RAMs with their read multiplexers.
 
 Placement, routing, the clock tree, hold checks, the fast corner, power and a
-gate-level simulation have not been run. One ``make synth`` runs on one core.
+gate-level simulation have not been run on the whole design. The layout and
+gate-level sections below cover single blocks. One ``make synth`` runs on one core.
 The small build took about 45 minutes (39 of them in Yosys, 4 in OpenSTA) and
 peaked at 4.3 GB. The large build took about 2 hours 15 minutes (1 hour 58
 minutes in Yosys, 11 minutes in OpenSTA), and OpenSTA peaked near 18 GB, so it
@@ -1309,7 +1303,12 @@ bench itself runs for about 7 minutes.
 Not run yet
 -----------
 
-Layout (``make pnr``) and the gate-level test of the synthesized netlist have
-not been run. ``make formal`` and ``make coverage`` are not part of CI because
-of their run time. The large build has been synthesized only in the state
-described in the synthesis section, before the encoder was added.
+No block has finished layout, so there are no routed timing, DRC or power
+figures, and the gate-level test has not run on a routed netlist. The large
+build has been synthesized whole only in the state described in the
+synthesis section, before the encoder was added, and a run on the current
+design had not finished when this was written. The whole ``make formal``
+target has not been run since the ring, flush, retire, network and induction
+proofs were added, although each proof passed on its own. The later mutant
+draws (M38 onward) have not been run together in one ``make mutants-long``.
+``.ci/run`` has not been timed on two cores.

@@ -73,25 +73,30 @@ builds with the checkers bound. `make test` runs the unit and top-level
 suites listed in `dv/suites/` side by side and ends with one
 `N passed, N failed` line. `make elab` elaborates both builds with Yosys and
 fails on a latch, a combinational loop, an undriven or a multiply driven net.
-`make mutants` applies the deliberate test bugs of `dv/mutants/mutants.tsv`
-to copies of the tree and fails if one survives. Verilator 5.052, slang,
-Yosys with `read_slang`, Verible and g++ are needed, and `.ci/run` installs
-what Debian provides.
+`make mutants` applies the first draws of the deliberate test bugs in
+`dv/mutants/mutants.tsv` (rows M01 to M37) to copies of the tree and fails if
+one survives. Verilator 5.052, slang, Yosys with `read_slang`, Verible and g++
+are needed, and `.ci/run` installs what Debian provides.
 
-`make formal` runs the SymbiYosys proofs of `formal/` and the same
-properties in Verilator, and `make coverage` measures line and branch
-coverage of the large build over the top-level CI list and fails below 90 %.
-These run outside CI: `make -C dv/tb long BUILD=large` (longer top-level
-tests), `make accuracy` (about 23 minutes), `make formal` (about 13
-minutes), `make coverage` (about 45 minutes, most of it the Verilator
-build), `make synth BUILD=large` and `BUILD=small` (whole-design synthesis
-and timing), `make synth-smu` and `make synth-qpp`.
+These run outside CI, each on its own:
+
+| command | what it does | time on this machine |
+|---|---|---|
+| `make -C dv/tb long BUILD=large` | longer top-level tests | not timed as a whole |
+| `make mutants-long` | every row of the mutant table, with the eqy proofs of the two waivers | about 260 CPU-minutes |
+| `make formal` | SymbiYosys proofs of `formal/` and the same properties in Verilator | see the verification plan |
+| `make coverage BUILD=large` (or `small`) | line, branch and named cover point coverage over the CI list | 6 to 10 minutes a build |
+| `make accuracy` | frame error rates of the C++ models and the FER 1e-2 crossings | about 40 minutes on six cores |
+| `make synth BUILD=large` (or `small`) | whole-design synthesis and timing before placement | over 3 hours (large) |
+| `make pnr BUILD=large BLOCK=mct_siso` | layout of one block with the stock OpenROAD flow; without `BLOCK` every block of the build | hours a block |
+| `make gls BLOCK=mct_siso` (or `mct_qpp_agu`) | the block's unit bench on its routed netlist, and a reset check from X in Icarus | 6 to 11 minutes |
+| `make synth-smu`, `make synth-qpp` | synthesis and timing of the state metric engine and the QPP address unit | minutes |
 
 ## Features in this release
 
 - APB4 register file with the full register map of the interface
   specification, 8 (4) descriptor and completion rings with wrap-bit indices
-  and doorbell checks, weighted round-robin, pause and resume, interrupt
+  and forward-only doorbells, weighted round-robin, pause and resume, interrupt
   coalescing, per-queue statistics read through a snapshot (completions by
   status, decoded bits, iterations, early stops), and performance counters
   including the longest idle gap of the array.
@@ -143,49 +148,79 @@ line gone (M15, whose line the context unit's rewrite removed).
 | encoder bit selection, slowest block size (K=40, E=3·(K+4)) | 32.4 values a cycle | 32.6 | 24 | `make test` (`encoder`) |
 | half-iteration, K=6,144, 6 iterations | 221.7 cycles (P=16) | 797.7 cycles (P=4) | 222 / 798 | `make test` (`decoder_smoke_large`, `decoder_smoke_small`) |
 | rate recovery, back-to-back K=6,144 combine jobs, 100-cycle memory with 25 % stalls | 1,728 cycles a job | 3,734 cycles a job | inside the block's decode time | `make test` (`rr`) |
-| fixed-point Log-MAP gap to double-precision Log-MAP at FER 1e-2 | 0.152 dB | same model | 0.25 dB | `make accuracy` |
-| Max-Log-MAP, scale 0.75, gap at FER 1e-2 | 0.232 dB | same model | 0.4 dB | `make accuracy` |
+| fixed-point Log-MAP gap to double-precision Log-MAP at FER 1e-2 | 0.121 dB (95 % interval 0.107 to 0.125) | same model | 0.25 dB | `make accuracy` |
+| Max-Log-MAP, scale 0.75, gap at FER 1e-2 | 0.248 dB (95 % interval 0.227 to 0.250) | same model | 0.4 dB | `make accuracy` |
 | state metric loop slack, ASAP7 slow corner, 3,125 ps, after synthesis | +441 ps | same unit | 0 | `make synth-smu` |
 | QPP address unit worst slack, same conditions | +967 ps (every path) | not run | 0 | `make synth-qpp` |
 | whole design, worst register-to-register slack, same conditions, before placement | +528 ps, TNS 0 | +1,325 ps, TNS 0 | 0 | `make synth BUILD=large`, `BUILD=small` |
 | whole design, cells and area before placement | 4,648,329 cells, 621,148 µm², 86 macros | 1,565,884 cells, 313,464 µm², 390 macros | none | `make synth BUILD=large`, `BUILD=small` |
+| SISO engine layout, after the clock tree (routing not finished) | 52,187 cells, 6,889 µm², 47.8 % utilization, setup +690.9 ps (WC), hold +1.2 ps (BC) | not run | 0 | `make pnr BUILD=large BLOCK=mct_siso` |
+| SISO engine netlist after global routing through the SISO unit bench | 72 passed, 0 failed, reset check from X passes | not run | bit-exact | `make gls BLOCK=mct_siso NETLIST=...` |
+| line and branch coverage over the CI list | 97.2 % lines, 98.2 % branches, 146 cover point checks passed | 97.2 %, 98.2 %, 146 passed | 90 % | `make coverage BUILD=large`, `BUILD=small` |
 
 The idle time with the next block not yet loaded comes from short blocks in
 the mixed sequence, which decode faster than rate recovery can load the next
 one behind a 100-cycle memory. The specification reports it separately from
-the reconfiguration figure. The accuracy figures come from one run of
-`make accuracy` (600 frames a point); the synthesis figures are before
-placement. The whole-design figures were taken on the design before the
+the reconfiguration figure. The accuracy figures come from one run of `make accuracy` with at least 100 frame errors at every point that brackets a crossing, and the verification plan gives every point. The synthesis figures are before
+placement, and the whole-design ones were taken on the design before the
 encoder, abort, flush and per-queue statistics were added (see the known
 issues).
 
 ## Known issues
 
 Each line is a feature not yet built, a failing test that stays in the
-suites, a missed target or a weakness found so far.
+suites, a missed target, a check not run or a weakness found so far.
 
-- Layout (`make pnr`) and the gate-level test of the synthesized netlist have
-  not been run.
-- The whole-design synthesis (`make synth`) was run once, on the design before
-  the encoder, abort, flush and per-queue statistics were added, because the
-  large build takes over two hours on one core and OpenSTA then needs about
-  18 GB. No register-to-register path had negative slack in either build, so
-  no path was pipelined. The worst large-build path runs from the fence mask
-  in iteration control into the parity QPP unit (+528 ps) and fans out
-  widely, so it may lose its margin after placement.
+- Layout (`make pnr`) has not finished for any block. The SISO engine of the
+  large build was in detailed routing when these figures were taken, after
+  synthesis to 47,803 cells and, after the clock tree, 52,187 cells at 47.8 %
+  utilization with +690.9 ps setup slack at the slow corner and +1.2 ps hold
+  slack at the fast one. The QPP address unit, DMA master, register file and
+  context unit wait behind it, the encoder (161,023 cells in a Yosys generic
+  synthesis) still has to be split into stage blocks, and the small build has
+  not been laid out. Rate recovery, the code block buffer, boundary store,
+  extrinsic memory and iteration control are too large to lay out whole and
+  are timed after synthesis only.
+- The block SDCs give inputs driven by a neighbour's flop a minimum delay of
+  20 ps, which leaves out the neighbour's clock insertion delay (240 to 380 ps
+  at the slow corner). The SISO engine's clock tree step therefore inserted
+  3,999 hold buffers, about 8 % of its cells.
+- The gate-level test (`make gls`) has run on netlists of the SISO engine
+  written after placement, clock tree and global routing, and on the
+  synthesized QPP address unit, all passing their unit benches bit for bit
+  and the reset check from X. It has not run on a routed `6_final.v`. The
+  4-lane QPP bench, the tail beta and the RAM wrapper benches have no
+  netlist run.
+- The whole-design synthesis (`make synth`) figures in the table above are of
+  the design before the encoder, abort, flush and per-queue statistics were
+  added. A run of the large build on the current design was started and had
+  not finished its technology mapping after three hours. No
+  register-to-register path had negative slack in the older runs, so no path
+  was pipelined. The worst large-build path then ran from the fence mask into
+  the odd-step registers of the parity QPP unit (+528 ps), whose outputs the
+  decoder does not use.
 - RAMs of 4,096 bits or fewer stay in flops in the RAM wrappers. Rate
   recovery's buffer (96 banks of 193 × 8 bits) and, in the large build, the
   code block buffer, boundary store and extrinsic memory banks therefore
   become flop arrays, 62 % of the small build's cells and 70 % of the large
   build's.
-- `make formal` and `make coverage` are not part of CI, because they take
-  about 13 and 45 minutes on this machine and CI would pass its time budget.
-  The proofs cover the FIFO, the DMA arbiter, splitter, register slice, read
-  buffer and read credits, the queue arbitration and the QPP address unit at
-  small sizes, the read credits only to a depth of 16 cycles. Coverage
-  (96.7 % of lines, 97.5 % of branches, `make coverage`) was measured on the
-  large build only, over the CI list as it stood before the last encode
-  tests were added, and the test plan names no cover points yet.
+- `make formal`, `make coverage`, `make mutants-long` and `make accuracy` are
+  not part of CI because of their run time. Every proof of `formal/proofs.txt`
+  passed when run on its own, but the whole `make formal` target has not
+  been run since the ring, flush, retire, network and induction proofs were
+  added.
+- CI runs the first mutant draws only (M01 to M37). The later draws (M38 to
+  M66) were each run once with `scripts/run_mutants.py` but never together in
+  one `make mutants-long`. Three survivors are known and listed in
+  `dv/known_failures.txt`: M20 (the reset value of the stop flag in iteration
+  control, hidden by the idle sequencer until the first commit, and not
+  equivalent at the module boundary), and M36 and M51 (rows of bit selection
+  that a low column port can never reach, equivalent only through an
+  invariant of the walk that a partition proof cannot use). M05 and M49 are
+  waived with eqy proofs.
+- `.ci/run` has not been timed on two cores. From the process time of the
+  last runs we estimate about 115 minutes there, over the 90-minute budget,
+  most of it the mutant copies and the Verilator builds of the top level.
 - Weighted round-robin follows the interface specification literally: the
   turn passes as soon as the queue holding it has no validated head. A queue
   refetches its head after every acceptance, so the weights show only while
@@ -198,10 +233,18 @@ suites, a missed target or a weakness found so far.
   plus the output and record writes behind the memory latency). The
   specification gives no CRC speed, so that bound is the testbench's own.
 - An abort in the middle of an encode job's output can only be checked for
-  ending normally or ABORTED, because the testbench cannot see which bursts
-  were issued.
-- The CI stress seeds reach few ABORTED outcomes (`stress_1` one in the large
-  build and none in the small one); the long seeds reach 3 to 45 each.
+  ending normally or ABORTED, because the testbench does not track which
+  output bursts were issued.
+- The testbench memory keeps every buffer region it handed out, so a job that
+  reads another job's buffer of the same client, or a descriptor ring from
+  before a ring move, is not caught.
+- The testbench cannot check a QSTAT clear while records arrive, because it
+  zeroes its own counts only after reading the registers, so no CI test does
+  it. The statistics unit bench covers that case.
+- The queues checker checks that a flush acceptance needs SQ_HEAD and SQ_TAIL
+  to differ, but not a normal acceptance.
+- The odd-step row and sub-block registers of the QPP address unit have no
+  reset and stay unknown until the first configuration after reset.
 - The mixed encode and decode test at three iterations (`encode_mixed_fast`)
   runs in the long list, because its 2 % throughput limit lies within the
   spread over memory seeds.
@@ -212,16 +255,8 @@ suites, a missed target or a weakness found so far.
 - The encoder holds about 35,400 flops (Yosys generic synthesis of the
   unit), above the architecture's estimate of about 32,000 for the job table,
   encoder bit store and interleaver together.
-- The per-queue statistics cost about 20,000 cells in the register file,
-  because every queue has its own counters and adders.
-- Two surviving mutants (M05, M20) are waived as equivalent with reasons in
-  `dv/mutants/waivers.tsv`; neither was proved with eqy. Mutant M36 (encoder,
-  the row reach of the first extra column port of bit selection, 63 rows
-  made 65) survives the encoder bench. We expect it to be equivalent,
-  because selection never addresses a row past the window, so the two extra
-  rows are never read; this is reasoned, not proved, and both waivers are
-  taken, so it is listed in `dv/known_failures.txt`.
-- CI takes about 19 minutes on eight cores, far over the aim of ten minutes on
-  two, mostly in Verilator builds of the top level, the decoder and encoder
-  benches and the mutant copies.
-- The accuracy run (`make accuracy`) is not part of CI.
+- The per-queue statistics share one set of adders, but still cost about
+  15,700 cells (Yosys generic synthesis of the unit, down from 20,000), most
+  of them the 5,376 flops of the live counters and snapshots and their read
+  multiplexers.
+- {CI_TIME_ISSUE}
