@@ -127,12 +127,13 @@ These run outside CI, each on its own:
 
 ## Test status
 
-A run of `.ci/run` on a fresh clone with an empty HOME (eight cores) passed
-`make lint`, `make test` with 510 passed, 0 failed and no known failing test,
-`make elab` on both builds, and `make mutants` over the 37 rows of the table,
-in 19 minutes. Of the 37 rows, 30 were killed, 3 are rejected by slang (not
-built), 2 are waived as equivalent, 1 is a known survivor (M36) and 1 has its
-line gone (M15, whose line the context unit's rewrite removed).
+A run of `.ci/run` on a fresh clone with an empty HOME, on eight cores shared
+with a layout, a synthesis and the accuracy run, passed `make lint`,
+`make test` with 544 passed, 0 failed and no known failing test, `make elab`
+on both builds, and `make mutants` over rows M01 to M37 of the table, in 39
+minutes. Of those 37 rows, 30 were killed, 3 are rejected by slang (not
+built), 1 is waived with an eqy proof of equivalence (M05), 2 are known
+survivors (M20, M36) and 1 has its line gone (M15).
 
 ## Measured results
 
@@ -218,9 +219,9 @@ suites, a missed target, a check not run or a weakness found so far.
   that a low column port can never reach, equivalent only through an
   invariant of the walk that a partition proof cannot use). M05 and M49 are
   waived with eqy proofs.
-- `.ci/run` has not been timed on two cores. From the process time of the
-  last runs we estimate about 115 minutes there, over the 90-minute budget,
-  most of it the mutant copies and the Verilator builds of the top level.
+- `.ci/run` has not been timed on two cores. It took 39 minutes on eight
+  shared cores, so on two it will very likely pass the 90-minute budget,
+  mostly in the mutant copies and the Verilator builds of the top level.
 - Weighted round-robin follows the interface specification literally: the
   turn passes as soon as the queue holding it has no validated head. A queue
   refetches its head after every acceptance, so the weights show only while
@@ -259,4 +260,4 @@ suites, a missed target, a check not run or a weakness found so far.
   15,700 cells (Yosys generic synthesis of the unit, down from 20,000), most
   of them the 5,376 flops of the live counters and snapshots and their read
   multiplexers.
-- {CI_TIME_ISSUE}
+- CI takes about 39 minutes on eight cores, far over the aim of ten minutes.
