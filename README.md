@@ -139,7 +139,7 @@ survivors (M20, M36) and 1 has its line gone (M15).
 
 | figure | large | small | target | measured by |
 |---|---|---|---|---|
-| throughput, back-to-back K=6,144, HARQ combine, 6 iterations, 100-cycle memory with 25 % stalls | 2.325 bits/clock | 0.647 bits/clock | 2.2 / 0.6 | `make test` (top `throughput`) |
+| throughput, back-to-back K=6,144, HARQ combine, 6 iterations, 100-cycle memory with 25 % stalls | 2.325 bits/clock | 0.646 bits/clock | 2.2 / 0.6 | `make test` (top `throughput`) |
 | array idle per block boundary with the next block ready, mixed sequence | 1 cycle (largest, PERF_IDLE_MAX), 1.1 (mean) | 1 cycle (largest), 1.1 (mean) | at most 64 | `make test` (top `reconfig`) |
 | array idle per block boundary with the next block not yet loaded, same sequence | 184.6 cycles (mean) | 344.7 cycles (mean) | reported separately | `make test` (top `reconfig`) |
 | array idle from an abort of the active block to the next block's first read | 7 to 10 cycles | 7 to 10 cycles | at most 64 | `make test` (`decoder_large`, `decoder_small`) |
