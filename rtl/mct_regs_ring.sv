@@ -168,9 +168,9 @@ module mct_regs_ring
         (ctx_regs_sq_head[q] == sq_tail_q[q]) && !ctx_regs_head_valid[q] && !ctx_regs_fetch_busy[q];
 
     // A doorbell in the cycle of an acceptance of its queue is checked against
-    // SQ_HEAD as that acceptance leaves it. We advance the index rather than
-    // hold off the grant, which keeps the fix inside this unit, and the extra
-    // mux sits on the register side, off the PWDATA path.
+    // SQ_HEAD as that acceptance leaves it. We advance the index here rather
+    // than hold off the grant, and the extra mux sits on the register side,
+    // off the PWDATA path.
     assign accept_here = accept_valid && (accept_queue == QueueIdW'(q));
     assign sq_head_next = ring_next(ctx_regs_sq_head[q], sq_size_q[q]);
     assign sq_head_after = accept_here ? sq_head_next : ctx_regs_sq_head[q];
