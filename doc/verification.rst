@@ -361,9 +361,10 @@ as known failing and does not fail the target when it fails with a
 counterexample or an assertion. An undecided proof or a broken build always
 fails it.
 
-The last run of ``make formal`` gave these results. Run times are for one
-proof, with the machine shared with other builds. The whole target, with the
-14 proofs and 14 Verilator runs one at a time (``JOBS=1``), took 13 minutes.
+The table gives the results and run times of each proof, measured on its
+own with the machine shared with other builds. The last run of the whole
+target, with the 24 proofs and their 24 Verilator runs four at a time
+(``JOBS=4``), passed all 48 in 7.6 minutes.
 
 ========================  ==============================================  ==============  ====================  ======  =====
 module                    properties                                      size            proof                 result  time
@@ -1307,8 +1308,6 @@ No block has finished layout, so there are no routed timing, DRC or power
 figures, and the gate-level test has not run on a routed netlist. The large
 build has been synthesized whole only in the state described in the
 synthesis section, before the encoder was added, and a run on the current
-design had not finished when this was written. The whole ``make formal``
-target has not been run since the ring, flush, retire, network and induction
-proofs were added, although each proof passed on its own. The later mutant
+design had not finished when this was written. The later mutant
 draws (M38 onward) have not been run together in one ``make mutants-long``.
 ``.ci/run`` has not been timed on two cores.

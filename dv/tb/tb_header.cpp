@@ -1,7 +1,6 @@
 // Software register header against the block and the reference model
 #include "tb_header.h"
 
-#include <cstdio>
 #include <string>
 
 #include "mct_model.h"
@@ -12,30 +11,24 @@ namespace tb {
 
 namespace {
 
-std::string hex32(uint32_t value) {
-  char text[16];
-  std::snprintf(text, sizeof text, "0x%08X", value);
-  return text;
-}
-
 uint32_t field(uint32_t word, uint32_t mask, unsigned shift) { return (word & mask) >> shift; }
 
 uint32_t place(uint32_t value, uint32_t mask, unsigned shift) { return (value << shift) & mask; }
 
 void expect_equal(const std::string& what, uint32_t seen, uint32_t expected) {
-  if (seen != expected) checks.fail("header: " + what + " is " + hex32(seen) + ", expected " + hex32(expected));
+  if (seen != expected) checks.fail("header: " + what + " is " + hex(seen) + ", expected " + hex(expected));
 }
 
 // Every address the header names must answer without PSLVERR
 uint32_t read_named(Env& env, const char* name, uint32_t address) {
   ApbResult result = env.apb_read(address);
-  if (result.error) checks.fail(std::string("header: read of ") + name + " at " + hex32(address) + " gave PSLVERR");
+  if (result.error) checks.fail(std::string("header: read of ") + name + " at " + hex(address) + " gave PSLVERR");
   return result.data;
 }
 
 void write_named(Env& env, const char* name, uint32_t address, uint32_t data) {
   ApbResult result = env.apb_write(address, data);
-  if (result.error) checks.fail(std::string("header: write of ") + name + " at " + hex32(address) + " gave PSLVERR");
+  if (result.error) checks.fail(std::string("header: write of ") + name + " at " + hex(address) + " gave PSLVERR");
 }
 
 void check_globals(Env& env) {
@@ -116,18 +109,18 @@ void check_queue(Env& env, unsigned q) {
                                     {MCT_CQ_BASE_LO, MCT_CQ_BASE_LO_MASK}, {MCT_CQ_BASE_HI, MCT_RING_BASE_HI_MASK}};
   for (const auto& ring : ring_words) {
     write_named(env, "ring base", base + ring[0], 0xFFFFFFFFu);
-    expect_equal(name + "ring base at " + hex32(base + ring[0]), read_named(env, "ring base", base + ring[0]), ring[1]);
+    expect_equal(name + "ring base at " + hex(base + ring[0]), read_named(env, "ring base", base + ring[0]), ring[1]);
     write_named(env, "ring base", base + ring[0], 0);
   }
   for (uint32_t offset : {MCT_SQ_SIZE, MCT_CQ_SIZE}) {
     write_named(env, "ring size", base + offset, MCT_RING_SIZE_LOG2_MAX);
-    expect_equal(name + "ring size at " + hex32(base + offset), read_named(env, "ring size", base + offset),
+    expect_equal(name + "ring size at " + hex(base + offset), read_named(env, "ring size", base + offset),
                  MCT_RING_SIZE_LOG2_MAX & MCT_RING_SIZE_MASK);
     write_named(env, "ring size", base + offset, 0);
   }
   for (uint32_t offset : {MCT_SQ_TAIL, MCT_SQ_HEAD, MCT_CQ_TAIL, MCT_CQ_HEAD}) {
     uint32_t index = read_named(env, "ring index", base + offset);
-    expect_equal(name + "ring index at " + hex32(base + offset), index & ~MCT_RING_INDEX_MASK, 0);
+    expect_equal(name + "ring index at " + hex(base + offset), index & ~MCT_RING_INDEX_MASK, 0);
   }
 
   // Weight, pause and coalescing fields
@@ -157,7 +150,7 @@ void check_queue(Env& env, unsigned q) {
   for (uint32_t offset : {MCT_QSTAT_OK, MCT_QSTAT_CRC_FAIL, MCT_QSTAT_INVALID, MCT_QSTAT_FETCH_ERROR,
                           MCT_QSTAT_DMA_ERROR, MCT_QSTAT_ABORTED, MCT_QSTAT_FLUSHED, MCT_QSTAT_BITS_LO, MCT_QSTAT_BITS_HI,
                           MCT_QSTAT_ITERATIONS, MCT_QSTAT_EARLY_STOP}) {
-    expect_equal(name + "QSTAT word at " + hex32(qstat + offset), read_named(env, "QSTAT", qstat + offset), 0);
+    expect_equal(name + "QSTAT word at " + hex(qstat + offset), read_named(env, "QSTAT", qstat + offset), 0);
   }
 }
 
@@ -242,8 +235,8 @@ void check_layouts() {
     mct::DescriptorWords model = mct::pack_descriptor(job);
     for (unsigned word = 0; word < MCT_DESC_WORDS; word++) {
       if (header[word] != model[word]) {
-        checks.fail("header: descriptor word " + std::to_string(word) + " is " + hex32(header[word]) +
-                    " by the header and " + hex32(model[word]) + " by the model");
+        checks.fail("header: descriptor word " + std::to_string(word) + " is " + hex(header[word]) +
+                    " by the header and " + hex(model[word]) + " by the model");
         return;
       }
     }
@@ -272,8 +265,8 @@ void check_layouts() {
                                     place(expected.iterations, MCT_CPL_W1_ITER_MASK, MCT_CPL_W1_ITER_SHIFT) | flags};
     if (words[0] != header_words[0] || words[1] != header_words[1] ||
         words[2] != place(expected.k, MCT_CPL_W2_K_MASK, MCT_CPL_W2_K_SHIFT) || words[3] != 0) {
-      checks.fail("header: completion words " + hex32(header_words[0]) + " " + hex32(header_words[1]) +
-                  " by the header and " + hex32(words[0]) + " " + hex32(words[1]) + " by the model");
+      checks.fail("header: completion words " + hex(header_words[0]) + " " + hex(header_words[1]) +
+                  " by the header and " + hex(words[0]) + " " + hex(words[1]) + " by the model");
       return;
     }
   }
