@@ -162,10 +162,12 @@ survivors (M20, M36) and 1 has its line gone (M15).
 The idle time with the next block not yet loaded comes from short blocks in
 the mixed sequence, which decode faster than rate recovery can load the next
 one behind a 100-cycle memory. The specification reports it separately from
-the reconfiguration figure. The accuracy figures come from one run of `make accuracy` with at least 100 frame errors at every point that brackets a crossing, and the verification plan gives every point. The synthesis figures are before
-placement, and the whole-design ones were taken on the design before the
-encoder, abort, flush and per-queue statistics were added (see the known
-issues).
+the reconfiguration figure. The accuracy figures come from one run of
+`make accuracy` with at least 100 frame errors at every point that brackets
+a crossing, and the verification plan gives every point. The synthesis
+figures are before placement, and the whole-design ones were taken on the
+design before the encoder, abort, flush and per-queue statistics were added
+(see the known issues).
 
 ## Known issues
 
