@@ -39,6 +39,7 @@ struct Sequence {
   std::string name;
   std::vector<Block> blocks;
   unsigned fence_mask = 0;
+  bool overlap = false;
 };
 
 // Little bit packer for the packed structs, filled from bit 0 upwards
@@ -205,6 +206,7 @@ bool Bench::run(const Sequence& sequence) {
   std::map<uint64_t, uint8_t> memory;
   std::vector<std::string> problems;
   std::vector<uint64_t> commit_cycle(blocks.size(), 0), busy_cycles(blocks.size(), 0);
+  std::vector<uint64_t> result_cycle(blocks.size(), 0);
   uint64_t idle_ready = 0;
   const uint64_t start = cycle_;
 
@@ -343,6 +345,7 @@ bool Bench::run(const Sequence& sequence) {
           if (found == memory.end() || found->second != p.expected.bytes[i]) ++differ;
         }
         if (differ != 0) problems.push_back(tag + std::to_string(differ) + " output bytes differ");
+        result_cycle[results] = cycle_;
       }
       ++results;
     }
@@ -350,6 +353,20 @@ bool Bench::run(const Sequence& sequence) {
     top_->clk = 1;
     top_->eval();
     ++cycle_;
+  }
+
+  // Retire overlap: each block after the first commits before the block ahead reports
+  if (sequence.overlap) {
+    for (unsigned i = 1; i < blocks.size() && i < results; ++i) {
+      if (commit_cycle[i] != 0 && commit_cycle[i] < result_cycle[i - 1]) {
+        std::printf("  block %u committed %llu cycles before the result of block %u\n", i,
+                    static_cast<unsigned long long>(result_cycle[i - 1] - commit_cycle[i]), i - 1);
+      } else {
+        problems.push_back("block " + std::to_string(i) + " committed at cycle " + std::to_string(commit_cycle[i]) +
+                           ", not before the result of block " + std::to_string(i - 1) + " at cycle " +
+                           std::to_string(result_cycle[i - 1]));
+      }
+    }
   }
 
   // Busy cycles include commit, setup and drain, so the per-half figure is an upper bound
@@ -378,7 +395,9 @@ bool Bench::run(const Sequence& sequence) {
 std::vector<Sequence> sequences() {
   std::vector<Sequence> list;
 
-  // Retiring block with a final CRC while the next one, with other K, P and polynomial, runs
+  // Retiring block with a final CRC while the next one, with other K, P and polynomial, runs.
+  // The first block runs 15 iterations without converging, because the bench fills one
+  // position a cycle and the second block is ready only about 6,140 cycles after the first.
   {
     Sequence s;
     s.name = "retire_overlap";
@@ -387,8 +406,8 @@ std::vector<Sequence> sequences() {
     a.crc = kCrcPoly1;
     a.crc_attach = kCrcPoly1;
     a.stop = kStopCrc;
-    a.it_max = 2;
-    a.ebn0_db = 0.4;
+    a.it_max = 15;
+    a.ebn0_db = 0.0;
     Block b;
     b.k = 6136;
     b.crc = kCrcPoly2;
@@ -406,6 +425,7 @@ std::vector<Sequence> sequences() {
     d.crc_attach = kCrcPoly1;
     d.it_max = 8;
     s.blocks = {a, b, c, d};
+    s.overlap = true;
     list.push_back(s);
   }
 
