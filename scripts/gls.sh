@@ -17,7 +17,7 @@ case $block in
 esac
 
 if [ ! -f "$netlist" ]; then
-  echo "FAIL gls.$block: no netlist at $netlist (run make pnr first, or set NETLIST)"
+  echo "FAIL gls.$block: no netlist at $netlist (lay the block out first with make pnr BUILD=large BLOCK=$top, which takes hours, or set NETLIST to a netlist of $top)"
   echo "0 passed, 1 failed"
   exit 1
 fi
