@@ -667,7 +667,7 @@ void CommandRunner::inject(const std::vector<std::string>& words, const Args& ar
   injections_.push_back(injection);
 }
 
-// perf clear / perf report name=N k=K [target=T] [idle_target=I]
+// perf clear / perf report name=N k=K [target=T] [idle_target=I] [idle_max=M] [not_ready_max=R]
 
 void CommandRunner::perf(const std::vector<std::string>& words, const Args& args, TestOutcome& outcome) {
   if (words.size() > 1 && words[1] == "clear") {
@@ -710,6 +710,15 @@ void CommandRunner::perf(const std::vector<std::string>& words, const Args& args
     note += text;
     if (idle_max > limit) {
       checks.fail(name + ": PERF_IDLE_MAX " + std::to_string(idle_max) + " above " + args.at("idle_max"));
+    }
+  }
+  if (has(args, "not_ready_max")) {
+    double limit = per_build(args.at("not_ready_max"), env_.build.name);
+    std::snprintf(text, sizeof text, ", idle-not-ready %u cycles in all (limit %.0f)", idle_not_ready, limit);
+    note += text;
+    if (idle_not_ready > limit) {
+      checks.fail(name + ": PERF_IDLE_NOT_READY " + std::to_string(idle_not_ready) + " above " +
+                  args.at("not_ready_max"));
     }
   }
   if (idle_max > idle_ready) checks.fail(name + ": PERF_IDLE_MAX above PERF_IDLE_READY");

@@ -18,3 +18,17 @@ perf clear
 queue 0 resume
 wait idle
 perf report name=reconfig idle_target=64 idle_max=64
+
+# Two long blocks with two short ones between them, counted from inside the first decode.
+# The second long block must load while the first decodes, so no boundary waits for its fill.
+queue 0 pause
+submit q=0 k=6144 f1=263 f2=480 e=18444 it_max=6
+submit q=0 k=40 f1=3 f2=10 e=132 it_max=6
+submit q=0 k=40 f1=3 f2=10 e=132 it_max=6
+submit q=0 k=6144 f1=263 f2=480 e=18444 it_max=6 seed=9
+perf clear
+queue 0 resume
+poll PERF_BUSY above=300
+perf clear
+wait idle
+perf report name=reconfig_pair idle_max=64 not_ready_max=64
