@@ -27,9 +27,10 @@ that is open is also a known issue in the README.
      - Iteration control keeps a retiring context (K, P, polynomial, store
        buffer, iteration count) for the final CRC, verdict and output. The CRC
        unit and the two store buffers change hands by interlock.
-     - decoder smoke bench ``retire_overlap``: K=6,144 with poly1 and
-       it_max 2, then K=6,136 (P=13 in the large build) with poly2, K=40 and
-       K=1,024, each block's final CRC and output overlapping the next commit
+     - decoder smoke bench ``retire_overlap``: K=6,144 with poly1 running
+       to it_max 15, then K=6,136 (P=13 in the large build) with poly2, K=40
+       and K=1,024. The bench fails unless every block after the first
+       commits before the block ahead of it reports its result
      - covered, passes
    * - R2
      - With P=16 lane b+1 overwrote the boundary beta at (b+1)·384 in window
@@ -39,9 +40,9 @@ that is open is also a known issue in the README.
      - Lane-boundary alphas and betas are latched at every half-iteration
        start. Every boundary value comes from the previous iteration, and is
        zero in the first.
-     - decoder bench, K=64 to 120 (one window per lane) and K=6,144 (12
-       windows per lane in the large build, 48 in the small one), every
-       extrinsic half-iteration
+     - decoder bench groups ``short`` (K=64 to 120, one window per lane)
+       and ``k6144`` (12 windows per lane in the large build, 48 in the
+       small one), checking every extrinsic of every half-iteration
      - covered, passes
    * - R3
      - K=6,120 gives P=15. With bank (f + floor(f/S)) mod S consecutive rows
@@ -50,7 +51,8 @@ that is open is also a known issue in the README.
      - serious
      - Layout bank (r + b) mod S, word floor(r/S)·P + b. Every row of all
        lanes and any S consecutive rows of one sub-block are conflict-free.
-     - ``qpp`` bench layout checks for every P in both builds; ``rr`` bench
+     - ``qpp`` bench groups ``interleaved``, ``row_banks`` and
+       ``bank_capacity`` for every P in both builds; ``rr`` bench
        ``timing``, which fails when the fill of K=6,120 or K=4,600 takes more
        than 1.4 times that of K=6,144 (1.12 and 0.92 in the large build)
      - covered, passes
@@ -91,7 +93,9 @@ that is open is also a known issue in the README.
        unfenced engines. A fence applies at a half-iteration boundary and is
        acknowledged when the engines are idle. Fencing every engine is
        refused.
-     - decoder bench fence cases; top ``fence_decode``; decoder checker (no work to an acknowledged engine)
+     - decoder bench group ``fence``; top ``fence_decode`` and
+       ``reg_fence``; the decoder checker (no work to an acknowledged
+       engine)
      - covered, passes
    * - R8
      - Software moved a disabled queue's completion ring while jobs were in
@@ -125,7 +129,10 @@ that is open is also a known issue in the README.
        ready and not ready.
      - top ``reconfig``: mean idle per boundary reported, and the test fails
        when PERF_IDLE_MAX (the longest single idle gap with the next block
-       ready) exceeds 64 cycles
+       ready) exceeds 64 cycles. Its second part runs 6,144, 40, 40, 6,144
+       and fails when PERF_IDLE_NOT_READY, counted from inside the first
+       decode, exceeds 64 cycles, which is where a late load of the second
+       long block would show
      - covered, passes
    * - R11
      - A literal two-level Log-MAP tree in the one-cycle ACS loop put about
@@ -141,7 +148,8 @@ that is open is also a known issue in the README.
      - minor
      - The a-priori sum is clamped to ±63 and the tail LLRs to ±15, which
        keeps every compare below 512 (bound in the architecture document).
-     - ``siso`` bench saturated scenarios; decoder bench saturated case
+     - ``siso`` bench scenarios ``saturated`` and ``one_sided`` of every
+       seed; decoder bench group ``saturated``
      - covered, passes
    * - R13
      - A job with Ncb = 12,000 after one with Ncb = Kw kept the first job's
@@ -165,8 +173,9 @@ that is open is also a known issue in the README.
      - top ``abort_harq_partial``: aborts after 300 HARQ-out beats of a
        two-pass K=6,144 combine and after 100 beats of a one-pass one, both
        with harq_in equal to harq_out, give ABORTED with harq_partial set;
-       ``rr`` bench ``abort_r15_partial``; every ABORTED record of the top
-       tests is checked against its HARQ-out buffer
+       ``rr`` bench ``abort_r15_partial``; every ABORTED decode record of
+       the top tests is checked against its HARQ-out buffer and the HARQ-out
+       bursts seen on the bus
      - covered, passes
    * - R16
      - A completely full ring read as empty, and a doorbell past the consumer
@@ -202,7 +211,8 @@ that is open is also a known issue in the README.
      - serious
      - HARQ-in reads wait for the write responses of every earlier HARQ-out.
        The interface specification states the order.
-     - ``rr`` bench HARQ chain with writes visible only at their response; top ``decode_harq``
+     - ``rr`` bench ``harq_chain``, whose memory takes a write only at its
+       response; top ``decode_harq`` (a chain of three on one buffer)
      - covered, passes
    * - S3
      - A head prefetched before a ring move survived it and ran from the old
@@ -220,5 +230,6 @@ that is open is also a known issue in the README.
      - serious
      - Extrinsic banks and code block regions of 196 words, a hard-decision
        store of 196 chunks, boundary banks of 20 words.
-     - decoder bench K=6,104 (P=14) and K=6,040 (P=10)
+     - decoder bench cases ``k6104`` (P=14) and ``k6040`` (P=10) in the
+       large build
      - covered, passes
