@@ -1,0 +1,6 @@
+# Input reads and bit stores of the encoder
+export DESIGN_NAME = mct_enc_input
+
+include $(dir $(DESIGN_CONFIG))../block.mk
+
+export VERILOG_TOP_PARAMS = AxiDataW $(MCT_AXI_DATA_W)

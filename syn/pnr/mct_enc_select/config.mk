@@ -1,0 +1,6 @@
+# Bit selection and beat packing of the encoder
+export DESIGN_NAME = mct_enc_select
+
+include $(dir $(DESIGN_CONFIG))../block.mk
+
+export VERILOG_TOP_PARAMS = AxiDataW $(MCT_AXI_DATA_W)
