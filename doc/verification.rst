@@ -1119,14 +1119,46 @@ a section of it or a figure is missing.
 Blocks
 ~~~~~~
 
-A block is a unit of ``mct_top`` or of the decoder that stays under about
-60,000 cells after synthesis. The laid-out blocks, in the order they run, are
-the SISO engine, the QPP address unit as the decoder instantiates it, the AXI
-DMA master, the register file and queue manager, and the context unit. The
-SISO engine has no parameters and is the same module in both builds, so it is
-laid out once, in the large build. The other units are flop RAMs with their
-read multiplexers, iteration control, or the encoder, and are listed below
-as not laid out.
+A block is a unit of ``mct_top``, of the decoder or of the encoder that stays
+under about 60,000 cells in a flattened Yosys generic synthesis of the module
+alone (``read_slang``, ``synth -flatten`` and ``stat``), with the parameters
+it gets in the build. The laid-out blocks, in the order they run, are the SISO
+engine, the QPP address unit as the decoder instantiates it, the AXI DMA
+master, the register file and queue manager, the context unit, and then the
+encoder stages in pipeline order: job setup, input reads, trellis, staging
+RAM, bit selection and output writes. A module without parameters is the same
+in both builds, so we lay it out once, in the large build. This holds for the
+SISO engine and for the setup, trellis and staging stages, so the small build
+lays out only the input, selection and output stages of the encoder.
+
+The whole encoder is far too large for one layout, so we lay it out stage by
+stage. ``AxiDataW`` is the only build parameter that reaches the stages, and
+only the input, selection and output stages take it. The counts below are
+Yosys generic cells, in which a macro counts as one cell.
+
+===================  =======  =======  ==================
+stage                large    small    laid out in
+===================  =======  =======  ==================
+``mct_enc_setup``    2,365    same     large build
+``mct_enc_input``    open     open     both builds
+``mct_enc_trellis``  5,269    same     large build
+``mct_enc_staging``  1,447    same     large build
+``mct_enc_matrix``   90,457   same     neither
+``mct_enc_select``   53,608   52,800   both builds
+``mct_enc_output``   2,806    1,647    both builds
+===================  =======  =======  ==================
+
+The generic synthesis of the input stage had not finished in either build
+when this table was written, so its count is still open.
+
+The staging RAM sits in four ``fakeregfile_128x64`` macros and the output
+buffer in seven ``fakeregfile_32x46``. The interleaver matrices hold
+3 × 193 × 32 bits in flops, read a whole column at a time and through sixteen
+low ports, so they stay out of layout like the other flop RAMs with their read
+multiplexers and like iteration control. ``syn/pnr/not_laid_out.txt`` lists
+every unit that stays out with its cell count. A stage that has a config but
+has not been laid out yet is listed there too, and its row is removed after
+its first layout.
 
 Port budgets
 ~~~~~~~~~~~~
