@@ -1179,9 +1179,16 @@ APB and AXI ports of ``mct_top``            625 (20 %)      20 or 0
 ==========================================  ==============  ========
 
 A flop input costs the neighbour's clock-to-output time and a wire at WC, and
-its minimum is the clock-to-output time at BC with no wire. The input and
-output shares on the two sides of a boundary add up to less than one period,
-so a path that crosses two blocks still closes when both meet their budgets.
+its minimum is the clock-to-output time at BC with no wire. A path that
+crosses a boundary is only sure to close when the driving block's output delay
+and the receiving block's input delay on it add up to at least one period,
+because each block may then use only what the other left it. That holds
+wherever one side of the boundary is a flop. It does not hold where logic sits
+on both sides: an output into a neighbour's logic (1,250 ps) that meets an
+input through a few gates (625 ps) lets the two blocks use 1,875 ps and
+2,500 ps of one 3,125 ps path (the encoder's output requests into the DMA are
+an example). Such paths are left to the whole-design timing after synthesis,
+and the block layouts say nothing about them.
 Each SDC names the neighbour logic it assumed in a short comment per group of
 ports. For example, ``cmd_init`` and ``cmd_forward`` of the QPP unit come from
 the sequencer's pass logic, which adds the popcount of the fence mask to the
