@@ -8,6 +8,16 @@ SLANG ?= slang
 YOSYS ?= yosys
 JOBS ?= 2
 
+# Verilator builds go through ccache when it is installed. Every model compiles the same
+# runtime library, and every mutant copy the same bench and model sources, so only the
+# mutated RTL is compiled again. Paths below the repository are hashed relative to it,
+# so the copies under $(OUT)/mutants hit the same entries.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR := $(abspath $(OUT))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+endif
+
 RTL_SV := $(shell sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' rtl/mct_common.f)
 SVA_SV := $(wildcard rtl/sva/*.sv)
 
