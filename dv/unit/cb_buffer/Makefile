@@ -21,9 +21,13 @@ $(OUT)/s%/Vmct_cb_buffer: $(SOURCES) tb_cb_buffer.cpp
 		--top-module mct_cb_buffer -GNumSiso=$* -CFLAGS "-O1 -std=c++17 -DLANES=$* $(SIZES)" \
 		--Mdir $(OUT)/s$* $(SOURCES) tb_cb_buffer.cpp
 
-run: $(BENCHES)
+# Each model is compiled just before it runs, so a failure stops the suite before the next
+# model is compiled. The mutant runner stops a suite at its first failure and saves that build.
+run:
 	@status=0; : > $(OUT)/run.log; \
-	for bench in $(BENCHES); do $$bench | tee -a $(OUT)/run.log || status=1; done; \
+	for bench in $(BENCHES); do \
+	  $(MAKE) --no-print-directory -s $$bench || exit 1; \
+	  $$bench | tee -a $(OUT)/run.log || status=1; done; \
 	echo "$$(grep -c '^PASS ' $(OUT)/run.log) passed, $$(grep -c '^FAIL ' $(OUT)/run.log) failed"; \
 	exit $$status
 

@@ -25,9 +25,13 @@ $(BUILD)/%/Vmct_axi_dma: $(DMA_RTL) $(DMA_SVA) $(BENCH)/tb_dma.cpp
 	verilator $(VERILATOR_FLAGS) -GAxiDataW=$* -CFLAGS -DAXI_DATA_W=$* --Mdir $(BUILD)/$* \
 		$(DMA_RTL) $(DMA_SVA) $(BENCH)/tb_dma.cpp > $(BUILD)/$*.build.log
 
-run: $(foreach w,$(WIDTHS),$(BUILD)/$(w)/Vmct_axi_dma)
+# Each model is compiled just before it runs, so a failure stops the suite before the next
+# model is compiled. The mutant runner stops a suite at its first failure and saves that build.
+run:
 	@rm -f $(BUILD)/results.log
-	@for w in $(WIDTHS); do $(BUILD)/$$w/Vmct_axi_dma | tee -a $(BUILD)/results.log; done
+	@for w in $(WIDTHS); do \
+	  $(MAKE) --no-print-directory -s $(BUILD)/$$w/Vmct_axi_dma || exit 1; \
+	  $(BUILD)/$$w/Vmct_axi_dma | tee -a $(BUILD)/results.log; done
 	@grep -E '^[0-9]+ passed' $(BUILD)/results.log | \
 		awk '{ pass += $$1; fail += $$3 } END { printf "%d passed, %d failed\n", pass, fail; exit fail != 0 }'
 

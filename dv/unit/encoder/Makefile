@@ -26,8 +26,12 @@ $(BUILD)/%/Vmct_encoder: $(ENC_RTL) $(ENC_SVA) $(BENCH)/tb_encoder.cpp $(MODEL_S
 		-CFLAGS "-DAXI_DATA_W=$(if $(filter large,$*),256,128)" \
 		--Mdir $(BUILD)/$* --top-module mct_encoder $(ENC_RTL) $(ENC_SVA) $(BENCH)/tb_encoder.cpp $(MODEL_SRC)
 
-run: $(BUILD)/large/Vmct_encoder $(BUILD)/small/Vmct_encoder
+# Each model is compiled just before it runs, so a failure stops the suite before the next
+# model is compiled. The mutant runner stops a suite at its first failure and saves that build.
+run:
+	$(MAKE) --no-print-directory -s $(BUILD)/large/Vmct_encoder
 	$(BUILD)/large/Vmct_encoder +verilator+rand+reset+2 | sed 's/^\(PASS\|FAIL\) /\1 large_/' | tee $(BUILD)/large.log
+	$(MAKE) --no-print-directory -s $(BUILD)/small/Vmct_encoder
 	$(BUILD)/small/Vmct_encoder +verilator+rand+reset+2 | sed 's/^\(PASS\|FAIL\) /\1 small_/' | tee $(BUILD)/small.log
 	@tail -q -n 1 $(BUILD)/large.log $(BUILD)/small.log | \
 		awk '{ pass += $$1; fail += $$3 } END { printf "%d passed, %d failed\n", pass, fail; exit fail != 0 }'

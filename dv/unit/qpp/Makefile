@@ -28,9 +28,13 @@ $(OUT)/ram/Vtb_ram: $(RAM_SOURCES)
 	verilator --binary --timing $(VFLAGS) -DSYNTHESIS --top-module tb_ram --Mdir $(OUT)/ram \
 		$(RAM_SOURCES)
 
-run: $(BENCHES)
+# Each model is compiled just before it runs, so a failure stops the suite before the next
+# model is compiled. The mutant runner stops a suite at its first failure and saves that build.
+run:
 	@status=0; : > $(OUT)/run.log; \
-	for bench in $(BENCHES); do $$bench | tee -a $(OUT)/run.log || status=1; done; \
+	for bench in $(BENCHES); do \
+	  $(MAKE) --no-print-directory -s $$bench || exit 1; \
+	  $$bench | tee -a $(OUT)/run.log || status=1; done; \
 	echo "$$(grep -c '^PASS ' $(OUT)/run.log) passed, $$(grep -c '^FAIL ' $(OUT)/run.log) failed"; \
 	exit $$status
 

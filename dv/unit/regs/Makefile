@@ -36,11 +36,15 @@ $(BUILD)/%/Vmct_regs_stats: $(STATS_RTL) $(BENCH)/tb_stats.cpp
 		-CFLAGS "-DNUM_QUEUES=$$2" --Mdir $(BUILD)/$*/stats -o ../Vmct_regs_stats \
 		$(STATS_RTL) $(BENCH)/tb_stats.cpp > $(BUILD)/$*.stats.build.log
 
-run: $(foreach b,$(BUILDS),$(BUILD)/$(b)/Vmct_regs_queues $(BUILD)/$(b)/Vmct_regs_stats)
+# Each model is compiled just before it runs, so a failure stops the suite before the next
+# model is compiled. The mutant runner stops a suite at its first failure and saves that build.
+run:
 	@rm -f $(BUILD)/results.log
 	@status=0; \
 	for b in $(BUILDS); do \
+	  $(MAKE) --no-print-directory -s $(BUILD)/$$b/Vmct_regs_queues || exit 1; \
 	  $(BUILD)/$$b/Vmct_regs_queues | tee -a $(BUILD)/results.log || status=1; \
+	  $(MAKE) --no-print-directory -s $(BUILD)/$$b/Vmct_regs_stats || exit 1; \
 	  $(BUILD)/$$b/Vmct_regs_stats | tee -a $(BUILD)/results.log || status=1; \
 	done; \
 	grep -E '^[0-9]+ passed' $(BUILD)/results.log | \

@@ -35,8 +35,12 @@ $(BUILD)/small/Vmct_rate_recovery: $(RR_RTL) $(BENCH)/tb_rr.cpp $(BENCH)/rr_refe
 	verilator $(VERILATOR_FLAGS) $(SMALL) -CFLAGS "-DNUM_SISO=4 -DAXI_DATA_W=128" \
 		--Mdir $(BUILD)/small --top-module mct_rate_recovery $(RR_RTL) $(BENCH)/tb_rr.cpp $(MODEL)/mct_codec.cpp
 
-run: $(BUILD)/large/Vmct_rate_recovery $(BUILD)/small/Vmct_rate_recovery
+# Each model is compiled just before it runs, so a failure stops the suite before the next
+# model is compiled. The mutant runner stops a suite at its first failure and saves that build.
+run:
+	$(MAKE) --no-print-directory -s $(BUILD)/large/Vmct_rate_recovery
 	$(BUILD)/large/Vmct_rate_recovery +verilator+rand+reset+2 | sed 's/^\(PASS\|FAIL\) /\1 large_/' | tee $(BUILD)/large.log
+	$(MAKE) --no-print-directory -s $(BUILD)/small/Vmct_rate_recovery
 	$(BUILD)/small/Vmct_rate_recovery +verilator+rand+reset+2 | sed 's/^\(PASS\|FAIL\) /\1 small_/' | tee $(BUILD)/small.log
 	@tail -q -n 1 $(BUILD)/large.log $(BUILD)/small.log | \
 		awk '{ pass += $$1; fail += $$3 } END { printf "%d passed, %d failed\n", pass, fail; exit fail != 0 }'

@@ -29,8 +29,12 @@ $(BUILD)/tail/Vmct_tail_beta: $(TAIL_RTL) $(BENCH)/tb_tail_beta.cpp $(BENCH)/sis
 	verilator $(VERILATOR_FLAGS) --Mdir $(BUILD)/tail --top-module mct_tail_beta \
 		$(TAIL_RTL) $(BENCH)/tb_tail_beta.cpp
 
-run: $(BUILD)/siso/Vmct_siso $(BUILD)/tail/Vmct_tail_beta
+# Each model is compiled just before it runs, so a failure stops the suite before the next
+# model is compiled. The mutant runner stops a suite at its first failure and saves that build.
+run:
+	$(MAKE) --no-print-directory -s $(BUILD)/tail/Vmct_tail_beta
 	$(BUILD)/tail/Vmct_tail_beta | tee $(BUILD)/tail.log
+	$(MAKE) --no-print-directory -s $(BUILD)/siso/Vmct_siso
 	$(BUILD)/siso/Vmct_siso | tee $(BUILD)/siso.log
 	@tail -q -n 1 $(BUILD)/tail.log $(BUILD)/siso.log | \
 		awk '{ pass += $$1; fail += $$3 } END { printf "%d passed, %d failed\n", pass, fail; exit fail != 0 }'
