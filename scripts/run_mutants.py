@@ -30,9 +30,25 @@ def suite_command(test):
     return None
 
 
+def suite_position(test):
+    # Suites list their longest entries first, so rows start in that order and the
+    # slowest builds do not end up alone at the end of the run
+    position = 0
+    for suite in SUITES:
+        for line in suite.read_text().splitlines():
+            if "|" in line and not line.startswith("#"):
+                if line.split("|", 1)[0].strip() == test:
+                    return position
+                position += 1
+    return position
+
+
 def run_test(command, copy, log):
-    # Stop the suite at its first failure, which already decides the kill
-    process = subprocess.Popen(["bash", "-c", command], cwd=copy, stdout=subprocess.PIPE,
+    # Stop the suite at its first failure, which already decides the kill. The benches
+    # write to a pipe here, so stdbuf makes them flush every line, or a failure would only
+    # show when the bench ends, after every later test has hit its watchdog.
+    process = subprocess.Popen(["stdbuf", "-oL", "bash", "-c", command], cwd=copy,
+                               stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True, errors="replace",
                                start_new_session=True)
     expired = threading.Event()
@@ -174,7 +190,11 @@ def main():
                 known.add(entry.split("/", 1)[1])
     counts = {"killed": 0, "survived": 0, "broken": 0, "gone": 0, "waived": 0, "known": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for ident, verdict, text in pool.map(lambda r: run_one(r, out, waivers), rows):
+        started = {}
+        for row in sorted(rows, key=lambda r: suite_position(r[5])):
+            started[row[0]] = pool.submit(run_one, row, out, waivers)
+        for row in rows:
+            ident, verdict, text = started[row[0]].result()
             if verdict == "proved":
                 verdict = "waived"
                 text = f"{text}, waived: {waivers[ident]}"
