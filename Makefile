@@ -115,14 +115,11 @@ formal:
 	@TMPDIR=/tmp scripts/run_formal.py --out $(OUT)/formal --jobs $(JOBS)
 
 # Line, branch and cover point coverage of one build over the top-level CI list. Each build
-# has its own folder, so both can run side by side. The coverage model is split into many
-# small files and compiled on every core, because one large file took most of the build time.
-# It is compiled with -O1, which halves the compile time of the large files at the cost of
-# somewhat slower tests.
+# has its own folder, so both can run side by side. The coverage model is compiled on every
+# core, with the split files and -O1 of the testbench build.
 COVERAGE_DIR := $(abspath $(OUT))/coverage/$(BUILD)
 COVERAGE_JOBS ?= $(shell nproc)
-COVERAGE_FLAGS := --coverage-line --coverage-user --output-split 20000 --output-split-cfuncs 2000 \
-  -CFLAGS -O1
+COVERAGE_FLAGS := --coverage-line --coverage-user
 .PHONY: coverage
 coverage:
 	nice $(MAKE) -C dv/tb build BUILD=$(BUILD) BUILD_DIR=$(COVERAGE_DIR)/sim \

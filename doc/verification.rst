@@ -660,14 +660,15 @@ Build time
 
 Verilator used to put the coverage model of the large build into a few very
 large functions, and their compile took most of the 41 minutes of the build.
-The target now splits the generated code into files of about 20,000
-statements and functions of about 2,000 (``--output-split`` and
-``--output-split-cfuncs``), and compiles them with one job per core under
-``nice``. Set ``COVERAGE_JOBS`` to use fewer. It also compiles with ``-O1``
-instead of ``-O2``, which took one of the largest generated files from 93 to
-51 seconds at the cost of slower tests. Note that the simulator is rebuilt
-only when a source changes, so a change of these options needs a removed
-``build/coverage/<build>/sim``.
+The testbench build, and with it the coverage build, now splits the
+generated code into files of about 20,000 statements and functions of about
+2,000 (``--output-split`` and ``--output-split-cfuncs``) and compiles with
+``-O1`` instead of ``-O2``, which took one of the largest generated files
+from 93 to 51 seconds at the cost of slower tests. The coverage target
+compiles with one job per core under ``nice``. Set ``COVERAGE_JOBS`` to use
+fewer. Note that the simulator is rebuilt when a source or the testbench
+Makefile changes, but not when only the coverage options change, so such a
+change needs a removed ``build/coverage/<build>/sim``.
 
 Results
 ~~~~~~~

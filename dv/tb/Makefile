@@ -23,9 +23,13 @@ SVA_LIST := $(if $(wildcard $(ROOT)/rtl/mct_sva.f),-f rtl/mct_sva.f)
 # Parallel C++ compile jobs of the Verilator build
 VERILATOR_JOBS ?= 2
 
+# The generated code is split into files of about 20,000 statements and functions of about
+# 2,000, and compiled with -O1. Unsplit at -O2, a few very large functions took most of the
+# compile time of the large build.
 VERILATOR_FLAGS := --cc --exe --build -j $(VERILATOR_JOBS) --top-module mct_top --threads 1 -y rtl \
   --assert --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
-  -CFLAGS "-O2 -std=c++17 -I$(CURDIR) -I$(MODEL) -I$(ROOT)/sw/include $(BUILD_DEFINES) -DBUILD_NAME='\"$(BUILD)\"'"
+  --output-split 20000 --output-split-cfuncs 2000 \
+  -CFLAGS "-O1 -std=c++17 -I$(CURDIR) -I$(MODEL) -I$(ROOT)/sw/include $(BUILD_DEFINES) -DBUILD_NAME='\"$(BUILD)\"'"
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 
 # Extra options, used by the coverage build
@@ -52,7 +56,7 @@ SIM := $(BUILD_DIR)/Vmct_top
 
 build: $(SIM)
 
-$(SIM): $(TB_SOURCES) $(wildcard *.h) $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/sva/*.sv $(ROOT)/rtl/*.f) \
+$(SIM): Makefile $(TB_SOURCES) $(wildcard *.h) $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/sva/*.sv $(ROOT)/rtl/*.f) \
     $(wildcard $(MODEL)/*.cpp) $(MODEL)/mct_model.h $(ROOT)/sw/include/mct_regs.h
 	@mkdir -p $(BUILD_DIR)
 	cd $(ROOT) && verilator $(VERILATOR_FLAGS) $(EXTRA_VERILATOR_FLAGS) --Mdir $(BUILD_DIR) -o Vmct_top \
