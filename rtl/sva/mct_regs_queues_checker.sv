@@ -106,7 +106,8 @@ module mct_regs_queues_checker
   a_apb_error :
   assert property (@(posedge clk) disable iff (!checks_on_q) pslverr |-> pready);
 
-  // Normal acceptance only of an open queue with a head, pipeline room and a free completion slot
+  // Normal acceptance only of an open, non-empty queue with a head, pipeline room and a free
+  // completion slot
   a_accept_open :
   assert property (@(posedge clk) disable iff (!checks_on_q)
       regs_ctx_accept_valid && !regs_ctx_accept_flush |-> open_q[accept_index]);
@@ -119,6 +120,10 @@ module mct_regs_queues_checker
       (ctx_regs_head_class[accept_index] == HEAD_ERROR) ||
       ((ctx_regs_head_class[accept_index] == HEAD_DECODE) && ctx_regs_room_decode) ||
       ((ctx_regs_head_class[accept_index] == HEAD_ENCODE) && ctx_regs_room_encode));
+  a_accept_nonempty :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+      regs_ctx_accept_valid && !regs_ctx_accept_flush |->
+      (ctx_regs_sq_head[accept_index] != sq_tail[accept_index]));
   a_accept_slot :
   assert property (@(posedge clk) disable iff (!checks_on_q) regs_ctx_accept_valid |-> ring_dist(
       cq_reserve[accept_index], cq_head[accept_index], cq_size[accept_index]
