@@ -183,6 +183,10 @@ ring_move_flush       a held head and a descriptor read in flight are dropped by
                       flush and never run from the moved ring
 qstat                 per-queue statistics for every status, early stop, snapshot and
                       clear
+qstat_clear_race      ten snapshot-and-clear writes, each two to seven cycles after a
+                      record of the queue, while its records retire
+memory_lifetime       a job whose buffers the test frees after the doorbell must fail
+                      the descriptor read, LLR read and write checks
 decode_harq_m128      HARQ input bytes of -128
 stress_1 to stress_3  seeded random traffic and queue commands (see below)
 dma_errors            SLVERR and DECERR on every data channel
@@ -221,7 +225,13 @@ encode_tables         encode jobs under identity and reversed column permutation
 Every test also compares the per-queue statistics with the records it saw
 at its end, and every abort or flush is checked against the rules for each
 stage of the job (the testbench README gives the rules and the allowance for
-a retiring job). The stress tests draw decode descriptors for every queue,
+a retiring job). A snapshot that clears must hold the records before one
+split point and the next snapshot those after it, so a record that races
+the clear is counted exactly once. The memory model gives every buffer the
+lifetime of its job. The block may read a descriptor slot once it is rung,
+and the job's data buffers once that slot has been read, and both close when
+the testbench consumes the job's completion record. Any access to a closed
+buffer or outside every buffer fails the test. The stress tests draw decode descriptors for every queue,
 valid and invalid, with mixed K, algorithm, redundancy version, HARQ mode and
 stop rule, between pause, resume, weight changes, abort, flush, fences, table
 changes with APPLY and ring moves, from a fixed seed. Each needs one record per

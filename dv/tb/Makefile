@@ -39,7 +39,7 @@ CI_TESTS := registers regs_header reg_tables reg_doorbell reg_ring_move reg_fenc
   validation validation_qpp queues flush flush_paused dma_errors dma_error_record fetch_error cpl_write_error \
   reset_traffic fence_decode axi_interleave irq throughput reconfig encode \
   abort_stages abort_harq_partial abort_retiring queue_retire flush_one_slot flush_writes ring_move_busy ring_move_flush \
-  decode_harq_m128 qstat stress_1 stress_2 stress_3 \
+  decode_harq_m128 qstat qstat_clear_race memory_lifetime stress_1 stress_2 stress_3 \
   encode_dma encode_loopback encode_mixed encode_abort encode_abort_stages encode_cycles encode_tables
 LONG_TESTS := decode_sizes_long validation_qpp_long queues_long throughput_long reconfig_long \
   stress_long_4 stress_long_5 stress_long_6 stress_long_7 encode_sizes_long \

@@ -72,9 +72,77 @@ uint32_t AxiMemory::peek32(uint64_t address) const {
   return bytes[0] | (bytes[1] << 8) | (bytes[2] << 16) | (static_cast<uint32_t>(bytes[3]) << 24);
 }
 
-void AxiMemory::add_region(uint64_t low, uint64_t size, int read_id, bool writable,
-                           const std::string& name) {
-  regions_.push_back({low, low + size, read_id, writable, name});
+size_t AxiMemory::add_region(uint64_t low, uint64_t size, int read_id, bool writable, const std::string& name,
+                             uint64_t owner, const std::string& job) {
+  Region region{low, low + size, read_id, writable, name, owner, job};
+  region.rung = owner == 0;
+  region.fetched = owner == 0;
+  size_t index = regions_.size();
+  regions_.push_back(region);
+  for (uint64_t page = low / kPageBytes; size && page <= (low + size - 1) / kPageBytes; page++) {
+    regions_by_page_[page].push_back(index);
+  }
+  if (owner) regions_by_owner_[owner].push_back(index);
+  return index;
+}
+
+void AxiMemory::ring_owner(uint64_t owner) {
+  auto found = regions_by_owner_.find(owner);
+  if (found == regions_by_owner_.end()) return;
+  for (size_t index : found->second) regions_[index].rung = true;
+}
+
+void AxiMemory::release_owner(uint64_t owner, const std::string& reason) {
+  auto found = regions_by_owner_.find(owner);
+  if (found == regions_by_owner_.end()) return;
+  for (size_t index : found->second) release_region(index, reason);
+}
+
+void AxiMemory::release_region(size_t index, const std::string& reason) {
+  if (index >= regions_.size() || regions_[index].released) return;
+  regions_[index].released = true;
+  regions_[index].released_by = reason;
+}
+
+void AxiMemory::clear_regions() {
+  regions_.clear();
+  regions_by_page_.clear();
+  regions_by_owner_.clear();
+}
+
+// Regions that touch [low, high), in the order they were added
+std::vector<const Region*> AxiMemory::regions_near(uint64_t low, uint64_t high) const {
+  std::vector<size_t> indices;
+  for (uint64_t page = low / kPageBytes; high > low && page <= (high - 1) / kPageBytes; page++) {
+    auto found = regions_by_page_.find(page);
+    if (found == regions_by_page_.end()) continue;
+    indices.insert(indices.end(), found->second.begin(), found->second.end());
+  }
+  std::sort(indices.begin(), indices.end());
+  indices.erase(std::unique(indices.begin(), indices.end()), indices.end());
+  std::vector<const Region*> result;
+  for (size_t index : indices) {
+    const Region& region = regions_[index];
+    if (region.low < high && region.high > low) result.push_back(&region);
+  }
+  return result;
+}
+
+// A descriptor slot needs its doorbell, a data buffer also the read of that descriptor
+bool AxiMemory::open_for(const Region& region) {
+  if (region.released || !region.rung) return false;
+  return region.read_id == 0 || region.fetched;
+}
+
+std::string AxiMemory::describe(const Region& region) {
+  std::string text = "buffer " + region.name + " at " + hex(region.low) + "-" + hex(region.high - 1);
+  return region.job.empty() ? text : text + " of " + region.job;
+}
+
+std::string AxiMemory::closed_reason(const Region& region) {
+  if (region.released) return "released because " + region.released_by;
+  if (!region.rung) return "not yet rung";
+  return "named by a descriptor the block has not read";
 }
 
 // Transaction state
@@ -93,6 +161,12 @@ void AxiMemory::reset() {
   last_w_valid_ = false;
   last_ar_ready_ = last_aw_ready_ = last_w_ready_ = false;
   fire_r_ = fire_b_ = false;
+}
+
+bool AxiMemory::offered_response(uint64_t& address) const {
+  if (!out_.b_valid || responses_[out_.b_id].empty()) return false;
+  address = responses_[out_.b_id].front().address;
+  return true;
 }
 
 bool AxiMemory::idle() const {
@@ -149,37 +223,98 @@ void AxiMemory::check_address(const AddressPayload& payload, bool write) {
   check_read_buffer(payload);
 }
 
-// Every beat of a read must hold bytes of one buffer of the client whose ID it carries. Reads move
+// Every beat of a read must hold bytes of one open buffer of the client whose ID it carries. Reads move
 // whole beats, so the beat that holds a buffer's last byte may run past it.
 void AxiMemory::check_read_buffer(const AddressPayload& payload) {
   static const char* const clients[kAxiIds] = {"descriptor", "LLR", "HARQ-in", "encoder input"};
   std::string client = std::string(clients[payload.id & (kAxiIds - 1)]) + " read (AR id " +
                        std::to_string(payload.id) + ")";
-  uint64_t last_beat = payload.address + static_cast<uint64_t>(payload.length) * kBusBytes;
+  uint64_t end = payload.address + static_cast<uint64_t>(payload.length + 1) * kBusBytes;
+  uint64_t last_beat = end - kBusBytes;
+  std::vector<const Region*> near = regions_near(payload.address - std::min<uint64_t>(payload.address, kPageBytes), end);
   const Region* buffer = nullptr;
+  const Region* closed = nullptr;
+  const Region* foreign = nullptr;
   const Region* below = nullptr;
-  for (const auto& region : regions_) {
-    if (region.read_id != payload.id) continue;
-    if (payload.address >= region.low && payload.address < region.high) {
-      if (!buffer || region.high > buffer->high) buffer = &region;
-    } else if (region.low <= payload.address && (!below || region.low > below->low)) {
-      below = &region;
+  for (const Region* region : near) {
+    bool start_inside = payload.address >= region->low && payload.address < region->high;
+    if (region->read_id != payload.id) {
+      if (start_inside) foreign = region;
+      continue;
+    }
+    if (start_inside && open_for(*region)) {
+      if (!buffer || region->high > buffer->high) buffer = region;
+    } else if (start_inside) {
+      closed = region;
+    } else if (region->high <= payload.address && open_for(*region) && (!below || region->low > below->low)) {
+      below = region;
     }
   }
-  auto span = [](const Region& region) {
-    return "buffer " + region.name + " at " + hex(region.low) + "-" + hex(region.high - 1);
-  };
 
   if (!buffer) {
-    checks.fail(client + " at " + hex(payload.address) + " starts outside every buffer of that client" +
-                (below ? ", past " + span(*below) : std::string()));
+    std::string where = client + " at " + hex(payload.address);
+    if (closed) {
+      checks.fail(where + " in " + describe(*closed) + ", " + closed_reason(*closed));
+    } else if (foreign) {
+      checks.fail(where + " in " + describe(*foreign) + ", which is not a buffer of that client");
+    } else {
+      checks.fail(where + " starts outside every buffer of that client" +
+                  (below ? ", past " + describe(*below) : std::string()));
+    }
     return;
   }
   if (last_beat >= buffer->high) {
     uint64_t beats = (buffer->high - buffer->low + kBusBytes - 1) / kBusBytes;
     uint64_t outside = buffer->low + beats * kBusBytes;
     checks.fail(client + " burst at " + hex(payload.address) + " of " + std::to_string(payload.length + 1) +
-                " beats reads " + hex(outside) + " beyond " + span(*buffer));
+                " beats reads " + hex(outside) + " beyond " + describe(*buffer));
+    return;
+  }
+
+  // A descriptor read opens the buffers its descriptor names
+  if (payload.id != 0) return;
+  for (const Region* region : near) {
+    if (region->read_id != 0 || !region->owner || !open_for(*region)) continue;
+    if (region->low >= end || region->high <= payload.address) continue;
+    auto found = regions_by_owner_.find(region->owner);
+    for (size_t index : found->second) regions_[index].fetched = true;
+  }
+}
+
+// Every byte written must fall in an open output or HARQ-out buffer or in a completion ring
+void AxiMemory::check_write_bytes(const WriteBurst& burst) {
+  uint64_t end = burst.address + burst.beats.size() * kBusBytes;
+  std::vector<const Region*> near = regions_near(burst.address, end);
+  for (size_t beat = 0; beat < burst.beats.size(); beat++) {
+    uint64_t strobe = burst.beats[beat].strobe;
+    for (int byte = 0; byte < kBusBytes; byte++) {
+      if (!((strobe >> byte) & 1)) continue;
+      uint64_t address = burst.address + beat * kBusBytes + byte;
+      const Region* closed = nullptr;
+      const Region* foreign = nullptr;
+      bool allowed = false;
+      for (const Region* region : near) {
+        if (address < region->low || address >= region->high) continue;
+        if (!region->writable) {
+          foreign = region;
+        } else if (open_for(*region)) {
+          allowed = true;
+          break;
+        } else {
+          closed = region;
+        }
+      }
+      if (allowed) continue;
+      std::string where = "write to " + hex(address) + " (burst at " + hex(burst.address) + ")";
+      if (closed) {
+        checks.fail(where + " in " + describe(*closed) + ", " + closed_reason(*closed));
+      } else if (foreign) {
+        checks.fail(where + " in " + describe(*foreign) + ", which the block must only read");
+      } else {
+        checks.fail(where + " outside every output buffer and ring");
+      }
+      return;
+    }
   }
 }
 
@@ -233,24 +368,8 @@ void AxiMemory::assemble_writes() {
       uint64_t base = partial_.address + static_cast<uint64_t>(i) * kBusBytes;
       int resp = error_for(true, base, i);
       if (resp > partial_.resp) partial_.resp = resp;
-      uint64_t strobe = partial_.beats[i].strobe;
-      if (!check_regions || strobe == 0) continue;
-      for (int byte = 0; byte < kBusBytes; byte++) {
-        if (!((strobe >> byte) & 1)) continue;
-        uint64_t address = base + byte;
-        bool allowed = false;
-        for (const auto& region : regions_) {
-          if (region.writable && address >= region.low && address < region.high) {
-            allowed = true;
-            break;
-          }
-        }
-        if (!allowed) {
-          checks.fail("write to " + hex(address) + " outside every output buffer and ring");
-          break;
-        }
-      }
     }
+    if (check_regions) check_write_bytes(partial_);
     if (partial_.resp != kOkay) write_errors_sent++;
     partial_.ready_at = cycle_count + latency();
     responses_[partial_.id & (kAxiIds - 1)].push_back(partial_);

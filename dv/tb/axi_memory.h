@@ -34,14 +34,22 @@ struct ErrorRule {
   int remaining = -1;
 };
 
+// A buffer or ring the block may access. Job buffers have a lifetime: the descriptor slot opens when the
+// job is rung, the data buffers once the block has read that slot, and both close when the test
+// consumes the job's completion record. Rings open at setup and close when they are moved.
 struct Region {
   uint64_t low;
   uint64_t high;
   int read_id;  // -1 when the block must not read it
   bool writable;
   std::string name;
+  uint64_t owner = 0;  // job serial, 0 for a ring
+  std::string job;     // "queue 2 tag 7", for messages
+  bool rung = false;
+  bool fetched = false;
+  bool released = false;
+  std::string released_by;
 };
-
 class AxiMemory {
  public:
   // Configuration
@@ -59,8 +67,12 @@ class AxiMemory {
   void clear_memory() { pages_.clear(); }
 
   // Access rules
-  void add_region(uint64_t low, uint64_t size, int read_id, bool writable, const std::string& name);
-  void clear_regions() { regions_.clear(); }
+  size_t add_region(uint64_t low, uint64_t size, int read_id, bool writable, const std::string& name,
+                    uint64_t owner = 0, const std::string& job = "");
+  void ring_owner(uint64_t owner);
+  void release_owner(uint64_t owner, const std::string& reason);
+  void release_region(size_t index, const std::string& reason);
+  void clear_regions();
   bool check_regions = true;
   void add_error(const ErrorRule& rule) { errors_.push_back(rule); }
   void clear_errors() { errors_.clear(); }
@@ -82,6 +94,8 @@ class AxiMemory {
   uint64_t write_errors_sent = 0;
   int max_reads_outstanding = 0;
   int reads_outstanding() const { return reads_outstanding_; }
+  // Address of the write burst whose B response is offered, if any
+  bool offered_response(uint64_t& address) const;
 
  private:
   struct ReadBurst {
@@ -147,6 +161,11 @@ class AxiMemory {
 
   void check_address(const AddressPayload& payload, bool write);
   void check_read_buffer(const AddressPayload& payload);
+  void check_write_bytes(const WriteBurst& burst);
+  std::vector<const Region*> regions_near(uint64_t low, uint64_t high) const;
+  static bool open_for(const Region& region);
+  static std::string describe(const Region& region);
+  static std::string closed_reason(const Region& region);
   int error_for(bool write, uint64_t address, int beat);
   void accept_read(const AddressPayload& payload);
   void assemble_writes();
@@ -155,6 +174,8 @@ class AxiMemory {
 
   Random random_{7};
   std::vector<Region> regions_;
+  std::unordered_map<uint64_t, std::vector<size_t>> regions_by_page_;
+  std::unordered_map<uint64_t, std::vector<size_t>> regions_by_owner_;
   std::vector<ErrorRule> errors_;
 
   std::deque<ReadBurst> reads_[kAxiIds];

@@ -239,8 +239,12 @@ void CommandRunner::run_line(const std::string& raw, TestOutcome& outcome) {
     }
   } else if (command == "reset") {
     reset(args);
+  } else if (command == "memory" && words.size() > 1 && words[1] == "free") {
+    env_.free_job(static_cast<unsigned>(get(args, "q", 0)), static_cast<unsigned>(get(args, "tag", 0)));
   } else if (command == "memory") {
     memory_config(args);
+  } else if (command == "expect_error") {
+    checks.expect(line.substr(line.find("expect_error") + 13));
   } else if (command == "inject") {
     inject(words, args);
   } else if (command == "perf") {
@@ -255,9 +259,24 @@ void CommandRunner::run_line(const std::string& raw, TestOutcome& outcome) {
     check_grant_order(args);
   } else if (command == "qstat") {
     bool clear = words.size() > 1 && words[1] == "clear";
+    if (words.size() > 1 && words[1] == "races") {
+      // Both outcomes of the race must have come up
+      unsigned before = env_.qstat_races - env_.qstat_races_after;
+      if (env_.qstat_races < get(args, "min", 1) || before == 0 || env_.qstat_races_after == 0) {
+        checks.fail("QSTAT clears met " + std::to_string(env_.qstat_races) + " records, " +
+                    std::to_string(before) + " counted before the clear and " +
+                    std::to_string(env_.qstat_races_after) + " after it, expected " + args.at("min") +
+                    " with both outcomes");
+      }
+      return;
+    }
     for (unsigned q = 0; q < env_.build.num_queues; q++) {
       if (has(args, "q") && q != get(args, "q", 0)) continue;
-      env_.check_qstat(q, clear);
+      if (clear && has(args, "delay")) {
+        env_.clear_qstat_after_record(q, static_cast<unsigned>(get(args, "delay", 0)));
+      } else {
+        env_.check_qstat(q, clear);
+      }
     }
   } else if (command == "check_pending") {
     unsigned q = static_cast<unsigned>(get(args, "q", 0));

@@ -15,9 +15,24 @@ Checks checks;
 uint64_t cycle_count = 0;
 
 void Checks::fail(const std::string& message) {
+  for (auto& expected : expected_) {
+    if (message.find(expected.text) == std::string::npos) continue;
+    if (expected.seen++ < 4) {
+      std::printf("  [%llu] expected error: %s\n", static_cast<unsigned long long>(cycle_count), message.c_str());
+    }
+    return;
+  }
   if (failures_ == 0) first_ = message;
   if (failures_ < 20 || verbose) std::printf("  [%llu] error: %s\n", static_cast<unsigned long long>(cycle_count), message.c_str());
   failures_++;
+}
+
+void Checks::check_expected() {
+  std::vector<Expected> expected;
+  expected.swap(expected_);
+  for (const auto& entry : expected) {
+    if (!entry.seen) fail("expected error never came: " + entry.text);
+  }
 }
 
 std::string hex(uint64_t value) {
@@ -41,6 +56,7 @@ constexpr uint8_t kHarqFillPattern = 0x5A;
 constexpr uint64_t kAssertionLimit = 20;
 constexpr unsigned kChannelOutputWrite = 4;
 constexpr uint64_t kSnapshotWindow = 16;
+constexpr uint64_t kRaceCycles = 6;
 constexpr size_t kStatsHistory = 64;
 constexpr unsigned kMaxKw = 18528;
 
@@ -188,7 +204,13 @@ ApbResult Env::apb_access(uint32_t address, bool write, uint32_t data, unsigned 
   top_->psel = 0;
   top_->penable = 0;
   top_->pwrite = 0;
-  if (write && !result.error) track_table_write(address, data, strobe);
+  if (write && !result.error) {
+    track_table_write(address, data, strobe);
+    unsigned q = (address - reg::kQueueBase) / reg::kQueueStride;
+    bool cq_head = address >= reg::kQueueBase && q < build.num_queues &&
+                   (address - reg::kQueueBase) % reg::kQueueStride == reg::kCqHead;
+    if (cq_head && strobe == 0xF) release_consumed(q, data);
+  }
   return result;
 }
 
@@ -240,7 +262,39 @@ uint64_t Env::allocate(uint64_t bytes, uint64_t align) {
   return address;
 }
 
+// Records the test consumed with a CQ_HEAD write release their jobs' buffers and descriptor slots
+void Env::release_consumed(unsigned q, unsigned head) {
+  QueueState& state = queues[q];
+  if (!state.configured) return;
+  unsigned wrap = 2 * state.cq_entries();
+  head %= wrap;
+  unsigned advance = (head + wrap - state.cq_consumed) % wrap;
+  while (!state.retired.empty()) {
+    auto [index, serial] = state.retired.front();
+    if ((index + wrap - state.cq_consumed) % wrap >= advance) break;
+    memory.release_owner(serial, "its completion record was consumed");
+    state.retired.pop_front();
+  }
+  state.cq_consumed = head;
+}
+
+// A ring move drops the old rings and whatever the test still held of them
+void Env::release_queue(unsigned q) {
+  QueueState& state = queues[q];
+  if (!state.configured) return;
+  for (const auto& [index, serial] : state.retired) memory.release_owner(serial, "its rings were moved");
+  for (const auto& job : state.pending) memory.release_owner(job.serial, "its rings were moved");
+  memory.release_region(state.cq_region, "the ring was moved");
+}
+
+void Env::free_job(unsigned q, unsigned tag) {
+  for (const auto& job : queues[q].pending) {
+    if (job.job.tag == tag) memory.release_owner(job.serial, "the test freed it");
+  }
+}
+
 void Env::setup_queue(unsigned q, unsigned sq_log2, unsigned cq_log2, bool enable) {
+  release_queue(q);
   QueueState& state = queues[q];
   QueueState kept = state;
   state = QueueState{};
@@ -253,10 +307,9 @@ void Env::setup_queue(unsigned q, unsigned sq_log2, unsigned cq_log2, bool enabl
   state.sq_base = allocate(static_cast<uint64_t>(kDescBytes) << sq_log2, 4096);
   state.cq_base = allocate(static_cast<uint64_t>(kCplBytes) << cq_log2, 4096);
   state.configured = true;
-  memory.add_region(state.sq_base, static_cast<uint64_t>(kDescBytes) << sq_log2, 0, false,
-                    "sq" + std::to_string(q));
-  memory.add_region(state.cq_base, static_cast<uint64_t>(kCplBytes) << cq_log2, -1, true,
-                    "cq" + std::to_string(q));
+  // Descriptor slots open one by one as jobs are rung
+  state.cq_region = memory.add_region(state.cq_base, static_cast<uint64_t>(kCplBytes) << cq_log2, -1, true,
+                                      "cq" + std::to_string(q));
 
   // Moving or resizing a ring restarts its indices at 0
   write_ok(reg::queue(q, reg::kSqBaseLo), static_cast<uint32_t>(state.sq_base));
@@ -308,21 +361,28 @@ void Env::submit(PendingJob job, const mct::JobImages& images, bool chained_harq
   if (state.flushing && state.pending.size() < 2) settle_flush(q, true);
   if (state.flushing) job.stopped = Stopped::kFlushed;
 
-  // Memory images
+  // Memory images, in regions that open with the doorbell and the descriptor read
+  job.serial = next_serial++;
+  job.slot = state.sq_tail % ring;
   const mct::Job& fields = job.job;
+  std::string owner = "queue " + std::to_string(q) + " tag " + std::to_string(fields.tag);
+  auto add_region = [&](uint64_t low, uint64_t size, int read_id, bool writable, const char* name) {
+    memory.add_region(low, size, read_id, writable, name, job.serial, owner);
+  };
+  add_region(state.sq_base + kDescBytes * job.slot, kDescBytes, 0, false, "descriptor");
   bool valid = job.reason == 0 && job.kind != Expect::kFetchError;
   bool decode = fields.op == mct::kOpDecode;
   bool moves_data = job.kind != Expect::kFlushed && job.kind != Expect::kFetchError;
   if (valid && moves_data) {
     memory.poke(fields.in_addr, images.in.data(), images.in.size());
     uint64_t in_bytes = decode ? fields.e : fields.k / 8;
-    memory.add_region(fields.in_addr, in_bytes, decode ? 1 : 3, false, decode ? "llr" : "in");
+    add_region(fields.in_addr, in_bytes, decode ? 1 : 3, false, decode ? "llr" : "in");
     if (decode && fields.harq == mct::kHarqCombine) {
       if (!chained_harq) memory.poke(fields.harq_in_addr, images.harq_in.data(), images.harq_in.size());
-      memory.add_region(fields.harq_in_addr, job.expected.harq_out.size(), 2, false, "harq_in");
+      add_region(fields.harq_in_addr, job.expected.harq_out.size(), 2, false, "harq_in");
     }
     if (decode && (fields.harq == mct::kHarqStore || fields.harq == mct::kHarqCombine)) {
-      memory.add_region(fields.harq_out_addr, job.expected.harq_out.size(), -1, true, "harq_out");
+      add_region(fields.harq_out_addr, job.expected.harq_out.size(), -1, true, "harq_out");
       size_t kw = job.expected.harq_out.size();
       job.harq_out_written.assign(kw, false);
       if (!job.harq_old.empty()) {
@@ -337,11 +397,10 @@ void Env::submit(PendingJob job, const mct::JobImages& images, bool chained_harq
     uint64_t out_bytes = decode ? fields.k / 8 : (fields.e + 7) / 8;
     std::vector<uint8_t> fill(out_bytes, kFillPattern);
     memory.poke(fields.out_addr, fill.data(), fill.size());
-    memory.add_region(fields.out_addr, out_bytes, -1, true, "out");
+    add_region(fields.out_addr, out_bytes, -1, true, "out");
   }
 
   // Descriptor and doorbell
-  job.slot = state.sq_tail % ring;
   uint8_t bytes[kDescBytes];
   for (unsigned word = 0; word < 16; word++) {
     for (unsigned byte = 0; byte < 4; byte++) bytes[4 * word + byte] = static_cast<uint8_t>(job.words[word] >> (8 * byte));
@@ -349,9 +408,9 @@ void Env::submit(PendingJob job, const mct::JobImages& images, bool chained_harq
   memory.poke(state.sq_base + kDescBytes * job.slot, bytes, kDescBytes);
   state.sq_tail = (state.sq_tail + 1) % wrap;
   job.submit_cycle = cycle_count;
-  job.serial = next_serial++;
   state.pending.push_back(job);
   state.submitted++;
+  memory.ring_owner(job.serial);
   ApbResult result = apb_write(reg::queue(q, reg::kSqTail), state.sq_tail);
   if (result.error) checks.fail("doorbell of queue " + std::to_string(q) + " refused");
 }
@@ -573,6 +632,8 @@ void Env::on_write_commit(uint64_t address, const std::vector<uint64_t>& strobes
       if (resp != kOkay) {
         state.lost_completions++;
         if (!state.pending.empty() && state.pending.front().kind == Expect::kLost) {
+          // A lost record can never be consumed, so its job lets go of its buffers here
+          memory.release_owner(state.pending.front().serial, "its completion write failed");
           state.pending.pop_front();
           state.completed++;
           completions_total_++;
@@ -604,6 +665,7 @@ void Env::check_completion(unsigned q, const uint32_t record[4]) {
   PendingJob job = state.pending.front();
   state.pending.pop_front();
   state.completed++;
+  state.retired.emplace_back(state.cq_written, job.serial);
   if (on_completion) on_completion(q, job, record);
 
   unsigned status = record[0] & 0xFF;
@@ -935,8 +997,24 @@ void Env::count_record(unsigned q, const uint32_t record[4]) {
   stats.early_stop += (record[1] >> 23) & 1;
 }
 
-// Snapshot, then read. A record whose B response falls just before the snapshot may or may not be in it,
-// so any count the testbench held within the window is accepted.
+QueueStats QueueStats::operator-(const QueueStats& base) const {
+  QueueStats result;
+  result.ok = ok - base.ok;
+  result.crc_fail = crc_fail - base.crc_fail;
+  result.invalid = invalid - base.invalid;
+  result.fetch_error = fetch_error - base.fetch_error;
+  result.dma_error = dma_error - base.dma_error;
+  result.aborted = aborted - base.aborted;
+  result.flushed = flushed - base.flushed;
+  result.bits = (bits - base.bits) & 0xFFFFFFFFFFFFull;
+  result.iterations = iterations - base.iterations;
+  result.early_stop = early_stop - base.early_stop;
+  return result;
+}
+
+// Snapshot, then read. The snapshot splits the records of the queue in B response order. A record whose
+// B response falls within the window before the snapshot may sit on either side, one that comes after it
+// never in it. With clear, the records after the split are the first ones of the new count.
 void Env::check_qstat(unsigned q, bool clear) {
   QueueState& state = queues[q];
   ApbResult control = apb_write(reg::qstat(q, reg::kQStatCtrl), clear ? 3 : 1);
@@ -966,15 +1044,67 @@ void Env::check_qstat(unsigned q, bool clear) {
   seen.early_stop = words[10];
   if (words[8] >> 16) checks.fail(name + "_BITS_HI has bits above 15 set: " + hex(words[8]));
 
-  bool match = seen == state.stats;
-  for (const auto& [cycle, before] : state.stats_history) {
-    if (cycle + kSnapshotWindow >= taken && seen == before) match = true;
+  // Candidate splits: before history entry i, or after the last record
+  auto& history = state.stats_history;
+  size_t split = history.size() + 1;
+  for (size_t i = 0; i <= history.size() && split > history.size(); i++) {
+    bool late_enough = i == history.size() || history[i].first + kSnapshotWindow >= taken;
+    bool early_enough = i == 0 || history[i - 1].first <= taken;
+    const QueueStats& counted = i == history.size() ? state.stats : history[i].second;
+    if (late_enough && early_enough && seen == counted) split = i;
   }
-  if (!match) checks.fail(name + " snapshot " + seen.text() + ", testbench counts " + state.stats.text());
-  if (clear) {
-    state.stats = QueueStats{};
-    state.stats_history.clear();
+  if (split > history.size()) {
+    checks.fail(name + " snapshot " + seen.text() + ", testbench counts " + state.stats.text());
+    if (clear) {
+      state.stats = QueueStats{};
+      history.clear();
+    }
+    return;
   }
+  if (!clear) return;
+
+  // The records behind the split start the new count. The last record before the clear tells how
+  // close the race was.
+  size_t last = history.size();
+  for (size_t i = 0; i < history.size(); i++) {
+    if (history[i].first <= taken) last = i;
+  }
+  if (last < history.size()) {
+    uint64_t distance = taken - history[last].first;
+    if (distance <= kRaceCycles) {
+      qstat_races++;
+      if (last >= split) qstat_races_after++;
+    }
+    if (checks.verbose) {
+      std::printf("  queue %u QSTAT clear at cycle %llu, %llu cycles after a record counted %s it\n", q,
+                  static_cast<unsigned long long>(taken), static_cast<unsigned long long>(distance),
+                  last < split ? "before" : "after");
+    }
+  }
+  QueueStats base = split == history.size() ? state.stats : history[split].second;
+  std::deque<std::pair<uint64_t, QueueStats>> kept;
+  for (size_t i = split; i < history.size(); i++) kept.emplace_back(history[i].first, history[i].second - base);
+  history = kept;
+  state.stats = state.stats - base;
+}
+
+// Start the clear a set number of cycles after the memory offers the B response of a record of the
+// queue, so the clear meets the record on its way into the counters
+void Env::clear_qstat_after_record(unsigned q, unsigned delay) {
+  const QueueState& state = queues[q];
+  uint64_t low = state.cq_base;
+  uint64_t high = low + static_cast<uint64_t>(kCplBytes) * state.cq_entries();
+  uint64_t start = cycle_count;
+  uint64_t address = 0;
+  while (!state.configured || !memory.offered_response(address) || address < low || address >= high) {
+    tick();
+    if (cycle_count % 16 == 0) service();
+    if (cycle_count - start > watchdog_limit) {
+      throw TestAbort("no record of queue " + std::to_string(q) + " came for a QSTAT clear");
+    }
+  }
+  ticks(delay);
+  check_qstat(q, true);
 }
 
 // Ring indices and statistics read back at the end of a test

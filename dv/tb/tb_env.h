@@ -133,6 +133,7 @@ struct QueueStats {
   uint32_t iterations = 0;
   uint32_t early_stop = 0;
   bool operator==(const QueueStats& other) const;
+  QueueStats operator-(const QueueStats& base) const;
   std::string text() const;
 };
 
@@ -157,6 +158,9 @@ struct QueueState {
   QueueStats stats;
   std::deque<std::pair<uint64_t, QueueStats>> stats_history;
   std::deque<PendingJob> pending;
+  std::deque<std::pair<unsigned, uint64_t>> retired;  // completion index and job serial, not yet consumed
+  unsigned cq_consumed = 0;                           // CQ_HEAD as last accepted
+  size_t cq_region = 0;
   unsigned sq_entries() const { return 1u << sq_log2; }
   unsigned first_index() const { return (sq_tail_base + completed) % (2u << sq_log2); }
   unsigned cq_entries() const { return 1u << cq_log2; }
@@ -203,6 +207,12 @@ class Env {
   uint64_t retire_bound(const PendingJob& job) const;
   bool ring_has_room(unsigned q) const;
   void check_qstat(unsigned q, bool clear);
+  void clear_qstat_after_record(unsigned q, unsigned delay);
+  unsigned qstat_races = 0;        // clears within a few cycles of a record of their queue
+  unsigned qstat_races_after = 0;  // of those, clears that the record beat into the new count
+  void release_consumed(unsigned q, unsigned head);
+  void release_queue(unsigned q);
+  void free_job(unsigned q, unsigned tag);
   void finish_checks();
   // Bytes committed inside the HARQ-out (0) and output (1) buffers of the last submitted job
   uint64_t watch_low[2] = {};

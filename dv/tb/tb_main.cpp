@@ -52,6 +52,7 @@ int run_test(int argc, char** argv, const std::string& cases, const std::string&
   } catch (const tb::TestAbort& abort) {
     tb::checks.fail(abort.what());
   }
+  tb::checks.check_expected();
   if (context->gotFinish()) tb::checks.fail("simulation finished early ($finish or $fatal)");
   top->final();
 #if VM_COVERAGE

@@ -35,12 +35,22 @@ class Checks {
   void clear() {
     failures_ = 0;
     first_.clear();
+    expected_.clear();
   }
   bool verbose = false;
+
+  // A failure whose message holds an expected text is counted apart, and the text must turn up
+  void expect(const std::string& text) { expected_.push_back({text, 0}); }
+  void check_expected();
 
  private:
   int failures_ = 0;
   std::string first_;
+  struct Expected {
+    std::string text;
+    unsigned seen;
+  };
+  std::vector<Expected> expected_;
 };
 
 extern Checks checks;
