@@ -183,8 +183,8 @@ ring_move_flush       a held head and a descriptor read in flight are dropped by
                       flush and never run from the moved ring
 qstat                 per-queue statistics for every status, early stop, snapshot and
                       clear
-qstat_clear_race      ten snapshot-and-clear writes, each two to seven cycles after a
-                      record of the queue, while its records retire
+qstat_clear_race      ten snapshot-and-clear writes, each two to six cycles after the B
+                      response of a record of the queue, while its records retire
 memory_lifetime       a job whose buffers the test frees after the doorbell must fail
                       the descriptor read, LLR read and write checks
 decode_harq_m128      HARQ input bytes of -128
@@ -227,11 +227,18 @@ at its end, and every abort or flush is checked against the rules for each
 stage of the job (the testbench README gives the rules and the allowance for
 a retiring job). A snapshot that clears must hold the records before one
 split point and the next snapshot those after it, so a record that races
-the clear is counted exactly once. The memory model gives every buffer the
-lifetime of its job. The block may read a descriptor slot once it is rung,
-and the job's data buffers once that slot has been read, and both close when
-the testbench consumes the job's completion record. Any access to a closed
-buffer or outside every buffer fails the test. The stress tests draw decode descriptors for every queue,
+the clear is counted exactly once. In ``qstat_clear_race`` a record whose B
+response came two to five cycles before the clear's PREADY was counted after
+the clear, and one six cycles before it was in the clearing snapshot, in
+both builds.
+
+The memory model gives every buffer the lifetime of its job. The block may
+read a descriptor slot once it is rung, and the job's data buffers once that
+slot has been read, and both close when the testbench consumes the job's
+completion record. Any access to a closed buffer or outside every buffer
+fails the test.
+
+The stress tests draw decode descriptors for every queue,
 valid and invalid, with mixed K, algorithm, redundancy version, HARQ mode and
 stop rule, between pause, resume, weight changes, abort, flush, fences, table
 changes with APPLY and ring moves, from a fixed seed. Each needs one record per
