@@ -1003,20 +1003,16 @@ c_ok_after_ok                    statistics checker      none, because no two OK
                                                          consecutive cycles in this run.
                                                          The statistics unit bench takes
                                                          this case.
-c_clear_with_update              statistics checker      none, because the CI list never     none, because the CI list never
-                                                         clears QSTAT while records of the   clears QSTAT while records of the
-                                                         queue arrive, as the testbench      queue arrive, as the testbench
-                                                         cannot predict the counts across    cannot predict the counts across
-                                                         such a clear. The random clears of  such a clear. The random clears of
-                                                         the statistics unit bench take      the statistics unit bench take
-                                                         this case.                          this case.
-c_clear_with_fetch               statistics checker      none, because the CI list never     none, because the CI list never
-                                                         clears QSTAT while records of the   clears QSTAT while records of the
-                                                         queue arrive, as the testbench      queue arrive, as the testbench
-                                                         cannot predict the counts across    cannot predict the counts across
-                                                         such a clear. The random clears of  such a clear. The random clears of
-                                                         the statistics unit bench take      the statistics unit bench take
-                                                         this case.                          this case.
+c_clear_with_update              statistics checker      none, because no coverage run of    qstat_clear_race
+                                                         this build has included
+                                                         qstat_clear_race yet. The random
+                                                         clears of the statistics unit
+                                                         bench take this case.
+c_clear_with_fetch               statistics checker      none, because no coverage run of    qstat_clear_race
+                                                         this build has included
+                                                         qstat_clear_race yet. The random
+                                                         clears of the statistics unit
+                                                         bench take this case.
 ===============================  ======================  ==================================  ==================================
 
 Whole-design synthesis
