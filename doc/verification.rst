@@ -238,11 +238,11 @@ slot has been read, and both close when the testbench consumes the job's
 completion record. Any access to a closed buffer or outside every buffer
 fails the test.
 
-The stress tests draw decode descriptors for every queue,
-valid and invalid, with mixed K, algorithm, redundancy version, HARQ mode and
-stop rule, between pause, resume, weight changes, abort, flush, fences, table
-changes with APPLY and ring moves, from a fixed seed. Each needs one record per
-descriptor in ring order, bit-exact results, FLUSHED and ABORTED only where the
+The stress tests draw decode descriptors for every queue, valid and invalid,
+with mixed K, algorithm, redundancy version, HARQ mode and stop rule, between
+pause, resume, weight changes, abort, flush, fences, table changes with APPLY
+and ring moves, from a fixed seed. Each needs one record per descriptor in
+ring order, bit-exact results, FLUSHED and ABORTED only where the
 specification puts them, and no hang.
 
 An abort or a flush of an idle queue returns no record, so the mix aims them
