@@ -183,6 +183,10 @@ ring_move_flush       a held head and a descriptor read in flight are dropped by
                       flush and never run from the moved ring
 qstat                 per-queue statistics for every status, early stop, snapshot and
                       clear
+qstat_clear_race      ten snapshot-and-clear writes, each two to six cycles after the B
+                      response of a record of the queue, while its records retire
+memory_lifetime       a job whose buffers the test frees after the doorbell must fail
+                      the descriptor read, LLR read and write checks
 decode_harq_m128      HARQ input bytes of -128
 stress_1 to stress_3  seeded random traffic and queue commands (see below)
 dma_errors            SLVERR and DECERR on every data channel
@@ -221,11 +225,24 @@ encode_tables         encode jobs under identity and reversed column permutation
 Every test also compares the per-queue statistics with the records it saw
 at its end, and every abort or flush is checked against the rules for each
 stage of the job (the testbench README gives the rules and the allowance for
-a retiring job). The stress tests draw decode descriptors for every queue,
-valid and invalid, with mixed K, algorithm, redundancy version, HARQ mode and
-stop rule, between pause, resume, weight changes, abort, flush, fences, table
-changes with APPLY and ring moves, from a fixed seed. Each needs one record per
-descriptor in ring order, bit-exact results, FLUSHED and ABORTED only where the
+a retiring job). A snapshot that clears must hold the records before one
+split point and the next snapshot those after it, so a record that races
+the clear is counted exactly once. In ``qstat_clear_race`` a record whose B
+response came two to five cycles before the clear's PREADY was counted after
+the clear, and one six cycles before it was in the clearing snapshot, in
+both builds.
+
+The memory model gives every buffer the lifetime of its job. The block may
+read a descriptor slot once it is rung, and the job's data buffers once that
+slot has been read, and both close when the testbench consumes the job's
+completion record. Any access to a closed buffer or outside every buffer
+fails the test.
+
+The stress tests draw decode descriptors for every queue, valid and invalid,
+with mixed K, algorithm, redundancy version, HARQ mode and stop rule, between
+pause, resume, weight changes, abort, flush, fences, table changes with APPLY
+and ring moves, from a fixed seed. Each needs one record per descriptor in
+ring order, bit-exact results, FLUSHED and ABORTED only where the
 specification puts them, and no hang.
 
 An abort or a flush of an idle queue returns no record, so the mix aims them
@@ -987,20 +1004,16 @@ c_ok_after_ok                    statistics checker      none, because no two OK
                                                          consecutive cycles in this run.
                                                          The statistics unit bench takes
                                                          this case.
-c_clear_with_update              statistics checker      none, because the CI list never     none, because the CI list never
-                                                         clears QSTAT while records of the   clears QSTAT while records of the
-                                                         queue arrive, as the testbench      queue arrive, as the testbench
-                                                         cannot predict the counts across    cannot predict the counts across
-                                                         such a clear. The random clears of  such a clear. The random clears of
-                                                         the statistics unit bench take      the statistics unit bench take
-                                                         this case.                          this case.
-c_clear_with_fetch               statistics checker      none, because the CI list never     none, because the CI list never
-                                                         clears QSTAT while records of the   clears QSTAT while records of the
-                                                         queue arrive, as the testbench      queue arrive, as the testbench
-                                                         cannot predict the counts across    cannot predict the counts across
-                                                         such a clear. The random clears of  such a clear. The random clears of
-                                                         the statistics unit bench take      the statistics unit bench take
-                                                         this case.                          this case.
+c_clear_with_update              statistics checker      none, because no coverage run of    qstat_clear_race
+                                                         this build has included
+                                                         qstat_clear_race yet. The random
+                                                         clears of the statistics unit
+                                                         bench take this case.
+c_clear_with_fetch               statistics checker      none, because no coverage run of    qstat_clear_race
+                                                         this build has included
+                                                         qstat_clear_race yet. The random
+                                                         clears of the statistics unit
+                                                         bench take this case.
 ===============================  ======================  ==================================  ==================================
 
 Whole-design synthesis
