@@ -4,6 +4,7 @@
 Usage: run_mutants.py TABLE OUTDIR [UNIT ...]
 A surviving mutant fails the run. A build error or a wall-clock time-out is no kill.
 A waived survivor counts as waived only when its eqy script in formal/equiv passes.
+A known survivor with a miter in formal/equiv stays known only while its proof passes.
 """
 import concurrent.futures
 import os
@@ -14,6 +15,9 @@ import subprocess
 import sys
 import threading
 from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import run_miter  # noqa: E402
 
 TIME_LIMIT = 1800
 PROOF_LIMIT = 1800
@@ -137,6 +141,9 @@ def run_one(row, out, waivers=()):
         if proved:
             return ident, "proved", f"SURVIVED {test}, {text}"
         return ident, "survived", f"SURVIVED {test}, {text}"
+    if (PROOFS / f"{ident}.sby").exists():
+        proved, text = run_miter.prove(ident, copy, (copy / "miter").resolve())
+        return ident, "proved" if proved else "survived", f"SURVIVED {test}, {text}"
     return ident, "survived", f"SURVIVED {test}"
 
 
@@ -175,10 +182,16 @@ def main():
     counts = {"killed": 0, "survived": 0, "broken": 0, "gone": 0, "waived": 0, "known": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for ident, verdict, text in pool.map(lambda r: run_one(r, out, waivers), rows):
-            if verdict == "proved":
+            if verdict == "proved" and ident in waivers:
                 verdict = "waived"
                 text = f"{text}, waived: {waivers[ident]}"
-            elif verdict == "survived" and ident in known:
+            elif verdict == "proved" and ident in known:
+                verdict = "known"
+                text = f"{text}, a known survivor that the waiver cap leaves unwaived"
+            elif verdict == "proved":
+                verdict = "survived"
+                text = f"{text}, but neither waived nor listed as known"
+            elif verdict == "survived" and ident in known and not (PROOFS / f"{ident}.sby").exists():
                 verdict = "known"
                 text = f"{text}, a known issue that still needs a test"
             counts[verdict] += 1
