@@ -298,7 +298,7 @@ CPU-minutes, most of it in Verilator builds of the rate recovery and decoder
 benches, and CI would pass its time budget on two cores. A slang failure counts as not
 built, and an assertion, a failing test or a stopped simulation counts as a
 kill, which includes the cycle watchdog of a bench. A survivor needs a new
-test that kills it or an eqy proof that it is equivalent to the design. At
+test that kills it or a proof that it is equivalent to the design. At
 most two survivors are waived, and the runner counts a waiver only when the
 row's script in ``formal/equiv`` proves equivalence. A survivor with neither
 is listed in ``dv/known_failures.txt``.
@@ -326,17 +326,40 @@ Together they take about 7 minutes of process time. The ``sat`` strategy is
 not used, because it passed a flop whose reset value differs between gold
 and gate.
 
-Three survivors still need a proof:
+The three other survivors are reasoned equivalent to the design. The waiver
+cap is reached, so they stay listed in ``dv/known_failures.txt``, each with a
+sequential miter in ``formal/equiv`` that the runner runs after the row's
+test. A miter runs product and mutant side by side from reset on the same
+inputs, compares their outputs and is proved by k-induction. The M20 and M36
+miters pass, and the M51 miter had not finished when it was last run. The
+times are listed in the Miters section of the mutant table's own document.
 
-- M20 sets the reset value of ``stop_q`` in iteration control to 1. The
-  sequencer sees an abort until the first block commits and clears the flag,
-  which changes nothing while it is idle. eqy fails the ``stop_q``
-  partition, because the module's state does differ until that commit.
+- M20 sets the reset value of ``stop_q`` in iteration control to 1. The flag
+  reaches only the sequencer's abort input, which changes nothing but the
+  ``final_window`` bit of the issue bus while the sequencer is idle, and the
+  first committed block clears it. The decoder samples the issue bus only
+  with ``issue_valid``, so the miter compares it only then. The post unit and
+  the hard-decision store are cut out. Both sides read the same free outputs
+  of each, and the miter asserts that their inputs match, which stands for
+  one shared copy. The helper invariants say that every register matches
+  except ``stop_q``, which may differ only while control and sequencer are
+  idle. It is proved for 4 lanes with a 128-bit bus and for 16 lanes with a
+  256-bit bus.
 - M36 lets low column port 1 of bit selection read row 63 of v0 and rows 31
   and 32 of v1 and v2. M51 drives the parity rows that a low port can never
   reach to one instead of zero. Port p starts at least (p - 1)·R + 1 rows into
-  the window, so those rows always fall past the window's last slot. A
-  partition proof cannot use that invariant of the walk registers.
+  the window, so those rows always fall past the window's last slot. The
+  miter holds the matrices and bit selection with a 128-bit beat, since the
+  beat width only sizes the packer. Its helper invariant is that of the walk:
+  the row stays below R and port p starts p·R minus the row into the window,
+  saturated like the product. It assumes that a walk starts at a row below
+  R, and a second task proves that ``mct_enc_setup`` gives such a row for
+  every K and Ncb that validation admits. The sides share their registers
+  through ``share_state.py``, which asserts that both compute the same next
+  values, because the solver did not finish the plain miter in 20 minutes.
+
+No legal stimulus reaches any of the three. Only a walk that starts at row R
+or beyond would reach row 63 through port 1, and setup never starts one.
 
 Formal proofs
 -------------
