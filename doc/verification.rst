@@ -683,14 +683,15 @@ Build time
 
 Verilator used to put the coverage model of the large build into a few very
 large functions, and their compile took most of the 41 minutes of the build.
-The target now splits the generated code into files of about 20,000
-statements and functions of about 2,000 (``--output-split`` and
-``--output-split-cfuncs``), and compiles them with one job per core under
-``nice``. Set ``COVERAGE_JOBS`` to use fewer. It also compiles with ``-O1``
-instead of ``-O2``, which took one of the largest generated files from 93 to
-51 seconds at the cost of slower tests. Note that the simulator is rebuilt
-only when a source changes, so a change of these options needs a removed
-``build/coverage/<build>/sim``.
+The testbench build, and with it the coverage build, now splits the
+generated code into files of about 20,000 statements and functions of about
+2,000 (``--output-split`` and ``--output-split-cfuncs``) and compiles with
+``-O1`` instead of ``-O2``, which took one of the largest generated files
+from 93 to 51 seconds at the cost of slower tests. The coverage target
+compiles with one job per core under ``nice``. Set ``COVERAGE_JOBS`` to use
+fewer. Note that the simulator is rebuilt when a source or the testbench
+Makefile changes, but not when only the coverage options change, so such a
+change needs a removed ``build/coverage/<build>/sim``.
 
 Results
 ~~~~~~~
@@ -1142,14 +1143,46 @@ a section of it or a figure is missing.
 Blocks
 ~~~~~~
 
-A block is a unit of ``mct_top`` or of the decoder that stays under about
-60,000 cells after synthesis. The laid-out blocks, in the order they run, are
-the SISO engine, the QPP address unit as the decoder instantiates it, the AXI
-DMA master, the register file and queue manager, and the context unit. The
-SISO engine has no parameters and is the same module in both builds, so it is
-laid out once, in the large build. The other units are flop RAMs with their
-read multiplexers, iteration control, or the encoder, and are listed below
-as not laid out.
+A block is a unit of ``mct_top``, of the decoder or of the encoder that stays
+under about 60,000 cells in a flattened Yosys generic synthesis of the module
+alone (``read_slang``, ``synth -flatten`` and ``stat``), with the parameters
+it gets in the build. The laid-out blocks, in the order they run, are the SISO
+engine, the QPP address unit as the decoder instantiates it, the AXI DMA
+master, the register file and queue manager, the context unit, and then the
+encoder stages in pipeline order: job setup, input reads, trellis, staging
+RAM, bit selection and output writes. A module without parameters is the same
+in both builds, so we lay it out once, in the large build. This holds for the
+SISO engine and for the setup, trellis and staging stages, so the small build
+lays out only the input, selection and output stages of the encoder.
+
+The whole encoder is far too large for one layout, so we lay it out stage by
+stage. ``AxiDataW`` is the only build parameter that reaches the stages, and
+only the input, selection and output stages take it. The counts below are
+Yosys generic cells, in which a macro counts as one cell.
+
+===================  =======  =======  ==================
+stage                large    small    laid out in
+===================  =======  =======  ==================
+``mct_enc_setup``    2,365    same     large build
+``mct_enc_input``    open     open     both builds
+``mct_enc_trellis``  5,269    same     large build
+``mct_enc_staging``  1,447    same     large build
+``mct_enc_matrix``   90,457   same     neither
+``mct_enc_select``   53,608   52,800   both builds
+``mct_enc_output``   2,806    1,647    both builds
+===================  =======  =======  ==================
+
+The generic synthesis of the input stage had not finished in either build
+when this table was written, so its count is still open.
+
+The staging RAM sits in four ``fakeregfile_128x64`` macros and the output
+buffer in seven ``fakeregfile_32x46``. The interleaver matrices hold
+3 × 193 × 32 bits in flops, read a whole column at a time and through sixteen
+low ports, so they stay out of layout like the other flop RAMs with their read
+multiplexers and like iteration control. ``syn/pnr/not_laid_out.txt`` lists
+every unit that stays out with its cell count. A stage that has a config but
+has not been laid out yet is listed there too, and its row is removed after
+its first layout.
 
 Port budgets
 ~~~~~~~~~~~~
@@ -1170,9 +1203,16 @@ APB and AXI ports of ``mct_top``            625 (20 %)      20 or 0
 ==========================================  ==============  ========
 
 A flop input costs the neighbour's clock-to-output time and a wire at WC, and
-its minimum is the clock-to-output time at BC with no wire. The input and
-output shares on the two sides of a boundary add up to less than one period,
-so a path that crosses two blocks still closes when both meet their budgets.
+its minimum is the clock-to-output time at BC with no wire. A path that
+crosses a boundary is only sure to close when the driving block's output delay
+and the receiving block's input delay on it add up to at least one period,
+because each block may then use only what the other left it. That holds
+wherever one side of the boundary is a flop. It does not hold where logic sits
+on both sides: an output into a neighbour's logic (1,250 ps) that meets an
+input through a few gates (625 ps) lets the two blocks use 1,875 ps and
+2,500 ps of one 3,125 ps path (the encoder's output requests into the DMA are
+an example). Such paths are left to the whole-design timing after synthesis,
+and the block layouts say nothing about them.
 Each SDC names the neighbour logic it assumed in a short comment per group of
 ports. For example, ``cmd_init`` and ``cmd_forward`` of the QPP unit come from
 the sequencer's pass logic, which adds the popcount of the fence mask to the
