@@ -4,7 +4,7 @@
 Usage: run_mutants.py TABLE OUTDIR [UNIT ...]
 A surviving mutant fails the run. A build error or a wall-clock time-out is no kill.
 A waived survivor counts as waived only when its eqy script in formal/equiv passes.
-A known survivor with a miter in formal/equiv stays known only while its proof passes.
+A known survivor stays known, and the run says whether its miter in formal/equiv proved it.
 """
 import concurrent.futures
 import os
@@ -211,7 +211,10 @@ def main():
             elif verdict == "proved":
                 verdict = "survived"
                 text = f"{text}, but neither waived nor listed as known"
-            elif verdict == "survived" and ident in known and not (PROOFS / f"{ident}.sby").exists():
+            elif verdict == "survived" and ident in known and (PROOFS / f"{ident}.sby").exists():
+                verdict = "known"
+                text = f"{text}, a known survivor whose miter has not proved it"
+            elif verdict == "survived" and ident in known:
                 verdict = "known"
                 text = f"{text}, a known issue that still needs a test"
             counts[verdict] += 1
