@@ -183,6 +183,10 @@ ring_move_flush       a held head and a descriptor read in flight are dropped by
                       flush and never run from the moved ring
 qstat                 per-queue statistics for every status, early stop, snapshot and
                       clear
+qstat_clear_race      ten snapshot-and-clear writes, each two to six cycles after the B
+                      response of a record of the queue, while its records retire
+memory_lifetime       a job whose buffers the test frees after the doorbell must fail
+                      the descriptor read, LLR read and write checks
 decode_harq_m128      HARQ input bytes of -128
 stress_1 to stress_3  seeded random traffic and queue commands (see below)
 dma_errors            SLVERR and DECERR on every data channel
@@ -223,11 +227,24 @@ encode_tables         encode jobs under identity and reversed column permutation
 Every test also compares the per-queue statistics with the records it saw
 at its end, and every abort or flush is checked against the rules for each
 stage of the job (the testbench README gives the rules and the allowance for
-a retiring job). The stress tests draw decode descriptors for every queue,
-valid and invalid, with mixed K, algorithm, redundancy version, HARQ mode and
-stop rule, between pause, resume, weight changes, abort, flush, fences, table
-changes with APPLY and ring moves, from a fixed seed. Each needs one record per
-descriptor in ring order, bit-exact results, FLUSHED and ABORTED only where the
+a retiring job). A snapshot that clears must hold the records before one
+split point and the next snapshot those after it, so a record that races
+the clear is counted exactly once. In ``qstat_clear_race`` a record whose B
+response came two to five cycles before the clear's PREADY was counted after
+the clear, and one six cycles before it was in the clearing snapshot, in
+both builds.
+
+The memory model gives every buffer the lifetime of its job. The block may
+read a descriptor slot once it is rung, and the job's data buffers once that
+slot has been read, and both close when the testbench consumes the job's
+completion record. Any access to a closed buffer or outside every buffer
+fails the test.
+
+The stress tests draw decode descriptors for every queue, valid and invalid,
+with mixed K, algorithm, redundancy version, HARQ mode and stop rule, between
+pause, resume, weight changes, abort, flush, fences, table changes with APPLY
+and ring moves, from a fixed seed. Each needs one record per descriptor in
+ring order, bit-exact results, FLUSHED and ABORTED only where the
 specification puts them, and no hang.
 
 An abort or a flush of an idle queue returns no record, so the mix aims them
@@ -299,7 +316,7 @@ CPU-minutes, most of it in Verilator builds of the rate recovery and decoder
 benches, and CI would pass its time budget on two cores. A slang failure counts as not
 built, and an assertion, a failing test or a stopped simulation counts as a
 kill, which includes the cycle watchdog of a bench. A survivor needs a new
-test that kills it or an eqy proof that it is equivalent to the design. At
+test that kills it or a proof that it is equivalent to the design. At
 most two survivors are waived, and the runner counts a waiver only when the
 row's script in ``formal/equiv`` proves equivalence. A survivor with neither
 is listed in ``dv/known_failures.txt``.
@@ -327,17 +344,40 @@ Together they take about 7 minutes of process time. The ``sat`` strategy is
 not used, because it passed a flop whose reset value differs between gold
 and gate.
 
-Three survivors still need a proof:
+The three other survivors are reasoned equivalent to the design. The waiver
+cap is reached, so they stay listed in ``dv/known_failures.txt``, each with a
+sequential miter in ``formal/equiv`` that the runner runs after the row's
+test. A miter runs product and mutant side by side from reset on the same
+inputs, compares their outputs and is proved by k-induction. The M20 and M36
+miters pass, and the M51 miter had not finished when it was last run. The
+times are listed in the Miters section of the mutant table's own document.
 
-- M20 sets the reset value of ``stop_q`` in iteration control to 1. The
-  sequencer sees an abort until the first block commits and clears the flag,
-  which changes nothing while it is idle. eqy fails the ``stop_q``
-  partition, because the module's state does differ until that commit.
+- M20 sets the reset value of ``stop_q`` in iteration control to 1. The flag
+  reaches only the sequencer's abort input, which changes nothing but the
+  ``final_window`` bit of the issue bus while the sequencer is idle, and the
+  first committed block clears it. The decoder samples the issue bus only
+  with ``issue_valid``, so the miter compares it only then. The post unit and
+  the hard-decision store are cut out. Both sides read the same free outputs
+  of each, and the miter asserts that their inputs match, which stands for
+  one shared copy. The helper invariants say that every register matches
+  except ``stop_q``, which may differ only while control and sequencer are
+  idle. It is proved for 4 lanes with a 128-bit bus and for 16 lanes with a
+  256-bit bus.
 - M36 lets low column port 1 of bit selection read row 63 of v0 and rows 31
   and 32 of v1 and v2. M51 drives the parity rows that a low port can never
   reach to one instead of zero. Port p starts at least (p - 1)·R + 1 rows into
-  the window, so those rows always fall past the window's last slot. A
-  partition proof cannot use that invariant of the walk registers.
+  the window, so those rows always fall past the window's last slot. The
+  miter holds the matrices and bit selection with a 128-bit beat, since the
+  beat width only sizes the packer. Its helper invariant is that of the walk:
+  the row stays below R and port p starts p·R minus the row into the window,
+  saturated like the product. It assumes that a walk starts at a row below
+  R, and a second task proves that ``mct_enc_setup`` gives such a row for
+  every K and Ncb that validation admits. The sides share their registers
+  through ``share_state.py``, which asserts that both compute the same next
+  values, because the solver did not finish the plain miter in 20 minutes.
+
+No legal stimulus reaches any of the three. Only a walk that starts at row R
+or beyond would reach row 63 through port 1, and setup never starts one.
 
 Formal proofs
 -------------
@@ -661,14 +701,15 @@ Build time
 
 Verilator used to put the coverage model of the large build into a few very
 large functions, and their compile took most of the 41 minutes of the build.
-The target now splits the generated code into files of about 20,000
-statements and functions of about 2,000 (``--output-split`` and
-``--output-split-cfuncs``), and compiles them with one job per core under
-``nice``. Set ``COVERAGE_JOBS`` to use fewer. It also compiles with ``-O1``
-instead of ``-O2``, which took one of the largest generated files from 93 to
-51 seconds at the cost of slower tests. Note that the simulator is rebuilt
-only when a source changes, so a change of these options needs a removed
-``build/coverage/<build>/sim``.
+The testbench build, and with it the coverage build, now splits the
+generated code into files of about 20,000 statements and functions of about
+2,000 (``--output-split`` and ``--output-split-cfuncs``) and compiles with
+``-O1`` instead of ``-O2``, which took one of the largest generated files
+from 93 to 51 seconds at the cost of slower tests. The coverage target
+compiles with one job per core under ``nice``. Set ``COVERAGE_JOBS`` to use
+fewer. Note that the simulator is rebuilt when a source or the testbench
+Makefile changes, but not when only the coverage options change, so such a
+change needs a removed ``build/coverage/<build>/sim``.
 
 Results
 ~~~~~~~
@@ -987,20 +1028,16 @@ c_ok_after_ok                    statistics checker      none, because no two OK
                                                          consecutive cycles in this run.
                                                          The statistics unit bench takes
                                                          this case.
-c_clear_with_update              statistics checker      none, because the CI list never     none, because the CI list never
-                                                         clears QSTAT while records of the   clears QSTAT while records of the
-                                                         queue arrive, as the testbench      queue arrive, as the testbench
-                                                         cannot predict the counts across    cannot predict the counts across
-                                                         such a clear. The random clears of  such a clear. The random clears of
-                                                         the statistics unit bench take      the statistics unit bench take
-                                                         this case.                          this case.
-c_clear_with_fetch               statistics checker      none, because the CI list never     none, because the CI list never
-                                                         clears QSTAT while records of the   clears QSTAT while records of the
-                                                         queue arrive, as the testbench      queue arrive, as the testbench
-                                                         cannot predict the counts across    cannot predict the counts across
-                                                         such a clear. The random clears of  such a clear. The random clears of
-                                                         the statistics unit bench take      the statistics unit bench take
-                                                         this case.                          this case.
+c_clear_with_update              statistics checker      none, because no coverage run of    qstat_clear_race
+                                                         this build has included
+                                                         qstat_clear_race yet. The random
+                                                         clears of the statistics unit
+                                                         bench take this case.
+c_clear_with_fetch               statistics checker      none, because no coverage run of    qstat_clear_race
+                                                         this build has included
+                                                         qstat_clear_race yet. The random
+                                                         clears of the statistics unit
+                                                         bench take this case.
 ===============================  ======================  ==================================  ==================================
 
 Whole-design synthesis
@@ -1120,14 +1157,46 @@ a section of it or a figure is missing.
 Blocks
 ~~~~~~
 
-A block is a unit of ``mct_top`` or of the decoder that stays under about
-60,000 cells after synthesis. The laid-out blocks, in the order they run, are
-the SISO engine, the QPP address unit as the decoder instantiates it, the AXI
-DMA master, the register file and queue manager, and the context unit. The
-SISO engine has no parameters and is the same module in both builds, so it is
-laid out once, in the large build. The other units are flop RAMs with their
-read multiplexers, iteration control, or the encoder, and are listed below
-as not laid out.
+A block is a unit of ``mct_top``, of the decoder or of the encoder that stays
+under about 60,000 cells in a flattened Yosys generic synthesis of the module
+alone (``read_slang``, ``synth -flatten`` and ``stat``), with the parameters
+it gets in the build. The laid-out blocks, in the order they run, are the SISO
+engine, the QPP address unit as the decoder instantiates it, the AXI DMA
+master, the register file and queue manager, the context unit, and then the
+encoder stages in pipeline order: job setup, input reads, trellis, staging
+RAM, bit selection and output writes. A module without parameters is the same
+in both builds, so we lay it out once, in the large build. This holds for the
+SISO engine and for the setup, trellis and staging stages, so the small build
+lays out only the input, selection and output stages of the encoder.
+
+The whole encoder is far too large for one layout, so we lay it out stage by
+stage. ``AxiDataW`` is the only build parameter that reaches the stages, and
+only the input, selection and output stages take it. The counts below are
+Yosys generic cells, in which a macro counts as one cell.
+
+===================  =======  =======  ==================
+stage                large    small    laid out in
+===================  =======  =======  ==================
+``mct_enc_setup``    2,365    same     large build
+``mct_enc_input``    open     open     both builds
+``mct_enc_trellis``  5,269    same     large build
+``mct_enc_staging``  1,447    same     large build
+``mct_enc_matrix``   90,457   same     neither
+``mct_enc_select``   53,608   52,800   both builds
+``mct_enc_output``   2,806    1,647    both builds
+===================  =======  =======  ==================
+
+The generic synthesis of the input stage had not finished in either build
+when this table was written, so its count is still open.
+
+The staging RAM sits in four ``fakeregfile_128x64`` macros and the output
+buffer in seven ``fakeregfile_32x46``. The interleaver matrices hold
+3 × 193 × 32 bits in flops, read a whole column at a time and through sixteen
+low ports, so they stay out of layout like the other flop RAMs with their read
+multiplexers and like iteration control. ``syn/pnr/not_laid_out.txt`` lists
+every unit that stays out with its cell count. A stage that has a config but
+has not been laid out yet is listed there too, and its row is removed after
+its first layout.
 
 Port budgets
 ~~~~~~~~~~~~
@@ -1148,9 +1217,16 @@ APB and AXI ports of ``mct_top``            625 (20 %)      20 or 0
 ==========================================  ==============  ========
 
 A flop input costs the neighbour's clock-to-output time and a wire at WC, and
-its minimum is the clock-to-output time at BC with no wire. The input and
-output shares on the two sides of a boundary add up to less than one period,
-so a path that crosses two blocks still closes when both meet their budgets.
+its minimum is the clock-to-output time at BC with no wire. A path that
+crosses a boundary is only sure to close when the driving block's output delay
+and the receiving block's input delay on it add up to at least one period,
+because each block may then use only what the other left it. That holds
+wherever one side of the boundary is a flop. It does not hold where logic sits
+on both sides: an output into a neighbour's logic (1,250 ps) that meets an
+input through a few gates (625 ps) lets the two blocks use 1,875 ps and
+2,500 ps of one 3,125 ps path (the encoder's output requests into the DMA are
+an example). Such paths are left to the whole-design timing after synthesis,
+and the block layouts say nothing about them.
 Each SDC names the neighbour logic it assumed in a short comment per group of
 ports. For example, ``cmd_init`` and ``cmd_forward`` of the QPP unit come from
 the sequencer's pass logic, which adds the popcount of the fence mask to the
