@@ -67,8 +67,10 @@ test-top:
 # CI runs the first draw of the table, the later draws run in mutants-long
 MUTANT_CI_LAST := M37
 
+# CI leaves out the miters of the listed survivors, which take up to half an hour each and
+# cannot change the verdict of a listed row; make mutants-long runs them
 mutants:
-	MUTANT_LAST=$(MUTANT_CI_LAST) scripts/run_mutants.py dv/mutants/mutants.tsv $(OUT)/mutants $(MUTANT_UNITS)
+	MUTANT_LAST=$(MUTANT_CI_LAST) MUTANT_MITERS=0 scripts/run_mutants.py dv/mutants/mutants.tsv $(OUT)/mutants $(MUTANT_UNITS)
 
 mutants-long:
 	scripts/run_mutants.py dv/mutants/mutants.tsv $(OUT)/mutants $(MUTANT_UNITS)

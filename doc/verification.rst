@@ -345,8 +345,8 @@ and gate.
 
 The three other survivors are reasoned equivalent to the design. The waiver
 cap is reached, so they stay listed in ``dv/known_failures.txt``, each with a
-sequential miter in ``formal/equiv`` that the runner runs after the row's
-test. A miter runs product and mutant side by side from reset on the same
+sequential miter in ``formal/equiv`` that ``make mutants-long`` runs after
+the row's test (CI's ``make mutants`` leaves the miters out). A miter runs product and mutant side by side from reset on the same
 inputs, compares their outputs and is proved by k-induction. The M20 and M36
 miters pass, and the M51 miter had not finished when it was last run. The
 times are listed in the Miters section of the mutant table's own document.

@@ -158,6 +158,8 @@ def run_one(row, out, waivers=()):
             return ident, "proved", f"SURVIVED {test}, {text}"
         return ident, "survived", f"SURVIVED {test}, {text}"
     if (PROOFS / f"{ident}.sby").exists():
+        if os.environ.get("MUTANT_MITERS", "1") == "0":
+            return ident, "survived", f"SURVIVED {test}, miter not run (MUTANT_MITERS=0)"
         proved, text = run_miter.prove(ident, copy, (copy / "miter").resolve())
         return ident, "proved" if proved else "survived", f"SURVIVED {test}, {text}"
     return ident, "survived", f"SURVIVED {test}"
