@@ -346,10 +346,13 @@ and gate.
 The three other survivors are reasoned equivalent to the design. The waiver
 cap is reached, so they stay listed in ``dv/known_failures.txt``, each with a
 sequential miter in ``formal/equiv`` that ``make mutants-long`` runs after
-the row's test (CI's ``make mutants`` leaves the miters out). A miter runs product and mutant side by side from reset on the same
-inputs, compares their outputs and is proved by k-induction. The M20 and M36
-miters pass, and the M51 miter had not finished when it was last run. The
-times are listed in the Miters section of the mutant table's own document.
+the row's test (CI's ``make mutants`` leaves the miters out). A miter runs
+product and mutant side by side from reset on the same inputs, compares their
+outputs and is proved by k-induction. The M20 miter passes. The final M36
+miter timed out after 30 minutes in its induction step on a loaded machine
+(an earlier revision had passed), and the M51 miter had not finished either,
+so M36 and M51 are not proved. The times are listed in the Miters section of
+the mutant table's own document.
 
 - M20 sets the reset value of ``stop_q`` in iteration control to 1. The flag
   reaches only the sequencer's abort input, which changes nothing but the
