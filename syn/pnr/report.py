@@ -30,8 +30,13 @@ def metric(metrics, key, path):
 
 
 def wc_power(report_path):
-    # The finish report holds one power table per corner, each ending in a Total row
+    # The power tables follow the report_power heading, one per corner, each ending in a
+    # Total row. Timing sections before it have corner headings of their own.
     text = read(report_path)
+    heading = re.search(r"^\S*\s*report_power\s*$", text, re.M)
+    if not heading:
+        fail(f"no report_power section in {report_path}")
+    text = text[heading.end():]
     section = re.search(r"^Corner: WC\n(.*?)(?=^Corner: |\Z)", text, re.M | re.S)
     if not section:
         fail(f"no WC power table in {report_path}")

@@ -1,13 +1,14 @@
 #!/usr/bin/env bash
 # Lay out the blocks of one build with the ORFS flow, one at a time, then tabulate them
 set -euo pipefail
-build=${1:?usage: run.sh large|small [block]}
+build=${1:?usage: run.sh large|small [block ...]}
 root=$(cd "$(dirname "$0")/../.." && pwd)
 flow=${FLOW_HOME:?set FLOW_HOME to the flow directory of OpenROAD-flow-scripts}
 export TMPDIR=/tmp
 cd "$root"
 
-blocks=${2:-$(sed -n "s/^$build //p" syn/pnr/blocks.txt)}
+shift
+blocks=${*:-$(sed -n "s/^$build //p" syn/pnr/blocks.txt)}
 for block in $blocks; do
   [ -f "syn/pnr/$block/config.mk" ] || { echo "no layout config for $block" >&2; exit 1; }
   out=$root/build/pnr/$build/$block
