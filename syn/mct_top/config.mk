@@ -28,17 +28,12 @@ export ADDITIONAL_LIBS = $(foreach m,$(MCT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 # written one bit per engine per cycle
 export SYNTH_MEMORY_MAX_BITS = 16384
 
+# run.sh takes the flow's variables from here but runs the synthesis steps
+# itself, one share of the distinct modules per Yosys process. Every module
+# keeps its own hierarchy, and ABC maps with the area script because the
+# speed script took over 20 minutes on rate recovery alone.
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
-
-# Every module keeps its own hierarchy, so that the report can sum cells and
-# find paths per unit, and so that ABC maps one module at a time. The area
-# script is used because the speed script took over 20 minutes on rate
-# recovery alone.
-export SYNTH_HIERARCHICAL = 1
-export SYNTH_MINIMUM_KEEP_SIZE = 0
-export ABC_AREA = 1
 
 export CORNER = WC
 export CORNERS = WC BC

@@ -1,18 +1,16 @@
 #!/usr/bin/env python3
-"""Check the timing log of the whole-design run and write the unit report."""
+"""Check the timing logs of the whole-design run and write the unit report."""
 
 import re
 import sys
 from pathlib import Path
 
-SECTIONS = ["units", "paths", "design"]
 UNITS_REQUIRED = [
     "u_regs_queues",
     "u_desc_ctx",
     "u_axi_dma",
     "u_rate_recovery",
     "u_cb_buffer",
-    "u_decoder/(own)",
     "u_decoder/u_iter_ctrl",
     "u_decoder/u_agu_read",
     "u_decoder/u_agu_parity",
@@ -22,8 +20,9 @@ UNITS_REQUIRED = [
     "u_decoder/u_ext_mem",
     "u_decoder/u_tail_beta1",
     "u_decoder/u_tail_beta2",
+    "u_encoder",
 ]
-DESIGN_KEYS = ["reg_wns", "reg_tns", "reg_failing", "wns", "tns"]
+OWN = ["(top)", "u_decoder/(own)"]
 
 
 def fail(message):
@@ -31,14 +30,12 @@ def fail(message):
     sys.exit(1)
 
 
-def parse(log_path):
-    units = {}
-    paths = {}
-    unconstrained = set()
-    design = {}
-    warnings = []
+def read_sections(log_path, expected):
+    """Yield (section, fields) of a log, failing on any line not understood."""
     seen = []
     section = None
+    records = []
+    warnings = []
     for number, line in enumerate(log_path.read_text().splitlines(), 1):
         if not line.strip():
             continue
@@ -50,101 +47,165 @@ def parse(log_path):
         if re.match(r"Warning( \d+)?: ", line):
             warnings.append(line)
             continue
+        if section is None or section == "end":
+            fail(f"{log_path}:{number}: line outside a section: {line}")
+        records.append((section, number, line))
+    if seen != expected + ["end"]:
+        fail(f"{log_path}: sections {seen}, expected {expected + ['end']}")
+    return records, warnings
+
+
+def parse_unit(log_path):
+    unit = {"paths": [], "failing": None, "unconstrained": False, "contains": {}}
+    records, warnings = read_sections(log_path, ["cells", "paths"])
+    for section, number, line in records:
         fields = line.split("\t")
-        if section == "units" and fields[0] == "unit" and len(fields) == 5:
-            units[fields[1]] = (int(fields[2]), float(fields[3]), int(fields[4]))
+        if section == "cells" and fields[0] == "cells" and len(fields) == 5:
+            unit["cells"] = (int(fields[2]), float(fields[3]), int(fields[4]))
+        elif section == "cells" and fields[0] == "contains" and len(fields) == 4:
+            unit["contains"][fields[2]] = int(fields[3])
         elif section == "paths" and fields[0] == "path" and len(fields) == 5:
-            paths.setdefault(fields[1], []).append((float(fields[2]), fields[3], fields[4]))
+            unit["paths"].append((float(fields[2]), fields[3], fields[4]))
         elif section == "paths" and fields[0] == "unconstrained" and len(fields) == 2:
-            unconstrained.add(fields[1])
-        elif section == "design" and fields[0] in DESIGN_KEYS and len(fields) == 2:
-            design[fields[0]] = float(fields[1])
-        elif section == "design" and re.fullmatch(r"worst slack max -?[0-9.]+", line):
-            design["wns"] = float(line.split()[-1])
-        elif section == "design" and re.fullmatch(r"tns max -?[0-9.]+", line):
-            design["tns"] = float(line.split()[-1])
+            unit["unconstrained"] = True
+        elif section == "paths" and fields[0] == "failing" and len(fields) == 4:
+            unit["failing"] = (int(fields[2]), float(fields[3]))
         else:
             fail(f"{log_path}:{number}: line not understood: {line}")
-    if seen != SECTIONS + ["end"]:
-        fail(f"sections {seen}, expected {SECTIONS + ['end']}")
-    required = list(UNITS_REQUIRED)
-    top = Path(__file__).resolve().parents[2] / "rtl" / "mct_top.sv"
-    if re.search(r"^\s*mct_encoder\b", top.read_text(), re.MULTILINE):
-        required.append("u_encoder")
-    missing = [unit for unit in required if unit not in units]
-    if missing:
-        fail(f"units missing from the netlist: {missing}")
-    missing = [key for key in DESIGN_KEYS if key not in design]
-    if missing:
-        fail(f"design figures missing: {missing}")
-    for unit in units:
-        if unit not in paths and unit not in unconstrained and unit != "(top)":
-            fail(f"no register-to-register paths reported for {unit}")
-    return units, paths, design, warnings
+    if "cells" not in unit or unit["failing"] is None:
+        fail(f"{log_path}: no cell count or failing count")
+    if not unit["paths"] and not unit["unconstrained"]:
+        fail(f"{log_path}: no register-to-register paths reported")
+    return unit, warnings
 
 
-def write_report(build, units, paths, design, warnings, out):
-    def worst(unit_names):
-        slacks = [paths[name][0][0] for name in unit_names if name in paths]
-        return f"{min(slacks):.1f}" if slacks else "-"
-
-    rows = []
-    decoder = sorted(name for name in units if name.startswith("u_decoder/"))
-    others = sorted(name for name in units if not name.startswith("u_decoder/"))
-    for name in others:
-        rows.append((name, *units[name], worst([name])))
-    rows.append(
-        (
-            "u_decoder",
-            sum(units[name][0] for name in decoder),
-            sum(units[name][1] for name in decoder),
-            sum(units[name][2] for name in decoder),
-            worst(decoder),
-        )
-    )
-    for name in decoder:
-        rows.append(("  " + name.split("/", 1)[1], *units[name], worst([name])))
-    rows.append(
-        (
-            "total",
-            sum(unit[0] for unit in units.values()),
-            sum(unit[1] for unit in units.values()),
-            sum(unit[2] for unit in units.values()),
-            f"{design['reg_wns']:.1f}",
-        )
-    )
-
-    lines = [f"mct_top, {build} build, ASAP7 slow corner, 3125 ps, synthesized netlist", ""]
-    lines.append(f"{'unit':<28}{'cells':>10}{'area um2':>14}{'macros':>8}{'worst slack ps':>16}")
-    for name, cells, area, macros, slack in rows:
-        lines.append(f"{name:<28}{cells:>10}{area:>14.1f}{macros:>8}{slack:>16}")
-    lines += [
-        "",
-        f"register to register: WNS {design['reg_wns']:.1f} ps, TNS {design['reg_tns']:.1f} ps, "
-        f"{int(design['reg_failing'])} failing endpoints",
-        f"every data endpoint, ports included: WNS {design['wns']:.1f} ps, TNS {design['tns']:.1f} ps",
-        "",
-        "worst register-to-register paths per unit (slack ps, startpoint, endpoint)",
-    ]
-    for name in sorted(paths):
-        lines.append(name)
-        for slack, start, end in paths[name]:
-            lines.append(f"  {slack:>8.1f}  {start}  ->  {end}")
-    # Warnings while reading the standard cell libraries are counted, the rest listed
-    library = [line for line in warnings if re.search(r"\.lib(\.gz)? line \d+", line)]
-    other = [line for line in warnings if line not in library]
-    lines += ["", f"timing tool: {len(library)} Liberty warnings, {len(other)} other warnings"]
-    lines += ["  " + line for line in other]
-    out.write_text("\n".join(lines) + "\n")
-    print("\n".join(lines))
+def parse_top(log_path):
+    top = {"instances": {}, "own": {}, "paths": {}, "cross": []}
+    records, warnings = read_sections(log_path, ["instances", "paths", "design"])
+    for section, number, line in records:
+        fields = line.split("\t")
+        if section == "instances" and fields[0] == "instance" and len(fields) == 3:
+            top["instances"][fields[1]] = fields[2]
+        elif section == "instances" and fields[0] == "own" and len(fields) == 4:
+            top["own"][fields[1]] = (int(fields[2]), float(fields[3]), 0)
+        elif section == "paths" and fields[0] == "path" and len(fields) == 5:
+            top["paths"].setdefault(fields[1], []).append(
+                (float(fields[2]), fields[3], fields[4]))
+        elif section == "paths" and fields[0] == "cross" and len(fields) == 6:
+            top["cross"].append((float(fields[3]), fields[4], fields[5]))
+        elif section == "paths" and fields[0] == "cross_failing" and len(fields) == 3:
+            top["cross_failing"] = (int(fields[1]), float(fields[2]))
+        elif section == "design" and re.fullmatch(r"worst slack max -?[0-9.]+", line):
+            top["wns"] = float(line.split()[-1])
+        elif section == "design" and re.fullmatch(r"tns max -?[0-9.]+", line):
+            top["tns"] = float(line.split()[-1])
+        else:
+            fail(f"{log_path}:{number}: line not understood: {line}")
+    for key in ["cross_failing", "wns", "tns"]:
+        if key not in top:
+            fail(f"{log_path}: no {key}")
+    if not top["cross"]:
+        fail(f"{log_path}: no paths between units")
+    return top, warnings
 
 
 def main():
     if len(sys.argv) != 4:
-        fail("usage: report.py BUILD STA_LOG REPORT")
-    build, log_path, out = sys.argv[1], Path(sys.argv[2]), Path(sys.argv[3])
-    units, paths, design, warnings = parse(log_path)
-    write_report(build, units, paths, design, warnings, out)
+        fail("usage: report.py BUILD RUN_DIR REPORT")
+    build, run, out = sys.argv[1], Path(sys.argv[2]), Path(sys.argv[3])
+    top, warnings = parse_top(run / "top.log")
+    modules = {}
+    pending = sorted(set(top["instances"].values()))
+    while pending:
+        module = pending.pop()
+        if module not in modules:
+            modules[module], unit_warnings = parse_unit(run / "units" / f"{module}.log")
+            warnings += unit_warnings
+            pending += list(modules[module]["contains"])
+
+    # Figures of a block include the blocks below it
+    def total(module):
+        figures = modules[module]
+        cells, area, macros = figures["cells"]
+        failing, tns = figures["failing"]
+        worst = [figures["paths"][0][0]] if figures["paths"] else []
+        for child, count in figures["contains"].items():
+            below = total(child)
+            cells, area, macros = cells + count * below[0], area + count * below[1], \
+                macros + count * below[2]
+            failing, tns = failing + count * below[4], tns + count * below[5]
+            worst += [below[3]] if below[3] is not None else []
+        return cells, area, macros, min(worst, default=None), failing, tns
+
+    missing = [unit for unit in UNITS_REQUIRED if unit not in top["instances"]]
+    if missing:
+        fail(f"units missing from the netlist: {missing}")
+
+    # One row a unit instance, with the figures of its module
+    rows = {}
+    for unit, module in top["instances"].items():
+        rows[unit] = (module, *total(module)[:4])
+    for unit in OWN:
+        paths = top["paths"].get(unit, [])
+        rows[unit] = ("-", *top["own"].get(unit, (0, 0.0, 0)), paths[0][0] if paths else None)
+
+    def slack_text(value):
+        return "-" if value is None else f"{value:.1f}"
+
+    def line(name, module, cells, area, macros, worst):
+        return f"{name:<28}{module:<22}{cells:>10}{area:>14.1f}{macros:>8}{slack_text(worst):>16}"
+
+    decoder = sorted(name for name in rows if name.startswith("u_decoder/"))
+    others = sorted(name for name in rows if not name.startswith("u_decoder/"))
+    lines = [f"mct_top, {build} build, ASAP7 slow corner, 3125 ps, synthesized netlist", ""]
+    lines.append(f"{'unit':<28}{'module':<22}{'cells':>10}{'area um2':>14}{'macros':>8}"
+                 f"{'worst slack ps':>16}")
+    for name in others:
+        lines.append(line(name, *rows[name]))
+    slacks = [rows[name][4] for name in decoder if rows[name][4] is not None]
+    lines.append(line("u_decoder", "mct_decoder", sum(rows[name][1] for name in decoder),
+                      sum(rows[name][2] for name in decoder),
+                      sum(rows[name][3] for name in decoder), min(slacks, default=None)))
+    for name in decoder:
+        lines.append(line("  " + name.split("/", 1)[1], *rows[name]))
+    inner = [row[4] for row in rows.values() if row[4] is not None]
+    cross = top["cross"][0][0]
+    lines.append(line("total", "", sum(row[1] for row in rows.values()),
+                      sum(row[2] for row in rows.values()),
+                      sum(row[3] for row in rows.values()), min(inner + [cross])))
+
+    failing = sum(total(m)[4] for m in top["instances"].values())
+    tns = sum(total(m)[5] for m in top["instances"].values())
+    lines += [
+        "",
+        f"inside units: WNS {min(inner):.1f} ps, {failing} failing endpoints, TNS {tns:.1f} ps",
+        f"between units: WNS {cross:.1f} ps, {top['cross_failing'][0]} failing endpoints, "
+        f"TNS {top['cross_failing'][1]:.1f} ps",
+        f"between units and ports included: WNS {top['wns']:.1f} ps, TNS {top['tns']:.1f} ps",
+        "",
+        "worst register-to-register paths per module, models below it left out "
+        "(slack ps, startpoint, endpoint)",
+    ]
+    for module in sorted(modules):
+        lines.append(module)
+        for slack, start, end in modules[module]["paths"]:
+            lines.append(f"  {slack:>8.1f}  {start}  ->  {end}")
+    for unit in OWN:
+        if unit in top["paths"]:
+            lines.append(unit)
+            for slack, start, end in top["paths"][unit]:
+                lines.append(f"  {slack:>8.1f}  {start}  ->  {end}")
+    lines += ["", "worst paths between units (slack ps, startpoint, endpoint)"]
+    for slack, start, end in top["cross"]:
+        lines.append(f"  {slack:>8.1f}  {start}  ->  {end}")
+
+    # Warnings while reading the standard cell libraries are counted, the rest listed
+    library = [text for text in warnings if re.search(r"\.lib(\.gz)? line \d+", text)]
+    other = sorted(set(text for text in warnings if text not in library))
+    lines += ["", f"timing tool: {len(library)} Liberty warnings, {len(other)} other warnings"]
+    lines += ["  " + text for text in other]
+    out.write_text("\n".join(lines) + "\n")
+    print("\n".join(lines))
 
 
 if __name__ == "__main__":
