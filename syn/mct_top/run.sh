@@ -41,7 +41,13 @@ hierarchy -check -top mct_top
 opt_clean -purge
 write_rtlil $out/elab.il
 EOF
-/usr/bin/time -v -o "$out/elab.time" "$yosys" -q -l "$out/elab.log" "$out/elab.ys" > /dev/null
+# An elaboration newer than the sources, the file lists and the configuration is kept
+if [ ! -f "$out/elab.il" ] || [ -n "$(find $VERILOG_FILES rtl/*.f syn/mct_top/config.mk \
+  -newer "$out/elab.il")" ] || ! cmp -s "$out/elab.ys" "$out/elab.ys.done"; then
+  rm -f "$out/elab.il" "$out/elab.ys.done"
+  /usr/bin/time -v -o "$out/elab.time" "$yosys" -q -l "$out/elab.log" "$out/elab.ys" > /dev/null
+  cp "$out/elab.ys" "$out/elab.ys.done"
+fi
 mkdir -p "$out/shares"
 rm -f "$out"/shares/share_*.txt
 syn/mct_top/dedupe.py "$out/elab.il" "$out" 16

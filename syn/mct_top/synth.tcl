@@ -29,15 +29,31 @@ if {[llength $others] > 0} {
   blackbox {*}$others
 }
 
-# The flow runs the coarse steps twice around its choice of hierarchy to
-# flatten. Nothing is flattened here, so they run once.
-synth -run :fine
+# The coarse steps of synth, run once because nothing is flattened here, and
+# without its check passes. On the read multiplexers of the encoder input
+# store they were still building their edge database after 40 minutes, and
+# check -assert runs on the mapped netlist below anyway.
+hierarchy -check
+procs
+opt_expr
+opt_clean
+opt -nodffe -nosdff
+fsm
+opt
+wreduce
+peepopt
+opt_clean
+alumacc
+share
+opt
+memory -nomap
+opt_clean
 
 json -o $::env(SHARE_OUT).mem.json
 exec -- python3 $::env(SCRIPTS_DIR)/mem_dump.py \
   --max-bits $::env(SYNTH_MEMORY_MAX_BITS) $::env(SHARE_OUT).mem.json
 
-synth -run fine: -noabc -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
+synth -run fine:check -noabc -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
 
 chformal -remove
 delete t:\$print
