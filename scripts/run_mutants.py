@@ -4,6 +4,7 @@
 Usage: run_mutants.py TABLE OUTDIR [UNIT ...]
 A surviving mutant fails the run. A build error or a wall-clock time-out is no kill.
 A waived survivor counts as waived only when its eqy script in formal/equiv passes.
+A known survivor stays known, and the run says whether its miter in formal/equiv proved it.
 """
 import concurrent.futures
 import os
@@ -14,6 +15,9 @@ import subprocess
 import sys
 import threading
 from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import run_miter  # noqa: E402
 
 TIME_LIMIT = 1800
 PROOF_LIMIT = 1800
@@ -30,9 +34,25 @@ def suite_command(test):
     return None
 
 
+def suite_position(test):
+    # Suites list their longest entries first, so rows start in that order and the
+    # slowest builds do not end up alone at the end of the run
+    position = 0
+    for suite in SUITES:
+        for line in suite.read_text().splitlines():
+            if "|" in line and not line.startswith("#"):
+                if line.split("|", 1)[0].strip() == test:
+                    return position
+                position += 1
+    return position
+
+
 def run_test(command, copy, log):
-    # Stop the suite at its first failure, which already decides the kill
-    process = subprocess.Popen(["bash", "-c", command], cwd=copy, stdout=subprocess.PIPE,
+    # Stop the suite at its first failure, which already decides the kill. The benches
+    # write to a pipe here, so stdbuf makes them flush every line, or a failure would only
+    # show when the bench ends, after every later test has hit its watchdog.
+    process = subprocess.Popen(["stdbuf", "-oL", "bash", "-c", command], cwd=copy,
+                               stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True, errors="replace",
                                start_new_session=True)
     expired = threading.Event()
@@ -137,6 +157,11 @@ def run_one(row, out, waivers=()):
         if proved:
             return ident, "proved", f"SURVIVED {test}, {text}"
         return ident, "survived", f"SURVIVED {test}, {text}"
+    if (PROOFS / f"{ident}.sby").exists():
+        if os.environ.get("MUTANT_MITERS", "1") == "0":
+            return ident, "survived", f"SURVIVED {test}, miter not run (MUTANT_MITERS=0)"
+        proved, text = run_miter.prove(ident, copy, (copy / "miter").resolve())
+        return ident, "proved" if proved else "survived", f"SURVIVED {test}, {text}"
     return ident, "survived", f"SURVIVED {test}"
 
 
@@ -174,10 +199,23 @@ def main():
                 known.add(entry.split("/", 1)[1])
     counts = {"killed": 0, "survived": 0, "broken": 0, "gone": 0, "waived": 0, "known": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for ident, verdict, text in pool.map(lambda r: run_one(r, out, waivers), rows):
-            if verdict == "proved":
+        started = {}
+        for row in sorted(rows, key=lambda r: suite_position(r[5])):
+            started[row[0]] = pool.submit(run_one, row, out, waivers)
+        for row in rows:
+            ident, verdict, text = started[row[0]].result()
+            if verdict == "proved" and ident in waivers:
                 verdict = "waived"
                 text = f"{text}, waived: {waivers[ident]}"
+            elif verdict == "proved" and ident in known:
+                verdict = "known"
+                text = f"{text}, a known survivor that the waiver cap leaves unwaived"
+            elif verdict == "proved":
+                verdict = "survived"
+                text = f"{text}, but neither waived nor listed as known"
+            elif verdict == "survived" and ident in known and (PROOFS / f"{ident}.sby").exists():
+                verdict = "known"
+                text = f"{text}, a known survivor whose miter has not proved it"
             elif verdict == "survived" and ident in known:
                 verdict = "known"
                 text = f"{text}, a known issue that still needs a test"

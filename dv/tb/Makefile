@@ -23,9 +23,13 @@ SVA_LIST := $(if $(wildcard $(ROOT)/rtl/mct_sva.f),-f rtl/mct_sva.f)
 # Parallel C++ compile jobs of the Verilator build
 VERILATOR_JOBS ?= 2
 
+# The generated code is split into files of about 20,000 statements and functions of about
+# 2,000, and compiled with -O1. Unsplit at -O2, a few very large functions took most of the
+# compile time of the large build.
 VERILATOR_FLAGS := --cc --exe --build -j $(VERILATOR_JOBS) --top-module mct_top --threads 1 -y rtl \
   --assert --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
-  -CFLAGS "-O2 -std=c++17 -I$(CURDIR) -I$(MODEL) -I$(ROOT)/sw/include $(BUILD_DEFINES) -DBUILD_NAME='\"$(BUILD)\"'"
+  --output-split 20000 --output-split-cfuncs 2000 \
+  -CFLAGS "-O1 -std=c++17 -I$(CURDIR) -I$(MODEL) -I$(ROOT)/sw/include $(BUILD_DEFINES) -DBUILD_NAME='\"$(BUILD)\"'"
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 
 # Extra options, used by the coverage build
@@ -39,7 +43,7 @@ CI_TESTS := registers regs_header reg_tables reg_doorbell reg_ring_move reg_fenc
   validation validation_qpp queues flush flush_paused dma_errors dma_error_record fetch_error cpl_write_error \
   reset_traffic fence_decode axi_interleave irq throughput reconfig encode \
   abort_stages abort_harq_partial abort_retiring queue_retire flush_one_slot flush_writes ring_move_busy ring_move_flush \
-  decode_harq_m128 qstat stress_1 stress_2 stress_3 \
+  decode_harq_m128 qstat qstat_clear_race memory_lifetime stress_1 stress_2 stress_3 \
   encode_dma encode_loopback encode_mixed encode_abort encode_abort_stages encode_cycles encode_tables
 LONG_TESTS := decode_sizes_long validation_qpp_long queues_long throughput_long reconfig_long \
   stress_long_4 stress_long_5 stress_long_6 stress_long_7 encode_sizes_long \
@@ -52,7 +56,7 @@ SIM := $(BUILD_DIR)/Vmct_top
 
 build: $(SIM)
 
-$(SIM): $(TB_SOURCES) $(wildcard *.h) $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/sva/*.sv $(ROOT)/rtl/*.f) \
+$(SIM): Makefile $(TB_SOURCES) $(wildcard *.h) $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/sva/*.sv $(ROOT)/rtl/*.f) \
     $(wildcard $(MODEL)/*.cpp) $(MODEL)/mct_model.h $(ROOT)/sw/include/mct_regs.h
 	@mkdir -p $(BUILD_DIR)
 	cd $(ROOT) && verilator $(VERILATOR_FLAGS) $(EXTRA_VERILATOR_FLAGS) --Mdir $(BUILD_DIR) -o Vmct_top \
