@@ -1043,28 +1043,92 @@ Whole-design synthesis
 ----------------------
 
 ``make synth BUILD=large`` and ``make synth BUILD=small`` synthesize
-``mct_top`` with the OpenROAD flow scripts (Yosys with the slang frontend,
-ASAP7 RVT cells) and time the netlist in OpenSTA at the slow corner against the
-3,125 ps clock. The RAM wrappers map onto the platform's fakeram7 and
-fakeregfile macros, and RAMs of 4,096 bits or fewer stay in flops. Every module
-keeps its own hierarchy, so that cells and paths can be summed per unit, and
-ABC maps with the flow's area script because its speed script took over 20
-minutes on rate recovery alone. The script writes ``build/synth_<build>/report.txt``
-and fails when a unit, a report section or a figure is missing, or when the
-timing output holds a line it does not understand.
+``mct_top`` with the synthesis steps of the OpenROAD flow scripts (Yosys with
+the slang frontend, ASAP7 RVT cells) and time the netlist in OpenSTA at the
+slow corner against the 3,125 ps clock. The RAM wrappers map onto the
+platform's fakeram7 and fakeregfile macros, and RAMs of 4,096 bits or fewer
+stay in flops. Every module keeps its own hierarchy, and ABC maps with the
+flow's area script because its speed script took over 20 minutes on rate
+recovery alone.
 
-The figures below were taken on the design as it stood before the encoder,
-abort, flush and per-queue statistics were added, because the large build
-takes over two hours to synthesize. The current small build was synthesized
-once more afterwards (see the end of this section).
+The stock flow gives every instance its own copy of the module, so the 16
+engines of the large build and the hundreds of flop RAM banks were each mapped
+again, and a run did not finish technology mapping in three and a half hours.
+Timing the flat large netlist also took about 18 GB. ``syn/mct_top/run.sh``
+therefore runs the flow's steps itself:
+
+1. The build is elaborated with the flow's slang arguments, and
+   ``dedupe.py`` merges modules whose RTLIL is identical apart from source
+   locations and generated names. Both builds come down to 104 distinct
+   modules (289 instances in the small build, 501 in the large one).
+2. The distinct modules are packed into 16 shares of similar size, and each
+   share is mapped by its own Yosys process (``synth.tcl``), with the other
+   modules left as boxes with their ports. ``SYNTH_JOBS`` processes (4 by
+   default) run side by side, each under a virtual memory limit of
+   ``SYNTH_JOB_MEM_MB`` (3,000 by default). The netlists are joined into
+   ``mct_top.v``, and the script checks that it holds every module exactly
+   once. A share whose netlist came from the same design, list and script is
+   kept, and so is an elaboration newer than the sources, the file lists and
+   ``config.mk``, so a rerun maps only what changed.
+3. Timing runs bottom-up over blocks: the RAM wrappers, the SISO engines and
+   the units, which are the children of the top and of the decoder. Each
+   distinct block is timed alone (``unit.tcl``), with the blocks below it
+   standing in as the timing models that OpenSTA's ``write_timing_model``
+   wrote for them, and then writes its own model.
+4. The top and decoder netlists are timed with every unit as its model under
+   ``constraint.sdc`` (``top.tcl``). This gives the paths between units and
+   the paths inside the top's and the decoder's own logic.
+
+``synth.tcl`` runs the coarse steps of Yosys's ``synth`` once and without its
+``check`` passes. The flow runs them twice around its choice of what to
+flatten, and nothing is flattened here. On the read multiplexers of the
+encoder input store the ``check`` passes had not finished after 40 minutes,
+and ``check -assert -mapped`` still runs on every mapped share. The script writes
+``build/synth_<build>/report.txt`` and fails when a share, a block, a log
+section or a figure is missing, or when a timing log holds a line it does not
+understand.
 
 Note that this is a netlist before placement. There are no wires, no buffers on
 high-fanout nets and no clock tree, so every slack below is better than the
 placed design will show. For the same reason only data pins are timed, and the
 recovery checks of the asynchronous resets wait for the reset tree. Register to
-register means flop or macro read clock to flop data pin or macro input, and a
-path belongs to the unit that captures it. Cells include the macros, and area
-is the Liberty cell area in square micrometres.
+register means flop or macro clock to flop data pin or macro input. A block
+timed alone sees a BUFx2 driver on every input and the 3.9 fF load that ABC
+assumes on every output, so a flop that drives both its own unit and a
+neighbour sees that load rather than the neighbour's pins. A unit's worst
+slack covers the blocks inside it, and paths between units are listed apart.
+Cells include the macros, and area is the Liberty cell area in square
+micrometres.
+
+Neither build of the current design has been through this flow to the end
+yet. The runs shared the machine with two detailed routes and CI jobs (a
+load of 28 to 57 on eight cores, and at times less than 0.5 GB of free
+memory), so our processes got only a few percent of a core each.
+
+============================  ==========================  ==========================
+step                          small build                 large build
+============================  ==========================  ==========================
+elaboration and merging       2.8 minutes (Yosys 0.7 GB)  12.9 minutes (Yosys 0.6 GB)
+modules elaborated, to map    289, 104                    501, 104
+shares mapped                 15 of 16                    none of 16
+largest mapping process       1.4 GB                      not reached
+timing                        not reached                 not reached
+============================  ==========================  ==========================
+
+The small build's shares were mapped three to five at a time, and 15 of them
+finished within 2 hours 20 minutes of the start. The share that holds the
+encoder input store (``mct_enc_input``), restarted when the ``check`` passes
+were dropped, was still in its fine steps after 90 minutes, in which it got
+6.5 minutes of processor time. The large build was stopped during mapping,
+before any share had finished, to leave memory to the small one. The timing
+steps have so far run only on the small build's DMA unit with its two RAM
+wrappers as models, outside ``make synth``.
+
+The tables below are from the stock flow, run whole on one core, on the
+design as it stood before the encoder, abort, flush and per-queue statistics
+were added. In them a path belongs to the unit that captures it. The small
+build took about 45 minutes and peaked at 4.3 GB, and the large build took
+about 2 hours 15 minutes with OpenSTA near 18 GB.
 
 Small build (4 engines, 4 queues, 128-bit AXI):
 
@@ -1130,11 +1194,7 @@ all of them flop RAMs with their read multiplexers.
 
 Placement, routing, the clock tree, hold checks, the fast corner, power and a
 gate-level simulation have not been run on the whole design. The layout and
-gate-level sections below cover single blocks. One ``make synth`` runs on one core.
-The small build took about 45 minutes (39 of them in Yosys, 4 in OpenSTA) and
-peaked at 4.3 GB. The large build took about 2 hours 15 minutes (1 hour 58
-minutes in Yosys, 11 minutes in OpenSTA), and OpenSTA peaked near 18 GB, so it
-needs a machine to itself.
+gate-level sections below cover single blocks.
 
 Layout
 ------

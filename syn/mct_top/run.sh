@@ -104,7 +104,7 @@ awk -v dir="$out/modules" '/^module / { name = $2; sub(/\(.*/, "", name); file =
 blocks=$(cut -f2 "$out/blocks.tsv")
 for file in "$out"/modules/*.v; do
   module=$(basename "$file" .v)
-  if [ "$module" != mct_top ] && ! grep -q -x "$module" <<< "$blocks"; then
+  if [ "$module" != mct_top ] && ! grep -q -F -x "$module" <<< "$blocks"; then
     cat "$file"
   fi
 done > "$out/leaves.v"
