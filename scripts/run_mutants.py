@@ -215,7 +215,8 @@ def main():
                 text = f"{text}, but neither waived nor listed as known"
             elif verdict == "survived" and ident in known and (PROOFS / f"{ident}.sby").exists():
                 verdict = "known"
-                text = f"{text}, a known survivor whose miter has not proved it"
+                if "miter not run" not in text:
+                    text = f"{text}, a known survivor whose miter has not proved it"
             elif verdict == "survived" and ident in known:
                 verdict = "known"
                 text = f"{text}, a known issue that still needs a test"

@@ -39,6 +39,12 @@ them.
      +--fence, counters----->+------------------+
 ```
 
+This is release 1.0. Every feature of the interface specification is built
+in both builds and passes its tests, the figures below are of this RTL unless
+a row says otherwise, and the known issues at the end list every missed
+target, every check that is not in CI or has not run, and every weakness
+found so far.
+
 ## Builds
 
 | build | SISO engines | queues | AXI data bits |
@@ -54,7 +60,10 @@ The build is selected by the file list (`rtl/mct_large.f` or
 - `doc/interface.rst`: ports, reset, registers, descriptor, completion record,
   validation, defined points.
 - `doc/architecture.rst`: microarchitecture and the bit-exact arithmetic.
+- `doc/verification.rst`: verification plan, benches, proofs, coverage and
+  the results of the longer runs.
 - `doc/design_review.rst`: review findings, their fixes and covering tests.
+- `dv/tb/README.rst`: the top-level testbench and its command language.
 - `sw/include/mct_regs.h`: register header for software.
 
 ## Running
@@ -75,22 +84,28 @@ suites listed in `dv/suites/` side by side and ends with one
 fails on a latch, a combinational loop, an undriven or a multiply driven net.
 `make mutants` applies the first draws of the deliberate test bugs in
 `dv/mutants/mutants.tsv` (rows M01 to M37) to copies of the tree and fails if
-one survives. Verilator 5.052, slang, Yosys with `read_slang`, Verible and g++
-are needed, and `.ci/run` installs what Debian provides.
+one survives that is neither waived with a proof nor listed in
+`dv/known_failures.txt`. Verilator 5.052, slang, Yosys with `read_slang`,
+Verible, ccache and g++ are needed, and `.ci/run` installs what Debian
+provides.
 
-These run outside CI, each on its own:
+`make formal` also needs SymbiYosys with yices and bitwuzla, and
+`make mutants-long` needs eqy. `make synth`, `make synth-smu`,
+`make synth-qpp`, `make pnr` and `make gls` need OpenROAD-flow-scripts with its
+ASAP7 platform and `FLOW_HOME` set to its `flow` directory, and `make gls`
+needs Icarus Verilog as well. These run outside CI, each on its own:
 
 | command | what it does | time on this machine |
 |---|---|---|
-| `make -C dv/tb long BUILD=large` | longer top-level tests | not timed as a whole |
-| `make mutants-long` | every row of the mutant table, with the eqy proofs of the two waivers | about 260 CPU-minutes |
-| `make formal JOBS=4` | SymbiYosys proofs of `formal/` and the same properties in Verilator | 7.6 minutes (24 proofs and 24 simulations, all passed) |
+| `make -C dv/tb long BUILD=large` (or `small`) | longer top-level tests | 8 minutes, after `make test` has built the testbench |
+| `make mutants-long` | every row of the mutant table, with the eqy proofs of the two waivers and the miters of the listed survivors | about 260 CPU-minutes before the build speed-ups, plus up to 30 minutes a miter |
+| `make formal JOBS=4` | SymbiYosys proofs of `formal/` and the same properties in Verilator | 7.6 minutes on a quiet machine (24 proofs and 24 simulations, all passed) |
 | `make coverage BUILD=large` (or `small`) | line, branch and named cover point coverage over the CI list | 6 to 10 minutes a build |
-| `make accuracy` | frame error rates of the C++ models and the FER 1e-2 crossings | 62 minutes on six shared cores |
-| `make synth BUILD=large` (or `small`) | whole-design synthesis and timing before placement | over 3 hours (large) |
-| `make pnr BUILD=large BLOCK=mct_siso` | layout of one block with the stock OpenROAD flow; without `BLOCK` every block of the build | hours a block |
-| `make gls BLOCK=mct_siso` (or `mct_qpp_agu`) | the block's unit bench on its routed netlist, and a reset check from X in Icarus | 6 to 11 minutes |
-| `make synth-smu`, `make synth-qpp` | synthesis and timing of the state metric engine and the QPP address unit | minutes |
+| `make accuracy` | frame error rates of the C++ models and the FER 1e-2 crossings, one thread a core (`ACCURACY_ARGS="--threads N"` limits it) | 62 minutes on six shared cores |
+| `make synth BUILD=small` (or `large`) | whole-design synthesis, each distinct module mapped once, and timing unit by unit | no run has finished (see the known issues) |
+| `make pnr BUILD=large BLOCK=mct_qpp_agu` | layout of one block (or of several, named in `BLOCK`) with the stock OpenROAD flow; without `BLOCK` every block of the build | 2 to 3 hours a block on a loaded machine |
+| `make gls BLOCK=mct_qpp_agu` (or `mct_siso`) | the block's unit bench on the routed netlist of a finished `make pnr BUILD=large BLOCK=...` run, or on the netlist given by `NETLIST=`, and a reset check from X in Icarus | 6 to 11 minutes once a netlist exists |
+| `make synth-smu`, `make synth-qpp` | synthesis and timing of the state metric engine and the QPP address unit | minutes on a quiet machine |
 
 ## Features in this release
 
@@ -172,61 +187,84 @@ design before the encoder, abort, flush and per-queue statistics were added
 ## Known issues
 
 Each line is a feature not yet built, a failing test that stays in the
-suites, a missed target, a check not run or a weakness found so far.
+suites, a missed target, a check not run or a weakness found so far. No CI
+test fails, and every row of the design review record is closed with its
+covering test or run.
 
-- Layout (`make pnr`) has not finished for any block. The SISO engine of the
-  large build was in detailed routing when these figures were taken, after
-  synthesis to 47,803 cells and, after the clock tree, 52,187 cells at 47.8 %
-  utilization with +690.9 ps setup slack at the slow corner and +1.2 ps hold
-  slack at the fast one. The QPP address unit, DMA master, register file and
-  context unit wait behind it, the encoder (161,023 cells in a Yosys generic
-  synthesis) still has to be split into stage blocks, and the small build has
-  not been laid out. Rate recovery, the code block buffer, boundary store,
-  extrinsic memory and iteration control are too large to lay out whole and
-  are timed after synthesis only.
+- Layout (`make pnr`) has finished for one block, the QPP address unit of the
+  large build, which meets every target (see the table above). The SISO
+  engine was in detailed routing when this was written: after the clock tree
+  it had 52,187 cells at 47.8 % utilization, +690.9 ps setup slack at the slow
+  corner and +1.2 ps hold slack at the fast one. The DMA master, the register
+  file and queue manager and the context unit have their configurations but
+  were never laid out, because one layout takes two to three hours here and
+  only one detailed route of this size fits in memory beside the other work.
+  The small build has not been laid out.
+- The encoder is laid out by stage. Setup, input, trellis, staging,
+  selection and output have configurations (setup, trellis, staging and output
+  were checked to the end of floorplan), but none has finished a layout. The
+  matrices stage (90,457 cells) is over the limit of one layout, and the input
+  stage's cell count is unknown because its synthesis did not finish in 82
+  minutes. Rate recovery, the code block buffer, boundary store, extrinsic
+  memory and iteration control are too large to lay out whole and are listed
+  with their cell counts in `syn/pnr/not_laid_out.txt`.
+- The block port budgets close a path that crosses two blocks only where one
+  side of the boundary is a flop. Where both sides have logic (for example
+  the encoder's output requests into the DMA), the two SDCs together allow
+  more than one period, so such paths rest on the whole-design timing, which
+  has not run on this RTL.
 - The block SDCs give inputs driven by a neighbour's flop a minimum delay of
   20 ps, which leaves out the neighbour's clock insertion delay (240 to 380 ps
   at the slow corner). The SISO engine's clock tree step therefore inserted
   3,999 hold buffers, about 8 % of its cells.
-- The gate-level test (`make gls`) has run on netlists of the SISO engine
-  written after placement, clock tree and global routing, and on the
-  synthesized QPP address unit, all passing their unit benches bit for bit
-  and the reset check from X. It has not run on a routed `6_final.v`. The
-  4-lane QPP bench, the tail beta and the RAM wrapper benches have no
-  netlist run.
-- The whole-design synthesis (`make synth`) figures in the table above are of
-  the design before the encoder, abort, flush and per-queue statistics were
-  added. A run of the large build on the current design was started and had
-  not finished its technology mapping after three hours. No
-  register-to-register path had negative slack in the older runs, so no path
-  was pipelined. The worst large-build path then ran from the fence mask into
-  the odd-step registers of the parity QPP unit (+528 ps), whose outputs the
-  decoder does not use.
+- The gate-level test has not run on a routed SISO netlist, only on its
+  netlists after placement, clock tree and global routing. The 4-lane QPP
+  bench, the tail beta and the RAM wrapper benches have no netlist run.
+- No whole-design synthesis (`make synth`) has finished on this RTL. The
+  flow now maps each distinct module once (104 modules in either build) in
+  parallel processes and times each unit alone, with its neighbours as timing
+  models. In the small build 15 of its 16 shares were mapped; the share with
+  the encoder's input stage, whose 12,288-bit store has 6,144-bit read
+  multiplexers, was still mapping after 90 minutes on a loaded machine. The
+  large build was not mapped. The whole-design rows in the table are of the
+  design before the encoder, abort, flush and per-queue statistics, whose
+  worst path ran from the fence mask into the odd-step registers of the
+  parity QPP unit (+528 ps), whose outputs the decoder does not use.
 - RAMs of 4,096 bits or fewer stay in flops in the RAM wrappers. Rate
   recovery's buffer (96 banks of 193 × 8 bits) and, in the large build, the
   code block buffer, boundary store and extrinsic memory banks therefore
   become flop arrays, 62 % of the small build's cells and 70 % of the large
-  build's.
-- `make formal`, `make coverage`, `make mutants-long` and `make accuracy` are
-  not part of CI because of their run time.
-- CI runs the first mutant draws only (M01 to M37). The later draws (M38 to
-  M66) were each run once with `scripts/run_mutants.py` but never together in
-  one `make mutants-long`. Three survivors are known and listed in
+  build's in the older whole-design synthesis.
+- `make formal`, `make coverage`, `make mutants-long`, `make accuracy`,
+  `make synth`, `make pnr` and `make gls` are not part of CI because of their
+  run time. On a heavily loaded machine a proof of `make formal` can hit its
+  15-minute limit and fail (`regs_wrr_3` did once), so run it on a quiet one.
+- CI runs the first mutant draws only (M01 to M37), without the miters of the
+  listed survivors. The later draws (M38 to M66) were each run once with
+  `scripts/run_mutants.py` but never together in one `make mutants-long`.
+  M05 and M49 are waived with eqy proofs, which uses the two waivers the
+  requirements allow. Three more survivors stay listed in
   `dv/known_failures.txt`: M20 (the reset value of the stop flag in iteration
-  control, hidden by the idle sequencer until the first commit, and not
-  equivalent at the module boundary), and M36 and M51 (rows of bit selection
-  that a low column port can never reach, equivalent only through an
-  invariant of the walk that a partition proof cannot use). M05 and M49 are
-  waived with eqy proofs.
-- `.ci/run` has not been timed on two cores. It took 39 minutes on eight
-  shared cores, so on two it will very likely pass the 90-minute budget,
-  mostly in the mutant copies and the Verilator builds of the top level.
+  control) is proved equivalent by a sequential miter, but cannot be waived;
+  the miters of M36 and M51 (rows of bit selection that a low column port can
+  never reach) did not finish, M36's timing out after 30 minutes in its
+  induction step. Bit selection keeps more parity rows per low column port
+  than a walk can reach, so a mutant on those rows will survive any test.
+  Rows M04 and M31 are the same fault on the same line (both rejected by
+  slang).
+- The queues checker's assertion that a normal acceptance needs SQ_HEAD and
+  SQ_TAIL to differ has held in every test, but no mutant has shown that it
+  can fire.
+- The testbench gives each job's buffers a lifetime, but while two jobs of the
+  same client are open, a read of one job's buffer made for the other is not
+  caught, because the AXI ID names only the client.
 - Weighted round-robin follows the interface specification literally: the
   turn passes as soon as the queue holding it has no validated head. A queue
   refetches its head after every acceptance, so the weights show only while
   heads wait for room in the job table, which is when they matter. The
   top-level `queues` test checks the exact grant order in that situation.
-- The queue manager accepts at most one descriptor every six cycles.
+- The queue manager's acceptance sequence takes six cycles, so it accepts at
+  most one descriptor every six cycles.
 - Only power-of-two engine counts (2, 4, 8, 16) elaborate.
 - The testbench allows a job accepted before an abort to complete normally
   only within a bound for its retiring context (K/8 cycles for the final CRC
@@ -235,14 +273,6 @@ suites, a missed target, a check not run or a weakness found so far.
 - An abort in the middle of an encode job's output can only be checked for
   ending normally or ABORTED, because the testbench does not track which
   output bursts were issued.
-- The testbench memory keeps every buffer region it handed out, so a job that
-  reads another job's buffer of the same client, or a descriptor ring from
-  before a ring move, is not caught.
-- The testbench cannot check a QSTAT clear while records arrive, because it
-  zeroes its own counts only after reading the registers, so no CI test does
-  it. The statistics unit bench covers that case.
-- The queues checker checks that a flush acceptance needs SQ_HEAD and SQ_TAIL
-  to differ, but not a normal acceptance.
 - The odd-step row and sub-block registers of the QPP address unit have no
   reset and stay unknown until the first configuration after reset.
 - The mixed encode and decode test at three iterations (`encode_mixed_fast`)
@@ -252,11 +282,10 @@ suites, a missed target, a check not run or a weakness found so far.
   K=6,144 encode jobs take 902 cycles each in the large build and 991 in the
   small one, against 768 cycles at 8 information bits a cycle. Without
   stalls they take 773.
-- The encoder holds about 35,400 flops (Yosys generic synthesis of the
-  unit), above the architecture's estimate of about 32,000 for the job table,
-  encoder bit store and interleaver together.
+- The encoder holds about 35,400 flops (a Yosys generic synthesis of the
+  unit, run by hand), above the architecture's estimate of about 32,000 for
+  the job table, encoder bit store and interleaver together.
 - The per-queue statistics share one set of adders, but still cost about
-  15,700 cells (Yosys generic synthesis of the unit, down from 20,000), most
-  of them the 5,376 flops of the live counters and snapshots and their read
-  multiplexers.
-- CI takes about 39 minutes on eight cores, far over the aim of ten minutes.
+  15,700 cells (a Yosys generic synthesis of the unit, run by hand, down from
+  20,000), most of them the 5,376 flops of the live counters and snapshots
+  and their read multiplexers.
