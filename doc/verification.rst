@@ -1299,13 +1299,27 @@ straight into the decoder's s1 and w1 flops and get the flop budget.
 Results
 ~~~~~~~
 
-No layout has reached the end of the flow yet, so the table of
-``report.py`` is not filled in. The SISO engine was in detailed routing at
-this commit, with the QPP unit and the DMA queued behind it, and the register
-file, context unit and encoder stages were not started. The small build has
-not been run. The figures of the SISO engine so far come from the flow's own
-metrics (``make pnr BUILD=large BLOCK=mct_siso``). Slack is the worst over
-both corners with the flow's estimated parasitics.
+The QPP address unit of the large build is the first block through the
+whole flow. ``make pnr BUILD=large BLOCK=mct_qpp_agu`` printed this table,
+timed after detailed routing with extracted parasitics at each corner:
+
+===============  ======  ========  ======  ======  =========  =========  ==========  ===  =====
+block            cells   area      util.   macros  WC WNS     WC TNS     BC hold     DRC  WC
+                         (µm²)     (%)             (ps)       (ps)       (ps)             (mW)
+===============  ======  ========  ======  ======  =========  =========  ==========  ===  =====
+``mct_qpp_agu``  29,768  3,352     46.0    0       +468.7     0          +19.7       0    25.40
+===============  ======  ========  ======  ======  =========  =========  ==========  ===  =====
+
+It meets every target, so the path from the fence mask into the odd-step
+registers needed no register at the block boundary. The layout took about
+three hours on a machine with a load of 30 to 60 on eight cores, with the
+SISO engine routing beside it.
+
+The SISO engine was still in detailed routing at this commit, in its third
+pass, with 1,864 violations left at 20 % of that pass. The DMA master, the register file and queue manager, the context
+unit and the encoder stages have not been started, and the small build has
+not been run. The SISO figures so far come from the flow's own metrics.
+Slack is the worst over both corners with the flow's estimated parasitics.
 
 ==========================  ==============  ==============
 figure                      after CTS       after global
@@ -1342,8 +1356,9 @@ Not laid out
 
 The units below stay out of layout. Their cell counts come from the
 whole-design synthesis described above (``make synth``), taken before the
-encoder was added, except for the encoder, whose count is of Yosys generic
-gates after flattening.
+encoder was added, except for the encoder's matrices stage, whose count is of
+Yosys generic gates after flattening. The encoder's input stage is not in the
+table because its synthesis has not finished, so its size is unknown.
 
 =======================  ===========  ===========  ====================================
 unit                     build        cells        reason
@@ -1353,7 +1368,7 @@ code block buffer        large        1,407,005    over 60,000 cells (flop RAM b
 boundary store           large        508,640      over 60,000 cells (flop RAM banks)
 extrinsic memory         large        277,344      over 60,000 cells (flop RAM banks)
 iteration control        large        135,028      over 60,000 cells
-encoder                  large        161,023      over 60,000 cells, stages not run
+encoder matrices stage   both         90,457       over 60,000 cells (flop matrices)
 rate recovery            small        977,304      over 60,000 cells (flop RAM banks)
 iteration control        small        128,665      over 60,000 cells
 =======================  ===========  ===========  ====================================
@@ -1422,6 +1437,7 @@ netlist                                               unit bench            rese
 ``mct_siso``, ``make pnr`` after global routing       72 passed, 0 failed   passed
 ``mct_qpp_agu``, 16 lanes, synthesis step alone       6 passed, 0 failed    passed
 ``mct_qpp_agu``, 16 lanes, ``make pnr`` synthesis     6 passed, 0 failed    passed
+``mct_qpp_agu``, 16 lanes, routed ``6_final.v``       6 passed, 0 failed    passed
 ====================================================  ====================  ===========
 
 Each SISO bench run made all its 72 tests with 18,530 checks. The QPP bench
@@ -1430,8 +1446,9 @@ ran its 16-lane build, which covers every P from 1 to 16. Its 4-lane build
 only. The tail beta bench and the RAM wrapper bench were not run either,
 since their units are not part of these netlists.
 
-The routed ``6_final.v`` of either block has not been run yet, so ``make gls``
-with its default netlist is still to be done for both blocks.
+The routed ``6_final.v`` of the QPP unit passed ``make gls
+BLOCK=mct_qpp_agu`` with its default netlist in 661 s. The SISO engine's
+routed netlist has not been run, because its layout had not finished.
 
 To make sure that the bench really runs the netlist, a copy of the flattened
 SISO netlist with one bit of ``out_ext`` inverted was run as well, and all 72
@@ -1444,10 +1461,8 @@ bench itself runs for about 7 minutes.
 Not run yet
 -----------
 
-No block has finished layout, so there are no routed timing, DRC or power
-figures, and the gate-level test has not run on a routed netlist. The large
-build has been synthesized whole only in the state described in the
-synthesis section, before the encoder was added, and a run on the current
-design had not finished when this was written. The later mutant
-draws (M38 onward) have not been run together in one ``make mutants-long``.
-``.ci/run`` has not been timed on two cores.
+Only the QPP unit has finished layout. The SISO engine has no routed
+figures and no gate-level run on its routed netlist, and the other blocks and
+the small build have not been laid out. No whole-design synthesis has
+finished on this design, in either build. The later mutant draws (M38 onward)
+have not been run together in one ``make mutants-long``.

@@ -142,13 +142,16 @@ needs Icarus Verilog as well. These run outside CI, each on its own:
 
 ## Test status
 
-A run of `.ci/run` on a fresh clone with an empty HOME, on eight cores shared
-with a layout, a synthesis and the accuracy run, passed `make lint`,
-`make test` with 544 passed, 0 failed and no known failing test, `make elab`
-on both builds, and `make mutants` over rows M01 to M37 of the table, in 39
-minutes. Of those 37 rows, 30 were killed, 3 are rejected by slang (not
-built), 1 is waived with an eqy proof of equivalence (M05), 2 are known
-survivors (M20, M36) and 1 has its line gone (M15).
+A run of `.ci/run` on a fresh clone with an empty HOME, pinned to two cores
+(`taskset -c 0,1`) while the other six ran layouts and builds, passed in 68.5
+minutes (7,002 CPU-seconds): `make lint`, `make test` with 548 passed,
+0 failed and no known failing test, `make elab` on both builds, and
+`make mutants` over rows M01 to M37 of the table. Of those 37 rows, 30 were
+killed, 3 are rejected by slang (not built), 1 is waived with an eqy proof of
+equivalence (M05), 2 are listed survivors (M20, M36) and 1 has its line gone
+(M15). The same two-core run took 98.7 minutes before the testbench models
+were built split at -O1 through ccache. On eight cores `.ci/run` took 39
+minutes before that change and has not been timed since.
 
 ## Measured results
 
@@ -168,8 +171,10 @@ survivors (M20, M36) and 1 has its line gone (M15).
 | Max-Log-MAP, scale 0.75, gap at FER 1e-2 | 0.248 dB (95 % interval 0.227 to 0.250) | same model | 0.4 dB | `make accuracy` |
 | state metric loop slack, ASAP7 slow corner, 3,125 ps, after synthesis | +441 ps | same unit | 0 | `make synth-smu` |
 | QPP address unit worst slack, same conditions | +967 ps (every path) | not run | 0 | `make synth-qpp` |
-| whole design, worst register-to-register slack, same conditions, before placement | +528 ps, TNS 0 | +1,325 ps, TNS 0 | 0 | `make synth BUILD=large`, `BUILD=small` |
-| whole design, cells and area before placement | 4,648,329 cells, 621,148 µm², 86 macros | 1,565,884 cells, 313,464 µm², 390 macros | none | `make synth BUILD=large`, `BUILD=small` |
+| whole design before the encoder, abort, flush and statistics, worst register-to-register slack, same conditions, before placement | +528 ps, TNS 0 | +1,325 ps, TNS 0 | 0 | `make synth BUILD=large`, `BUILD=small` |
+| same older design, cells and area before placement | 4,648,329 cells, 621,148 µm², 86 macros | 1,565,884 cells, 313,464 µm², 390 macros | none | `make synth BUILD=large`, `BUILD=small` |
+| QPP address unit layout (16 lanes), after detailed routing | 29,768 cells, 3,352 µm², 46.0 % utilization, setup +468.7 ps and TNS 0 (WC), hold +19.7 ps (BC), 0 DRC, 25.4 mW (WC) | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_qpp_agu` |
+| QPP address unit, routed netlist through the QPP unit bench (every P from 1 to 16) | 6 passed, 0 failed, reset check from X passes | not run | bit-exact | `make gls BLOCK=mct_qpp_agu` |
 | SISO engine layout, after the clock tree (routing not finished) | 52,187 cells, 6,889 µm², 47.8 % utilization, setup +690.9 ps (WC), hold +1.2 ps (BC) | not run | 0 | `make pnr BUILD=large BLOCK=mct_siso` |
 | SISO engine netlist after global routing through the SISO unit bench | 72 passed, 0 failed, reset check from X passes | not run | bit-exact | `make gls BLOCK=mct_siso NETLIST=...` |
 | line and branch coverage over the CI list | 97.2 % lines, 98.2 % branches, 146 cover point checks passed | 97.2 %, 98.2 %, 146 passed | 90 % | `make coverage BUILD=large`, `BUILD=small` |
@@ -182,7 +187,8 @@ the reconfiguration figure. The accuracy figures come from one run of
 a crossing, and the verification plan gives every point. The synthesis
 figures are before placement, and the whole-design ones were taken on the
 design before the encoder, abort, flush and per-queue statistics were added
-(see the known issues).
+(see the known issues). The layout figures are after detailed routing,
+timed with extracted parasitics at each corner.
 
 ## Known issues
 
@@ -235,6 +241,8 @@ covering test or run.
   code block buffer, boundary store and extrinsic memory banks therefore
   become flop arrays, 62 % of the small build's cells and 70 % of the large
   build's in the older whole-design synthesis.
+- CI takes 68.5 minutes on two cores, inside the 90-minute budget but far
+  over the requirements' aim of half an hour.
 - `make formal`, `make coverage`, `make mutants-long`, `make accuracy`,
   `make synth`, `make pnr` and `make gls` are not part of CI because of their
   run time. On a heavily loaded machine a proof of `make formal` can hit its
