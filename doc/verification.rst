@@ -739,8 +739,11 @@ package functions        100 % (5/5)          75.0 % (3/4)         100 % (5/5)  
 total                    97.2 % (1090/1121)   98.2 % (1792/1824)   97.2 % (1090/1121)   98.2 % (1791/1824)
 =======================  ===================  ===================  ===================  ===================
 
-Both builds count the same lines and branches, because the instances of a
-generate loop share their points. Most lines never reached are the flush
+Both builds were run again after the last test change (the buffer lifetime
+checks, ``qstat_clear_race``, ``memory_lifetime`` and the second sequence of
+``reconfig``) and gave the same figures, with all 146 cover point checks
+passing in each. Both builds count the same lines and branches, because the
+instances of a generate loop share their points. Most lines never reached are the flush
 branch of ``mct_fifo`` in instances whose flush input is tied low. Block
 coverage says nothing about toggles or expressions, which were not measured.
 
@@ -1025,22 +1028,14 @@ irq_by_timer                     register checker        irq                    
 completion_ring_full             register checker        flush, flush_one_slot,              flush, flush_one_slot,
                                                          flush_writes and 3 more             flush_writes and 3 more
 c_same_queue_back_to_back        statistics checker      dma_errors, encode, encode_abort    abort_stages, encode, encode_dma
-                                                         and 8 more                          and 11 more
+                                                         and 9 more                          and 12 more
 c_ok_after_ok                    statistics checker      none, because no two OK records of  encode_tables
                                                          one queue had their B responses in
                                                          consecutive cycles in this run.
                                                          The statistics unit bench takes
                                                          this case.
-c_clear_with_update              statistics checker      none, because no coverage run of    qstat_clear_race
-                                                         this build has included
-                                                         qstat_clear_race yet. The random
-                                                         clears of the statistics unit
-                                                         bench take this case.
-c_clear_with_fetch               statistics checker      none, because no coverage run of    qstat_clear_race
-                                                         this build has included
-                                                         qstat_clear_race yet. The random
-                                                         clears of the statistics unit
-                                                         bench take this case.
+c_clear_with_update              statistics checker      qstat_clear_race                    qstat_clear_race
+c_clear_with_fetch               statistics checker      qstat_clear_race                    qstat_clear_race
 ===============================  ======================  ==================================  ==================================
 
 Whole-design synthesis
