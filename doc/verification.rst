@@ -1064,7 +1064,7 @@ therefore runs the flow's steps itself:
    share is mapped by its own Yosys process (``synth.tcl``), with the other
    modules left as boxes with their ports. ``SYNTH_JOBS`` processes (4 by
    default) run side by side, each under a virtual memory limit of
-   ``SYNTH_JOB_MEM_MB`` (3,000 by default). The netlists are joined into
+   ``SYNTH_JOB_MEM_MB`` (8,000 by default). The netlists are joined into
    ``mct_top.v``, and the script checks that it holds every module exactly
    once. A share whose netlist came from the same design, list and script is
    kept, and so is an elaboration newer than the sources, the file lists and
@@ -1099,29 +1099,54 @@ slack covers the blocks inside it, and paths between units are listed apart.
 Cells include the macros, and area is the Liberty cell area in square
 micrometres.
 
-Neither build of the current design has been through this flow to the end
-yet. The runs shared the machine with two detailed routes and CI jobs (a
-load of 28 to 57 on eight cores, and at times less than 0.5 GB of free
-memory), so our processes got only a few percent of a core each.
+The small build of the current design went through this flow to the end.
+The runs shared the machine with two detailed routes and CI jobs (a load of
+28 to 57 on eight cores, and at times less than 0.5 GB of free memory), so
+the times say little about a quiet machine.
 
 ============================  ==========================  ==========================
 step                          small build                 large build
 ============================  ==========================  ==========================
 elaboration and merging       2.8 minutes (Yosys 0.7 GB)  12.9 minutes (Yosys 0.6 GB)
 modules elaborated, to map    289, 104                    501, 104
-shares mapped                 15 of 16                    none of 16
-largest mapping process       1.4 GB                      not reached
-timing                        not reached                 not reached
+shares mapped                 16 of 16                    none of 16
+largest mapping process       2.4 GB                      not reached
+timing                        done, largest process 1.1   not reached
+                              GB
 ============================  ==========================  ==========================
 
-The small build's shares were mapped three to five at a time, and 15 of them
-finished within 2 hours 20 minutes of the start. The share that holds the
-encoder input store (``mct_enc_input``), restarted when the ``check`` passes
-were dropped, was still in its fine steps after 90 minutes, in which it got
-6.5 minutes of processor time. The large build was stopped during mapping,
-before any share had finished, to leave memory to the small one. The timing
-steps have so far run only on the small build's DMA unit with its two RAM
-wrappers as models, outside ``make synth``.
+Fifteen of the small build's shares were mapped three to five at a time
+within 2 hours 20 minutes. The share that holds the encoder input store
+(``mct_enc_input``) first failed at the old 3,000 MB limit after 14 minutes,
+and then mapped in 16 minutes (810 s of processor time) under a 7,000 MB
+limit, so the default is now 8,000 MB. That last run, which kept the other
+15 shares, and the timing took 1,379 s. The large build was stopped during
+mapping, before any share had finished, to leave memory to the small one.
+
+``make synth BUILD=small`` on the current design gave this table, where a
+unit's slack is its worst register-to-register path inside it:
+
+=============================  =========  ===========  ======  ==================
+unit                           cells      area (µm²)   macros  worst slack (ps)
+=============================  =========  ===========  ======  ==================
+``mct_axi_dma``                53,005     9,012        6       +2,175.0
+``mct_cb_buffer``              10,863     87,032       312     +2,324.3
+``mct_desc_ctx``               60,940     8,867        0       +1,637.9
+``mct_encoder``                314,546    40,424       8       +1,366.4
+``mct_rate_recovery``          977,046    137,067      0       +1,358.7
+``mct_regs_queues``            40,954     5,255        0       +1,354.1
+``mct_reset_sync``             5          1            0       +2,986.3
+``mct_decoder``                444,197    69,429       72      +1,379.4
+total                          1,901,556  357,087      398     +1,353.4
+=============================  =========  ===========  ======  ==================
+
+No path fails. Inside the units the worst slack is +1,354.1 ps (in the
+register file), between units +1,353.4 ps, and +912.2 ps once the top's
+ports are counted, all with a TNS of 0. The worst path between units runs
+from the context unit's SQ_HEAD outputs into the register file. Within the
+decoder, the SISO array is the worst block at +1,379.4 ps, and the three QPP
+address units are at +2,085.9 ps. The encoder's worst path runs inside bit
+selection, from its slot register into the offset registers.
 
 The tables below are from the stock flow, run whole on one core, on the
 design as it stood before the encoder, abort, flush and per-queue statistics

@@ -6,7 +6,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 out=$(mkdir -p "${2:-$root/build/synth_$build}" && cd "${2:-$root/build/synth_$build}" && pwd)
 flow=${FLOW_HOME:?set FLOW_HOME to the flow directory of OpenROAD-flow-scripts}
 jobs=${SYNTH_JOBS:-4}
-job_mem_mb=${SYNTH_JOB_MEM_MB:-3000}
+job_mem_mb=${SYNTH_JOB_MEM_MB:-8000}
 export TMPDIR=/tmp FLOW_HOME=$flow
 
 cd "$root"

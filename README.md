@@ -102,7 +102,7 @@ needs Icarus Verilog as well. These run outside CI, each on its own:
 | `make formal JOBS=4` | SymbiYosys proofs of `formal/` and the same properties in Verilator | 7.6 minutes on a quiet machine (24 proofs and 24 simulations, all passed) |
 | `make coverage BUILD=large` (or `small`) | line, branch and named cover point coverage over the CI list | 6 to 10 minutes a build |
 | `make accuracy` | frame error rates of the C++ models and the FER 1e-2 crossings, one thread a core (`ACCURACY_ARGS="--threads N"` limits it) | 62 minutes on six shared cores |
-| `make synth BUILD=small` (or `large`) | whole-design synthesis, each distinct module mapped once, and timing unit by unit | no run has finished (see the known issues) |
+| `make synth BUILD=small` (or `large`) | whole-design synthesis, each distinct module mapped once, and timing unit by unit | about 3 hours for the small build on a loaded machine; the large build has not finished |
 | `make pnr BUILD=large BLOCK=mct_qpp_agu` | layout of one block (or of several, named in `BLOCK`) with the stock OpenROAD flow; without `BLOCK` every block of the build | 2 to 3 hours a block on a loaded machine |
 | `make gls BLOCK=mct_qpp_agu` (or `mct_siso`) | the block's unit bench on the routed netlist of a finished `make pnr BUILD=large BLOCK=...` run, or on the netlist given by `NETLIST=`, and a reset check from X in Icarus | 6 to 11 minutes once a netlist exists |
 | `make synth-smu`, `make synth-qpp` | synthesis and timing of the state metric engine and the QPP address unit | minutes on a quiet machine |
@@ -171,8 +171,9 @@ minutes before that change and has not been timed since.
 | Max-Log-MAP, scale 0.75, gap at FER 1e-2 | 0.248 dB (95 % interval 0.227 to 0.250) | same model | 0.4 dB | `make accuracy` |
 | state metric loop slack, ASAP7 slow corner, 3,125 ps, after synthesis | +441 ps | same unit | 0 | `make synth-smu` |
 | QPP address unit worst slack, same conditions | +967 ps (every path) | not run | 0 | `make synth-qpp` |
-| whole design before the encoder, abort, flush and statistics, worst register-to-register slack, same conditions, before placement | +528 ps, TNS 0 | +1,325 ps, TNS 0 | 0 | `make synth BUILD=large`, `BUILD=small` |
-| same older design, cells and area before placement | 4,648,329 cells, 621,148 µm², 86 macros | 1,565,884 cells, 313,464 µm², 390 macros | none | `make synth BUILD=large`, `BUILD=small` |
+| whole design, worst register-to-register slack, same conditions, before placement | not finished on this RTL | +1,353.4 ps, TNS 0 (+912.2 ps counting the top's ports) | 0 | `make synth BUILD=small` |
+| whole design, cells and area before placement | not finished on this RTL | 1,901,556 cells, 357,087 µm², 398 macros | none | `make synth BUILD=small` |
+| large build before the encoder, abort, flush and statistics, worst register-to-register slack and cells, same conditions | +528 ps, TNS 0, 4,648,329 cells, 621,148 µm², 86 macros | (older flow) | 0 | `make synth BUILD=large`, older flow |
 | QPP address unit layout (16 lanes), after detailed routing | 29,768 cells, 3,352 µm², 46.0 % utilization, setup +468.7 ps and TNS 0 (WC), hold +19.7 ps (BC), 0 DRC, 25.4 mW (WC) | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_qpp_agu` |
 | QPP address unit, routed netlist through the QPP unit bench (every P from 1 to 16) | 6 passed, 0 failed, reset check from X passes | not run | bit-exact | `make gls BLOCK=mct_qpp_agu` |
 | SISO engine layout, after the clock tree (routing not finished) | 52,187 cells, 6,889 µm², 47.8 % utilization, setup +690.9 ps (WC), hold +1.2 ps (BC) | not run | 0 | `make pnr BUILD=large BLOCK=mct_siso` |
@@ -185,9 +186,9 @@ one behind a 100-cycle memory. The specification reports it separately from
 the reconfiguration figure. The accuracy figures come from one run of
 `make accuracy` with at least 100 frame errors at every point that brackets
 a crossing, and the verification plan gives every point. The synthesis
-figures are before placement, and the whole-design ones were taken on the
-design before the encoder, abort, flush and per-queue statistics were added
-(see the known issues). The layout figures are after detailed routing,
+figures are before placement, and the large build's whole-design ones were
+taken on the design before the encoder, abort, flush and per-queue statistics
+were added (see the known issues). The layout figures are after detailed routing,
 timed with extracted parasitics at each corner.
 
 ## Known issues
@@ -218,7 +219,7 @@ covering test or run.
   side of the boundary is a flop. Where both sides have logic (for example
   the encoder's output requests into the DMA), the two SDCs together allow
   more than one period, so such paths rest on the whole-design timing, which
-  has not run on this RTL.
+  has run on this RTL only for the small build.
 - The block SDCs give inputs driven by a neighbour's flop a minimum delay of
   20 ps, which leaves out the neighbour's clock insertion delay (240 to 380 ps
   at the slow corner). The SISO engine's clock tree step therefore inserted
@@ -226,16 +227,15 @@ covering test or run.
 - The gate-level test has not run on a routed SISO netlist, only on its
   netlists after placement, clock tree and global routing. The 4-lane QPP
   bench, the tail beta and the RAM wrapper benches have no netlist run.
-- No whole-design synthesis (`make synth`) has finished on this RTL. The
-  flow now maps each distinct module once (104 modules in either build) in
-  parallel processes and times each unit alone, with its neighbours as timing
-  models. In the small build 15 of its 16 shares were mapped; the share with
-  the encoder's input stage, whose 12,288-bit store has 6,144-bit read
-  multiplexers, was still mapping after 90 minutes on a loaded machine. The
-  large build was not mapped. The whole-design rows in the table are of the
-  design before the encoder, abort, flush and per-queue statistics, whose
-  worst path ran from the fence mask into the odd-step registers of the
-  parity QPP unit (+528 ps), whose outputs the decoder does not use.
+- The whole-design synthesis (`make synth`) of this RTL has finished for the
+  small build only, with no failing path. The flow maps each distinct module
+  once (104 modules in either build) in parallel processes and times each unit
+  alone, with its neighbours as timing models, which is approximate at the
+  unit boundaries. The large build was stopped during mapping to leave memory
+  to the layouts, so its figures are of the design before the encoder, abort,
+  flush and per-queue statistics, whose worst path ran from the fence mask
+  into the odd-step registers of the parity QPP unit (+528 ps), whose outputs
+  the decoder does not use.
 - RAMs of 4,096 bits or fewer stay in flops in the RAM wrappers. Rate
   recovery's buffer (96 banks of 193 × 8 bits) and, in the large build, the
   code block buffer, boundary store and extrinsic memory banks therefore
