@@ -1330,15 +1330,20 @@ block            cells   area      util.   macros  WC WNS     WC TNS     BC hold
 ``mct_qpp_agu``  29,768  3,352     46.0    0       +468.7     0          +19.7       0    25.40
 ===============  ======  ========  ======  ======  =========  =========  ==========  ===  =====
 
-It meets every target, so the path from the fence mask into the odd-step
+The encoder's setup stage followed (``make pnr BUILD=large
+BLOCK=mct_enc_setup``): 4,623 cells, 520 µm², 50.8 % utilization, +1,452.8 ps
+setup slack with a TNS of 0 at WC, +4.8 ps hold slack at BC, no DRC
+violation and 1.64 mW at WC.
+
+The QPP unit meets every target, so the path from the fence mask into the odd-step
 registers needed no register at the block boundary. The layout took about
 three hours on a machine with a load of 30 to 60 on eight cores, with the
 SISO engine routing beside it.
 
 The SISO engine was still in detailed routing at this commit, in its third
 pass, with 1,864 violations left at 20 % of that pass. The DMA master, the register file and queue manager, the context
-unit and the encoder stages have not been started, and the small build has
-not been run. The SISO figures so far come from the flow's own metrics.
+unit and the encoder stages other than setup have not been started, and the
+small build has not been run. The SISO figures so far come from the flow's own metrics.
 Slack is the worst over both corners with the flow's estimated parasitics.
 
 ==========================  ==============  ==============

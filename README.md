@@ -175,6 +175,7 @@ minutes before that change and has not been timed since.
 | whole design, cells and area before placement | not finished on this RTL | 1,901,556 cells, 357,087 µm², 398 macros | none | `make synth BUILD=small` |
 | large build before the encoder, abort, flush and statistics, worst register-to-register slack and cells, same conditions | +528 ps, TNS 0, 4,648,329 cells, 621,148 µm², 86 macros | (older flow) | 0 | `make synth BUILD=large`, older flow |
 | QPP address unit layout (16 lanes), after detailed routing | 29,768 cells, 3,352 µm², 46.0 % utilization, setup +468.7 ps and TNS 0 (WC), hold +19.7 ps (BC), 0 DRC, 25.4 mW (WC) | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_qpp_agu` |
+| encoder setup stage layout, after detailed routing | 4,623 cells, 520 µm², 50.8 % utilization, setup +1,452.8 ps and TNS 0 (WC), hold +4.8 ps (BC), 0 DRC, 1.64 mW (WC) | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_setup` |
 | QPP address unit, routed netlist through the QPP unit bench (every P from 1 to 16) | 6 passed, 0 failed, reset check from X passes | not run | bit-exact | `make gls BLOCK=mct_qpp_agu` |
 | SISO engine layout, after the clock tree (routing not finished) | 52,187 cells, 6,889 µm², 47.8 % utilization, setup +690.9 ps (WC), hold +1.2 ps (BC) | not run | 0 | `make pnr BUILD=large BLOCK=mct_siso` |
 | SISO engine netlist after global routing through the SISO unit bench | 72 passed, 0 failed, reset check from X passes | not run | bit-exact | `make gls BLOCK=mct_siso NETLIST=...` |
@@ -198,8 +199,9 @@ suites, a missed target, a check not run or a weakness found so far. No CI
 test fails, and every row of the design review record is closed with its
 covering test or run.
 
-- Layout (`make pnr`) has finished for one block, the QPP address unit of the
-  large build, which meets every target (see the table above). The SISO
+- Layout (`make pnr`) has finished for two blocks, the QPP address unit of
+  the large build and the encoder's setup stage, which meet every target (see
+  the table above). The SISO
   engine was in detailed routing when this was written: after the clock tree
   it had 52,187 cells at 47.8 % utilization, +690.9 ps setup slack at the slow
   corner and +1.2 ps hold slack at the fast one. The DMA master, the register
@@ -208,8 +210,8 @@ covering test or run.
   only one detailed route of this size fits in memory beside the other work.
   The small build has not been laid out.
 - The encoder is laid out by stage. Setup, input, trellis, staging,
-  selection and output have configurations (setup, trellis, staging and output
-  were checked to the end of floorplan), but none has finished a layout. The
+  selection and output have configurations (trellis, staging and output were
+  checked to the end of floorplan), and only setup has been laid out. The
   matrices stage (90,457 cells) is over the limit of one layout, and the input
   stage's cell count is unknown because its synthesis did not finish in 82
   minutes. Rate recovery, the code block buffer, boundary store, extrinsic
