@@ -1486,8 +1486,9 @@ bench itself runs for about 7 minutes.
 Not run yet
 -----------
 
-Only the QPP unit has finished layout. The SISO engine has no routed
-figures and no gate-level run on its routed netlist, and the other blocks and
-the small build have not been laid out. No whole-design synthesis has
-finished on this design, in either build. The later mutant draws (M38 onward)
+Only the QPP unit and the encoder's setup stage have finished layout. The
+SISO engine has no routed figures and no gate-level run on its routed
+netlist, and the other blocks and the small build have not been laid out.
+The whole-design synthesis of this design has finished for the small build
+only. The later mutant draws (M38 onward)
 have not been run together in one ``make mutants-long``.
