@@ -1340,11 +1340,31 @@ registers needed no register at the block boundary. The layout took about
 three hours on a machine with a load of 30 to 60 on eight cores, with the
 SISO engine routing beside it.
 
-The SISO engine was still in detailed routing at this commit, in its third
-pass, with 1,864 violations left at 20 % of that pass. The DMA master, the register file and queue manager, the context
-unit and the encoder stages other than setup have not been started, and the
-small build has not been run. The SISO figures so far come from the flow's own metrics.
-Slack is the worst over both corners with the flow's estimated parasitics.
+The SISO engine finished next (``make pnr BUILD=large BLOCK=mct_siso``):
+
+===============  ======  ========  ======  ======  =========  =========  ==========  ===  =====
+block            cells   area      util.   macros  WC WNS     WC TNS     BC hold     DRC  WC
+                         (µm²)     (%)             (ps)       (ps)       (ps)             (mW)
+===============  ======  ========  ======  ======  =========  =========  ==========  ===  =====
+``mct_siso``     52,187  6,889     47.8    4       +591.7     0          -9.3        0    43.50
+===============  ======  ========  ======  ======  =========  =========  ==========  ===  =====
+
+It misses the hold target by 9.3 ps at BC. The worst hold path runs from the
+``fwd_addr_s2`` flops into the write address of an alpha buffer
+fakeregfile, whose Liberty model asks for 50 ps of hold. The macro's clock
+comes from its own branch of the tree, with five delay buffers, while the
+flop hangs on the register branch, and the hold repair after global routing
+did not leave enough margin for the routed parasitics. This was the first
+attempt. The second will rerun the flow from the clock tree with a hold
+margin for repair (``HOLD_SLACK_MARGIN``), which takes about four hours here,
+so it has not run yet. Setup at WC has +591.7 ps, and detailed routing
+ended with no DRC violation after about three hours, with a peak of 13.7 GB.
+
+The DMA master, the register file and queue manager, the context unit and
+the encoder stages other than setup have not been started, and the small
+build has not been run. The SISO figures before routing below come from the
+flow's own metrics. Slack is the worst over both corners with the flow's
+estimated parasitics.
 
 ==========================  ==============  ==============
 figure                      after CTS       after global
@@ -1486,9 +1506,9 @@ bench itself runs for about 7 minutes.
 Not run yet
 -----------
 
-Only the QPP unit and the encoder's setup stage have finished layout. The
-SISO engine has no routed figures and no gate-level run on its routed
-netlist, and the other blocks and the small build have not been laid out.
+The QPP unit, the SISO engine and the encoder's setup stage have finished
+layout, and the SISO engine misses hold at BC by 9.3 ps. The other blocks and
+the small build have not been laid out.
 The whole-design synthesis of this design has finished for the small build
 only. The later mutant draws (M38 onward)
 have not been run together in one ``make mutants-long``.

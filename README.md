@@ -177,7 +177,7 @@ minutes before that change and has not been timed since.
 | QPP address unit layout (16 lanes), after detailed routing | 29,768 cells, 3,352 µm², 46.0 % utilization, setup +468.7 ps and TNS 0 (WC), hold +19.7 ps (BC), 0 DRC, 25.4 mW (WC) | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_qpp_agu` |
 | encoder setup stage layout, after detailed routing | 4,623 cells, 520 µm², 50.8 % utilization, setup +1,452.8 ps and TNS 0 (WC), hold +4.8 ps (BC), 0 DRC, 1.64 mW (WC) | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_setup` |
 | QPP address unit, routed netlist through the QPP unit bench (every P from 1 to 16) | 6 passed, 0 failed, reset check from X passes | not run | bit-exact | `make gls BLOCK=mct_qpp_agu` |
-| SISO engine layout, after the clock tree (routing not finished) | 52,187 cells, 6,889 µm², 47.8 % utilization, setup +690.9 ps (WC), hold +1.2 ps (BC) | not run | 0 | `make pnr BUILD=large BLOCK=mct_siso` |
+| SISO engine layout, after detailed routing | 52,187 cells, 6,889 µm², 47.8 % utilization, setup +591.7 ps and TNS 0 (WC), hold −9.3 ps (BC, missed), 0 DRC, 43.5 mW (WC) | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_siso` |
 | SISO engine netlist after global routing through the SISO unit bench | 72 passed, 0 failed, reset check from X passes | not run | bit-exact | `make gls BLOCK=mct_siso NETLIST=...` |
 | line and branch coverage over the CI list, after the last test change | 97.2 % lines, 98.2 % branches, 146 cover point checks passed | 97.2 %, 98.2 %, 146 passed | 90 % | `make coverage BUILD=large`, `BUILD=small` |
 
@@ -199,16 +199,16 @@ suites, a missed target, a check not run or a weakness found so far. No CI
 test fails, and every row of the design review record is closed with its
 covering test or run.
 
-- Layout (`make pnr`) has finished for two blocks, the QPP address unit of
-  the large build and the encoder's setup stage, which meet every target (see
-  the table above). The SISO
-  engine was in detailed routing when this was written: after the clock tree
-  it had 52,187 cells at 47.8 % utilization, +690.9 ps setup slack at the slow
-  corner and +1.2 ps hold slack at the fast one. The DMA master, the register
-  file and queue manager and the context unit have their configurations but
-  were never laid out, because one layout takes two to three hours here and
-  only one detailed route of this size fits in memory beside the other work.
-  The small build has not been laid out.
+- Layout (`make pnr`) has finished for three blocks of the large build. The
+  QPP address unit and the encoder's setup stage meet every target. The SISO
+  engine misses hold at the fast corner by 9.3 ps, from the `fwd_addr_s2`
+  flops into the write address of an alpha buffer fakeregfile (50 ps hold in
+  its model, on a clock branch of its own). That is after one attempt. The
+  second, from the clock tree with a hold margin for repair, has not run.
+  The DMA master, the register file and queue manager and the context unit
+  have their configurations but were never laid out, because one layout takes
+  two to three hours here and only one detailed route of this size fits in
+  memory beside the other work. The small build has not been laid out.
 - The encoder is laid out by stage. Setup, input, trellis, staging,
   selection and output have configurations (trellis, staging and output were
   checked to the end of floorplan), and only setup has been laid out. The
