@@ -50,6 +50,7 @@ struct Region {
   bool released = false;
   std::string released_by;
 };
+
 class AxiMemory {
  public:
   // Configuration
