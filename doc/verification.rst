@@ -1482,6 +1482,7 @@ netlist                                               unit bench            rese
 ``mct_siso``, ``make pnr`` after global routing       72 passed, 0 failed   passed
 ``mct_qpp_agu``, 16 lanes, synthesis step alone       6 passed, 0 failed    passed
 ``mct_qpp_agu``, 16 lanes, ``make pnr`` synthesis     6 passed, 0 failed    passed
+``mct_siso``, routed ``6_final.v``                    72 passed, 0 failed   passed
 ``mct_qpp_agu``, 16 lanes, routed ``6_final.v``       6 passed, 0 failed    passed
 ====================================================  ====================  ===========
 
@@ -1491,9 +1492,10 @@ ran its 16-lane build, which covers every P from 1 to 16. Its 4-lane build
 only. The tail beta bench and the RAM wrapper bench were not run either,
 since their units are not part of these netlists.
 
-The routed ``6_final.v`` of the QPP unit passed ``make gls
-BLOCK=mct_qpp_agu`` with its default netlist in 661 s. The SISO engine's
-routed netlist has not been run, because its layout had not finished.
+The routed ``6_final.v`` of both blocks passed ``make gls`` with its default
+netlist, the QPP unit in 661 s and the SISO engine in 361 s. The SISO
+engine's routed netlist still carries the 9.3 ps hold miss of its layout,
+which a simulation without delays cannot show.
 
 To make sure that the bench really runs the netlist, a copy of the flattened
 SISO netlist with one bit of ``out_ext`` inverted was run as well, and all 72

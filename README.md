@@ -178,7 +178,7 @@ minutes before that change and has not been timed since.
 | encoder setup stage layout, after detailed routing | 4,623 cells, 520 µm², 50.8 % utilization, setup +1,452.8 ps and TNS 0 (WC), hold +4.8 ps (BC), 0 DRC, 1.64 mW (WC) | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_setup` |
 | QPP address unit, routed netlist through the QPP unit bench (every P from 1 to 16) | 6 passed, 0 failed, reset check from X passes | not run | bit-exact | `make gls BLOCK=mct_qpp_agu` |
 | SISO engine layout, after detailed routing | 52,187 cells, 6,889 µm², 47.8 % utilization, setup +591.7 ps and TNS 0 (WC), hold −9.3 ps (BC, missed), 0 DRC, 43.5 mW (WC) | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_siso` |
-| SISO engine netlist after global routing through the SISO unit bench | 72 passed, 0 failed, reset check from X passes | not run | bit-exact | `make gls BLOCK=mct_siso NETLIST=...` |
+| SISO engine, routed netlist through the SISO unit bench | 72 passed, 0 failed, reset check from X passes | same module | bit-exact | `make gls BLOCK=mct_siso` |
 | line and branch coverage over the CI list, after the last test change | 97.2 % lines, 98.2 % branches, 146 cover point checks passed | 97.2 %, 98.2 %, 146 passed | 90 % | `make coverage BUILD=large`, `BUILD=small` |
 
 The idle time with the next block not yet loaded comes from short blocks in
@@ -226,9 +226,9 @@ covering test or run.
   20 ps, which leaves out the neighbour's clock insertion delay (240 to 380 ps
   at the slow corner). The SISO engine's clock tree step therefore inserted
   3,999 hold buffers, about 8 % of its cells.
-- The gate-level test has not run on a routed SISO netlist, only on its
-  netlists after placement, clock tree and global routing. The 4-lane QPP
-  bench, the tail beta and the RAM wrapper benches have no netlist run.
+- The gate-level test ran on the routed netlists of the SISO engine and the
+  QPP unit only. The 4-lane QPP bench, the tail beta and the RAM wrapper
+  benches have no netlist run, and the simulation has no delays.
 - The whole-design synthesis (`make synth`) of this RTL has finished for the
   small build only, with no failing path. The flow maps each distinct module
   once (104 modules in either build) in parallel processes and times each unit
