@@ -158,10 +158,12 @@ def run_one(row, out, waivers=()):
             return ident, "proved", f"SURVIVED {test}, {text}"
         return ident, "survived", f"SURVIVED {test}, {text}"
     if (PROOFS / f"{ident}.sby").exists():
+        # A survivor with a miter is "unproved" until the miter passes, and the text
+        # says whether it ran
         if os.environ.get("MUTANT_MITERS", "1") == "0":
-            return ident, "survived", f"SURVIVED {test}, miter not run (MUTANT_MITERS=0)"
+            return ident, "unproved", f"SURVIVED {test}, miter not run (MUTANT_MITERS=0)"
         proved, text = run_miter.prove(ident, copy, (copy / "miter").resolve())
-        return ident, "proved" if proved else "survived", f"SURVIVED {test}, {text}"
+        return ident, "proved" if proved else "unproved", f"SURVIVED {test}, {text}"
     return ident, "survived", f"SURVIVED {test}"
 
 
@@ -213,10 +215,10 @@ def main():
             elif verdict == "proved":
                 verdict = "survived"
                 text = f"{text}, but neither waived nor listed as known"
-            elif verdict == "survived" and ident in known and (PROOFS / f"{ident}.sby").exists():
+            elif verdict == "unproved" and ident in known:
                 verdict = "known"
-                if "miter not run" not in text:
-                    text = f"{text}, a known survivor whose miter has not proved it"
+            elif verdict == "unproved":
+                verdict = "survived"
             elif verdict == "survived" and ident in known:
                 verdict = "known"
                 text = f"{text}, a known issue that still needs a test"
