@@ -1,5 +1,5 @@
 # Settings shared by every block layout, included at the end of each block's config.mk
-MCT_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/../../..)
+export MCT_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/../../..)
 
 ifeq ($(filter $(BUILD),large small),)
   $(error set BUILD to large or small)

@@ -4,45 +4,32 @@ current_design mct_axi_dma
 set clk_period 3125
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# Budgets at the block boundary. A neighbour flop costs its clock-to-output and
-# a wire (max at WC, min at BC without the wire), and a port that passes
-# through logic of the neighbour gets a share of the period.
-set flop_launch_max 150
-set flop_launch_min 20
-set flop_capture_min 0
-set light_share [expr {0.2 * $clk_period}]
-set share [expr {0.4 * $clk_period}]
+source $::env(MCT_ROOT)/syn/pnr/budgets.tcl
 
 # Reset comes from the synchronizer flops in mct_top
-set_input_delay -max $flop_launch_max -clock clk [get_ports rst_n]
-set_input_delay -min $flop_launch_min -clock clk [get_ports rst_n]
+mct_input_delay $flop_launch_max [get_ports rst_n]
 
 # The AXI port is taken to be registered on the far side, as in the
 # whole-design constraints
 set axi_inputs [get_ports {m_axi_awready m_axi_wready m_axi_bid* m_axi_bresp*
   m_axi_bvalid m_axi_arready m_axi_rid* m_axi_rdata* m_axi_rresp* m_axi_rlast m_axi_rvalid}]
-set_input_delay -max $light_share -clock clk $axi_inputs
-set_input_delay -min $flop_launch_min -clock clk $axi_inputs
+mct_input_delay $light_share $axi_inputs
 set axi_outputs [get_ports {m_axi_awid* m_axi_awaddr* m_axi_awlen* m_axi_awsize*
   m_axi_awburst* m_axi_awcache* m_axi_awprot* m_axi_awvalid m_axi_wdata* m_axi_wstrb*
   m_axi_wlast m_axi_wvalid m_axi_bready m_axi_arid* m_axi_araddr* m_axi_arlen*
   m_axi_arsize* m_axi_arburst* m_axi_arcache* m_axi_arprot* m_axi_arvalid m_axi_rready}]
-set_output_delay -max $light_share -clock clk $axi_outputs
-set_output_delay -min $flop_capture_min -clock clk $axi_outputs
+mct_output_delay $light_share $axi_outputs
 
 # Requests and write beats come from request flops and output FIFO heads of
 # the clients, some behind a gate or a head select (encoder output, HARQ
 # write-back), and the read ready from prefetch-full flags
 set client_inputs [get_ports clients_dma_*]
-set_input_delay -max $light_share -clock clk $client_inputs
-set_input_delay -min $flop_launch_min -clock clk $client_inputs
+mct_input_delay $light_share $client_inputs
 
 # Readies, read beats and write responses go into the clients' beat and
 # request handshakes, which move FIFO pointers and counters in the same cycle
 set client_outputs [get_ports {dma_clients_*}]
-set_output_delay -max $share -clock clk $client_outputs
-set_output_delay -min $flop_capture_min -clock clk $client_outputs
+mct_output_delay $share $client_outputs
 
 # The idle flag is a flop, read by the register file's status logic
-set_output_delay -max $share -clock clk [get_ports dma_regs_idle]
-set_output_delay -min $flop_capture_min -clock clk [get_ports dma_regs_idle]
+mct_output_delay $share [get_ports dma_regs_idle]
