@@ -34,3 +34,14 @@ write SQ_TAIL(0) 1 err
 submit q=0 k=64 f1=auto e=300 it_max=2 count=10
 wait idle
 read SQ_HEAD(0) value=6
+
+# A head held by a paused queue still counts as posted, so the doorbell cannot
+# move back onto it
+queue 0 pause
+submit q=0 k=40 f1=3 f2=10 e=132 it_max=2
+poll Q_STATUS(0) mask=0x4 value=0x4
+write SQ_TAIL(0) 6 err
+read SQ_TAIL(0) value=7
+queue 0 resume
+wait idle
+read SQ_HEAD(0) value=7
