@@ -146,7 +146,8 @@ regs_header           the software register header against the block: every addr
                       shifts, descriptor and record layouts against the model, and five
                       records of different kinds read back through the header
 reg_tables            staging and APPLY of the global tables
-reg_doorbell          doorbell checks with wrap-bit indices, a full ring and backward writes
+reg_doorbell          doorbell checks with wrap-bit indices, a full ring and backward writes,
+                      one of them onto a head held by a paused queue
 reg_ring_move         ring base writes refused unless the queue is drained
 reg_fence             fencing every engine is refused
 reg_cq_head_behind    a CQ_HEAD write more than a ring behind the reserved slots is
@@ -306,7 +307,9 @@ slang rejects. A later draw added three rows for the flush controller, three
 for the retire unit, two for each of the six encoder stages, and three each
 on the abort paths of rate recovery and iteration control, restricted to
 lines that mention abort. The rewritten statistics and PERF counters got
-three and two rows after they reached main.
+three and two rows after they reached main. M67 was placed by hand on the
+SQ_TAIL check of the ring unit, because no drawn row had made the queues
+checker's ``a_accept_nonempty`` fire.
 
 ``make mutants`` applies each row of the first draws (M01 to M37, which hold
 the 30 faults spread over every unit) to a copy of the tree and runs the named
@@ -323,8 +326,10 @@ is listed in ``dv/known_failures.txt``.
 
 The table below counts the rows by their last run. Rows M01 to M37 were last
 run together in the CI run recorded in the README, except M05, M07, M20 and
-M36, which were run again with the new proofs. Rows M38 to M66 were run
-once each. M56 keeps the back stage of rate recovery busy after an error or an abort, so
+M36, which were run again with the new proofs. Rows M38 to M67 were run
+once each. M67 is killed by ``a_accept_nonempty`` in ``reg_doorbell`` of the
+small build's top-level suite, and the mutant table's own document gives the
+case. M56 keeps the back stage of rate recovery busy after an error or an abort, so
 the rate recovery bench now ends a run after 100,000 cycles without a
 finished job to turn such a hang into a failure.
 
@@ -334,6 +339,7 @@ rows        total  killed  not built  waived  survived  gone
 M01 to M37  37     30      3          1       2         1
 M38 to M61  24     21      1          1       1         0
 M62 to M66  5      5       0          0       0         0
+M67         1      1       0          0       0         0
 ==========  =====  ======  =========  ======  ========  ====
 
 The two waivers carry eqy proofs with the ``sby`` strategy. M05 (the
@@ -633,7 +639,9 @@ interface rules used to allow within limits.
 * The context unit keeps a held head valid whatever SQ_TAIL does. With
   SQ_HEAD 0 and SQ_TAIL 1 and the head held, a write of SQ_TAIL = 0 was taken,
   and the held head would then be accepted, leaving SQ_HEAD 1 and SQ_TAIL 0.
-  We found this by reading the code and did not run it on the whole design.
+  We found this by reading the code. Mutant M67 drops the forward-only rule
+  again, and on the whole design ``reg_doorbell`` then accepts a held head
+  with SQ_HEAD equal to SQ_TAIL and fails on ``a_accept_nonempty``.
 
 The interface rules now let doorbells move forward only. The ring harness
 accepts on the delayed sample as described above, and ``regs_ring_head``

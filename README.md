@@ -250,7 +250,7 @@ covering test or run.
   run time. On a heavily loaded machine a proof of `make formal` can hit its
   15-minute limit and fail (`regs_wrr_3` did once), so run it on a quiet one.
 - CI runs the first mutant draws only (M01 to M37), without the miters of the
-  listed survivors. The later draws (M38 to M66) were each run once with
+  listed survivors. The later rows (M38 to M67) were each run once with
   `scripts/run_mutants.py` but never together in one `make mutants-long`.
   M05 and M49 are waived with eqy proofs, which uses the two waivers the
   requirements allow. Three more survivors stay listed in
@@ -263,8 +263,9 @@ covering test or run.
   Rows M04 and M31 are the same fault on the same line (both rejected by
   slang).
 - The queues checker's assertion that a normal acceptance needs SQ_HEAD and
-  SQ_TAIL to differ has held in every test, but no mutant has shown that it
-  can fire.
+  SQ_TAIL to differ has held in every test. Only M67, a row placed by hand
+  that lets a doorbell move SQ_TAIL back onto a held head, shows that it can
+  fire (in `reg_doorbell`), and M67 runs in `make mutants-long`, not in CI.
 - The testbench gives each job's buffers a lifetime, but while two jobs of the
   same client are open, a read of one job's buffer made for the other is not
   caught, because the AXI ID names only the client.
