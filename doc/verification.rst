@@ -307,7 +307,7 @@ slang rejects. A later draw added three rows for the flush controller, three
 for the retire unit, two for each of the six encoder stages, and three each
 on the abort paths of rate recovery and iteration control, restricted to
 lines that mention abort. The rewritten statistics and PERF counters got
-three and two rows after they reached main. M67 was placed by hand on the
+three and two rows after they reached main. M67 was chosen rather than drawn, on the
 SQ_TAIL check of the ring unit, because no drawn row had made the queues
 checker's ``a_accept_nonempty`` fire.
 

@@ -46,6 +46,15 @@ def wc_power(report_path):
     return float(total.group(4))
 
 
+def hold_buffers(logs):
+    # Hold repair runs after CTS and again after global routing
+    total = 0
+    for step in ("4_1_cts.log", "5_1_grt.log"):
+        text = read(logs / step)
+        total += sum(int(n) for n in re.findall(r"Inserted (\d+) hold buffers", text))
+    return total
+
+
 def block_row(build_dir, block):
     work = build_dir / block
     logs = work / "logs" / "asap7" / block / "base"
@@ -72,6 +81,7 @@ def block_row(build_dir, block):
         "macros": int(metric(finish, "finish__design__instance__count__macros", finish_path)),
         "drc": int(metric(route, "detailedroute__route__drc_errors", route_path)),
         "power": 1000 * wc_power(reports / "6_finish.rpt"),
+        "hold_buffers": hold_buffers(logs),
         **timing,
     }
 
@@ -90,13 +100,15 @@ def main():
 
     rows = [block_row(build_dir, block) for block in blocks]
     header = (f"{'block':<18}{'cells':>9}{'area um2':>11}{'util %':>8}{'macros':>8}"
-              f"{'WC WNS ps':>11}{'WC TNS ps':>11}{'BC hold ps':>12}{'DRC':>6}{'WC mW':>9}")
+              f"{'WC WNS ps':>11}{'WC TNS ps':>11}{'BC hold ps':>12}{'DRC':>6}{'WC mW':>9}"
+              f"{'hold bufs':>11}")
     lines = [f"Layout of the {build} build, 3,125 ps clock, after detailed routing", header]
     for row in rows:
         lines.append(
             f"{row['block']:<18}{row['cells']:>9,}{row['area']:>11,.0f}{row['util']:>8.1f}"
             f"{row['macros']:>8}{row['setup_ws']:>11.1f}{row['setup_tns']:>11.1f}"
-            f"{row['hold_ws']:>12.1f}{row['drc']:>6}{row['power']:>9.2f}")
+            f"{row['hold_ws']:>12.1f}{row['drc']:>6}{row['power']:>9.2f}"
+            f"{row['hold_buffers']:>11,}")
 
     # Units that stay out of layout, with their cells from whole-design synthesis
     skipped = [line.split(None, 3) for line in read(HERE / "not_laid_out.txt").splitlines()

@@ -263,7 +263,7 @@ covering test or run.
   Rows M04 and M31 are the same fault on the same line (both rejected by
   slang).
 - The queues checker's assertion that a normal acceptance needs SQ_HEAD and
-  SQ_TAIL to differ has held in every test. Only M67, a row placed by hand
+  SQ_TAIL to differ has held in every test. Only M67, a chosen row
   that lets a doorbell move SQ_TAIL back onto a held head, shows that it can
   fire (in `reg_doorbell`), and M67 runs in `make mutants-long`, not in CI.
 - The testbench gives each job's buffers a lifetime, but while two jobs of the
@@ -294,9 +294,9 @@ covering test or run.
   small one, against 768 cycles at 8 information bits a cycle. Without
   stalls they take 773.
 - The encoder holds about 35,400 flops (a Yosys generic synthesis of the
-  unit, run by hand), above the architecture's estimate of about 32,000 for
+  unit, run outside the make targets), above the architecture's estimate of about 32,000 for
   the job table, encoder bit store and interleaver together.
 - The per-queue statistics share one set of adders, but still cost about
-  15,700 cells (a Yosys generic synthesis of the unit, run by hand, down from
+  15,700 cells (a Yosys generic synthesis of the unit, run outside the make targets, down from
   20,000), most of them the 5,376 flops of the live counters and snapshots
   and their read multiplexers.
