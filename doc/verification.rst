@@ -1294,25 +1294,44 @@ Port budgets
 
 Each SDC puts a minimum and a maximum delay on every port, so hold is checked
 at the ports as well as setup. The budget of a port depends on what drives or
-receives it in ``mct_top``:
+receives it in ``mct_top``, and every SDC takes the figures below from
+``syn/pnr/budgets.tcl``:
 
-==========================================  ==============  ========
+==========================================  ==============  ==========
 port                                        max (ps)        min (ps)
-==========================================  ==============  ========
-input from a neighbour flop                 150             20
-input through a few gates of a neighbour    625 (20 %)      20
-input through a neighbour's datapath        1,250 (40 %)    20
-output into a neighbour flop                100             0
-output into a neighbour's logic             1,250 (40 %)    0
-APB and AXI ports of ``mct_top``            625 (20 %)      20 or 0
-==========================================  ==============  ========
+==========================================  ==============  ==========
+input from a neighbour flop                 160 + 150       105 + 20
+input through a few gates of a neighbour    160 + 625       105 + 20
+input through a neighbour's datapath        160 + 1,250     105 + 20
+output into a neighbour flop                100 − 160       −105
+output into a neighbour's logic             1,250 − 160     −105
+APB and AXI inputs of ``mct_top``           160 + 625       105 + 20
+APB and AXI outputs of ``mct_top``          625 − 160       −105
+==========================================  ==============  ==========
 
-A flop input costs the neighbour's clock-to-output time and a wire at WC, and
-its minimum is the clock-to-output time at BC with no wire. A path that
-crosses a boundary is only sure to close when the driving block's output delay
-and the receiving block's input delay on it add up to at least one period,
-because each block may then use only what the other left it. That holds
-wherever one side of the boundary is a flop. It does not hold where logic sits
+Port delays are measured from the ideal clock edge, while a neighbour's flops
+hang on the same clock tree as the block's own and see the edge one clock
+insertion delay later. Every budget therefore adds the neighbour's insertion
+delay, 160 ps at WC on the maximum side and 105 ps at BC on the minimum side.
+These are the smallest network latencies of the QPP address unit after CTS
+(``syn/pnr/insertion.tcl`` on its ``4_cts.odb``, which gave 161 to 208 ps at
+WC and 105 to 140 ps at BC). The encoder's setup stage gave 131 to 167 ps and
+71 to 95 ps, and the SISO engine's tree reaches 240 to 380 ps at WC. A flop
+input then costs the neighbour's clock-to-output time and a wire at WC, and
+its minimum is the clock-to-output time at BC with no wire. An output into a
+flop leaves 100 ps for the wire and setup, and must hold until the
+neighbour's clock edge arrives.
+
+Note that the flow reads one SDC for both corners, so the hold check at WC
+sees the BC figure on the inputs and pads them for the difference between the
+corners' insertion delays (55 ps, more in a block whose tree is deeper than
+the QPP unit's). Hold repair works on both corners, so some hold buffers stay
+for that check, which is not a target.
+
+A path that crosses a boundary is only sure to close when the driving block's
+output budget and the receiving block's input budget on it add up to at least
+one period, because each block may then use only what the other left it (the
+insertion delays cancel). That holds wherever one side of the boundary is a flop. It does not hold where logic sits
 on both sides: an output into a neighbour's logic (1,250 ps) that meets an
 input through a few gates (625 ps) lets the two blocks use 1,875 ps and
 2,500 ps of one 3,125 ps path (the encoder's output requests into the DMA are
