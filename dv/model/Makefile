@@ -7,7 +7,7 @@ LIB_SOURCES := mct_codec.cpp mct_decoder_model.cpp mct_logmap.cpp mct_job.cpp
 LIB_OBJECTS := $(LIB_SOURCES:%.cpp=$(BUILD_DIR)/%.o)
 LIB := $(BUILD_DIR)/libmct_model.a
 
-.PHONY: all lib test accuracy clean
+.PHONY: all lib test accuracy low-rows clean
 
 all: $(BUILD_DIR)/selftest $(BUILD_DIR)/accuracy
 
@@ -26,8 +26,21 @@ $(BUILD_DIR)/selftest: selftest.cpp $(LIB)
 $(BUILD_DIR)/accuracy: accuracy.cpp $(LIB)
 	$(CXX) $(CXXFLAGS) $< $(LIB) -o $@
 
-test: $(BUILD_DIR)/selftest
+$(BUILD_DIR)/low_reach: low_reach.cpp $(LIB)
+	$(CXX) $(CXXFLAGS) $< $(LIB) -o $@
+
+# The committed row table of the low column ports must match its generator
+test: $(BUILD_DIR)/selftest $(BUILD_DIR)/low_reach
 	$(BUILD_DIR)/selftest
+	@if $(BUILD_DIR)/low_reach --package | cmp -s - ../../rtl/mct_enc_low_pkg.sv; then \
+	  echo "PASS low_rows_table"; \
+	else \
+	  echo "FAIL low_rows_table: rtl/mct_enc_low_pkg.sv differs from low_reach --package"; exit 1; \
+	fi
+
+low-rows: $(BUILD_DIR)/low_reach
+	$(BUILD_DIR)/low_reach
+	$(BUILD_DIR)/low_reach --package > ../../rtl/mct_enc_low_pkg.sv
 
 accuracy: $(BUILD_DIR)/accuracy
 	$(BUILD_DIR)/accuracy $(ACCURACY_ARGS)
