@@ -2,6 +2,7 @@ rtl/mct_pkg.sv
 rtl/mct_desc_ctx_pkg.sv
 rtl/mct_iter_pkg.sv
 rtl/mct_rr_pkg.sv
+rtl/mct_enc_low_pkg.sv
 rtl/mct_enc_pkg.sv
 rtl/mct_axi_dma.sv
 rtl/mct_bmu.sv

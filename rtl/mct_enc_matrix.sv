@@ -20,8 +20,6 @@ module mct_enc_matrix
     output logic [LowPorts:1][             2:0][WindowRows-1:0] low_data
 );
 
-  localparam int unsigned HalfRows = WindowRows / 2;
-
   logic [2:0][RowsMax-1:0][SubblockCols-1:0] y_q;
 
   for (genvar r = 0; r < RowsMax; r++) begin : g_row
@@ -43,10 +41,16 @@ module mct_enc_matrix
     end
   end
 
+  // The row table is generated for one port count and window
+  if (LowPorts != mct_enc_low_pkg::ReachPorts ||
+      WindowRows != mct_enc_low_pkg::ReachWindowRows) begin : g_table_check
+    $error("mct_enc_low_pkg was generated for another port count or window");
+  end
+
   // Low ports, rows they can never reach read as zero
   for (genvar port = 1; port <= LowPorts; port++) begin : g_low
-    localparam int unsigned Rows0 = low_rows(port, WindowRows);
-    localparam int unsigned Rows12 = low_rows(port, HalfRows);
+    localparam int unsigned Rows0 = low_rows(port, 0);
+    localparam int unsigned Rows12 = low_rows(port, 1);
 
     for (genvar r = 0; r < WindowRows; r++) begin : g_low_row
       if (r < Rows0) begin : g_systematic

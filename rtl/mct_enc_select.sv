@@ -51,6 +51,21 @@ module mct_enc_select
   localparam int unsigned OffMax = 2 ** OffW - 1;
   localparam int unsigned Reach = LowPorts + 1;
 
+  // Rows each low port can reach, per region
+  function automatic logic [LowPorts:1][1:0][Slots-1:0] reach_masks();
+    logic [LowPorts:1][1:0][Slots-1:0] masks;
+    for (int port = 1; port <= LowPorts; port++) begin
+      for (int region = 0; region < 2; region++) begin
+        for (int r = 0; r < Slots; r++) begin
+          masks[port][region][r] = (r < low_rows(port, region));
+        end
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam logic [LowPorts:1][1:0][Slots-1:0] ReachMask = reach_masks();
+
   function automatic logic [BeatBytes-1:0] strobe_for(input logic [FillW-1:0] bits);
     logic [FillW-1:0] bytes;
     logic [BeatBytes-1:0] strobe;
@@ -225,13 +240,13 @@ module mct_enc_select
             !(last2 && RowsW'(r) == rows_q - RowsW'(1));
       end
       if (!region_q) begin
-        data  = low_data[port][0] & row_mask_q;
+        data  = low_data[port][0] & row_mask_q & ReachMask[port][0];
         keep  = keep0;
         place = SlotW'(offset_q[port]);
       end else begin
         for (int r = 0; r < HalfSlots; r++) begin
-          data[2*r]   = low_data[port][1][r] && row_mask_q[r];
-          data[2*r+1] = low_data[port][2][r] && row_mask_q[r];
+          data[2*r]   = low_data[port][1][r] && row_mask_q[r] && ReachMask[port][1][r];
+          data[2*r+1] = low_data[port][2][r] && row_mask_q[r] && ReachMask[port][1][r];
           keep[2*r]   = keep1[r];
           keep[2*r+1] = keep2[r];
         end

@@ -8,7 +8,7 @@ MODEL := $(REPO)/dv/model
 BENCH := $(REPO)/dv/unit/encoder
 BUILD := $(REPO)/build/encoder
 
-ENC_RTL := $(addprefix $(RTL)/,mct_pkg.sv mct_enc_pkg.sv mct_fifo.sv mct_ram_1r1w.sv mct_rr_req_gen.sv \
+ENC_RTL := $(addprefix $(RTL)/,mct_pkg.sv mct_enc_low_pkg.sv mct_enc_pkg.sv mct_fifo.sv mct_ram_1r1w.sv mct_rr_req_gen.sv \
 	mct_qpp_agu.sv mct_enc_setup.sv mct_enc_input.sv mct_enc_trellis.sv mct_enc_staging.sv mct_enc_matrix.sv \
 	mct_enc_select.sv mct_enc_output.sv mct_encoder.sv)
 ENC_SVA := $(addprefix $(RTL)/sva/,mct_qpp_agu_checker.sv mct_encoder_checker.sv)
