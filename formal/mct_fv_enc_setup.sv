@@ -1,0 +1,186 @@
+// Proof and simulation harness for the walk start that the encoder's setup derives
+module mct_fv_enc_setup
+  import mct_pkg::*;
+  import mct_enc_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    input logic [63:0] stim
+);
+
+  localparam int unsigned IdxW = KW + 1;
+  localparam int unsigned FactorW = 7;
+  localparam int unsigned BlocksW = 4;
+
+  // Job drawn from stim, Ncb 0 standing for Kw
+  logic [KW-1:0] job_k;
+  logic [NcbW-1:0] job_ncb;
+  logic [RvW-1:0] job_rv;
+  logic [RowsW-1:0] job_rows;
+  logic [NcbW-1:0] job_kw;
+  logic [BlocksW-1:0] blocks;
+
+  assign job_rows = RowsW'((job_k + KW'(35)) >> 5);
+  assign job_kw = NcbW'(job_rows) * NcbW'(96);
+
+`ifdef FORMAL
+  // Validation admits the job, and the blocks count is the unique value that
+  // satisfies its assumption below
+  assign job_k = stim[12:0];
+  assign job_ncb = stim[27:13];
+  assign job_rv = stim[29:28];
+  assign blocks = stim[33:30];
+`else
+  // A division picks a legal job directly, which only the simulation can afford
+  always_comb begin
+    job_k = KW'(KMin + 8 * (int'(stim[12:0]) % ((KMax - KMin) / 8 + 1)));
+    job_ncb = NcbW'(job_k) + NcbW'(int'(stim[27:13]) % (int'(job_kw) - int'(job_k) + 1));
+    if (stim[36:34] == '0) job_ncb = '0;
+    job_rv = stim[29:28];
+  end
+`endif
+
+  logic start;
+  logic busy;
+  logic done;
+  enc_setup_t result;
+
+  assign start = rst_n && stim[37] && stim[38];
+
+  mct_enc_setup u_setup (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (start),
+      .start_k  (job_k),
+      .start_f1 (KW'(stim[63:51])),
+      .start_f2 (KW'(stim[50:39])),
+      .start_ncb(job_ncb),
+      .start_rv (job_rv),
+      .busy     (busy),
+      .done     (done),
+      .result   (result)
+  );
+
+  // Job that setup took
+  logic [KW-1:0] k_q;
+  logic [NcbW-1:0] ncb_q;
+  logic [RvW-1:0] rv_q;
+
+  always_ff @(posedge clk) begin
+    if (start && !busy) begin
+      k_q <= job_k;
+      ncb_q <= job_ncb;
+      rv_q <= job_rv;
+    end
+  end
+
+  // Expected values, k0 = R·(2·ceil(Ncb/8R)·rv + 2) wrapped once below Ncb
+  logic [RowsW-1:0] rows;
+  logic [NcbW-1:0] ncb;
+  logic [NcbW+FactorW-1:0] k0;
+  logic [NcbW-1:0] position;
+  logic region;
+  logic [IdxW-1:0] index;
+  logic result_ok;
+
+`ifndef FORMAL
+  assign blocks = BlocksW'((int'(ncb) + 8 * int'(rows) - 1) / (8 * int'(rows)));
+`endif
+
+  always_comb begin
+    rows = RowsW'((k_q + KW'(35)) >> 5);
+    ncb = (ncb_q == '0) ? NcbW'(rows) * NcbW'(96) : ncb_q;
+    k0 = (NcbW + FactorW)'(rows) *
+        (NcbW + FactorW)'((FactorW'(blocks) * FactorW'(rv_q) + FactorW'(1)) << 1);
+    position = (k0 >= (NcbW + FactorW)'(ncb)) ? NcbW'(k0 - (NcbW + FactorW)'(ncb)) : NcbW'(k0);
+    region = (position >= (NcbW'(rows) << 5));
+    index = region ? IdxW'((position - (NcbW'(rows) << 5)) >> 1) : IdxW'(position);
+
+    result_ok = (result.rows == rows) && (result.kpi == KW'(rows) << 5) &&
+        (result.ncb == ncb) && (position < ncb) &&
+        (result.walk.region == region) && (result.walk.half == (region && position[0])) &&
+        (result.walk.n0 == position - NcbW'(region && position[0])) &&
+        (result.walk.row < rows) &&
+        (IdxW'(result.walk.col) * IdxW'(rows) + IdxW'(result.walk.row) == index);
+  end
+
+  // Setup's own registers against the job, state by state, so that induction
+  // closes in a few steps. The state codes follow the order of setup_state_e.
+  localparam logic [2:0] StateWalk = 3'd1;
+  localparam logic [2:0] StateStart = 3'd2;
+  localparam logic [2:0] StateWrap = 3'd3;
+  localparam logic [2:0] StateSplit = 3'd4;
+  localparam logic [2:0] StateDivide = 3'd5;
+
+  logic [NcbW+FactorW-1:0] unwrapped;
+  logic [BlocksW-1:0] counted;
+  logic [ColW:0] quotient;
+  logic [4:0] below;
+  logic state_ok;
+
+  always_comb begin
+    unwrapped = (NcbW + FactorW)'(rows) *
+        (NcbW + FactorW)'((FactorW'(blocks) * FactorW'(rv_q) + FactorW'(1)) << 1);
+    counted = (BlocksW'(u_setup.step_q) < blocks) ? BlocksW'(u_setup.step_q) : blocks;
+    quotient = (ColW + 1)'(u_setup.col_q);
+    below = 5'((1 << (u_setup.step_q + 1)) - 1);
+    state_ok = !u_setup.busy || ((k_q[2:0] == '0) && (k_q >= KW'(KMin)) && (k_q <= KW'(KMax)) &&
+        ((ncb_q == '0) || ((ncb_q >= NcbW'(k_q)) && (ncb_q <= NcbW'(rows) * NcbW'(96)))) &&
+        (u_setup.k_q == k_q) && (u_setup.rv_q == rv_q) &&
+        (u_setup.rows_q == rows) && (u_setup.kpi_q == KW'(rows) << 5) && (u_setup.ncb_q == ncb));
+    unique case (u_setup.state_q)
+      StateWalk: begin
+        state_ok = state_ok && (u_setup.repeat_q == 4'(counted)) &&
+            (u_setup.span_q == (NcbW + 1)'(rows) * (NcbW + 1)'({counted, 3'b000}));
+      end
+      StateStart: begin
+        state_ok = state_ok && (u_setup.repeat_q == 4'(blocks));
+      end
+      StateWrap: begin
+        state_ok = state_ok && ((NcbW + FactorW)'(u_setup.k0_q) == unwrapped);
+      end
+      StateSplit: begin
+        state_ok = state_ok && (u_setup.k0_q == position);
+      end
+      StateDivide: begin
+        state_ok = state_ok && (u_setup.step_q <= 4'd4) && (u_setup.k0_q == position) &&
+            (u_setup.region_q == region) && (u_setup.half_q == (region && position[0])) &&
+            ((5'(u_setup.col_q) & below) == '0) &&
+            ((IdxW + 1)'(quotient) * (IdxW + 1)'(rows) + (IdxW + 1)'(u_setup.rest_q) ==
+             (IdxW + 1)'(index)) &&
+            ((IdxW + 6)'(u_setup.rest_q) < ((IdxW + 6)'(rows) << (u_setup.step_q + 1)));
+      end
+      default: ;
+    endcase
+  end
+
+`ifdef FORMAL
+  logic init_q = 1'b1;
+  always_ff @(posedge clk) init_q <= 1'b0;
+  always_comb assume (init_q == !rst_n);
+
+  always_comb begin
+    if (start) begin
+      assume (job_k[2:0] == '0 && job_k >= KW'(KMin) && job_k <= KW'(KMax));
+      assume (job_ncb == '0 || (job_ncb >= NcbW'(job_k) && job_ncb <= job_kw));
+    end
+    if (done || u_setup.busy) begin
+      assume (blocks != '0);
+      assume ((NcbW + 1)'(rows) * (NcbW + 1)'({blocks, 3'b000}) >= (NcbW + 1)'(ncb));
+      assume ((NcbW + 1)'(rows) * (NcbW + 1)'({blocks - BlocksW'(1), 3'b000}) <
+              (NcbW + 1)'(ncb));
+    end
+  end
+
+  a_result :
+  assert property (@(posedge clk) !rst_n || !done || result_ok);
+  a_state :
+  assert property (@(posedge clk) !rst_n || state_ok);
+`else
+  a_result :
+  assert property (@(posedge clk) disable iff (!rst_n) !done || result_ok);
+  a_state :
+  assert property (@(posedge clk) disable iff (!rst_n) state_ok);
+`endif
+
+endmodule
