@@ -16,8 +16,8 @@ setup: depth 28
 smtbmc yices
 
 [script]
-miter: read_slang -D FORMAL --top mct_fv_low_ports gold_mct_pkg.sv gold_mct_enc_pkg.sv gold_mct_enc_matrix.sv gold_mct_enc_select.sv gate_mct_pkg.sv gate_mct_enc_pkg.sv gate_mct_enc_matrix.sv gate_mct_enc_select.sv mct_fv_low_ports.sv
-setup: read_slang -D FORMAL --top mct_fv_setup_walk gold_mct_pkg.sv gold_mct_enc_pkg.sv gold_mct_enc_setup.sv mct_fv_setup_walk.sv
+miter: read_slang -D FORMAL --top mct_fv_low_ports gold_mct_pkg.sv gold_mct_enc_low_pkg.sv gold_mct_enc_pkg.sv gold_mct_enc_matrix.sv gold_mct_enc_select.sv gate_mct_pkg.sv gate_mct_enc_low_pkg.sv gate_mct_enc_pkg.sv gate_mct_enc_matrix.sv gate_mct_enc_select.sv mct_fv_low_ports.sv
+setup: read_slang -D FORMAL --top mct_fv_setup_walk gold_mct_pkg.sv gold_mct_enc_low_pkg.sv gold_mct_enc_pkg.sv gold_mct_enc_setup.sv mct_fv_setup_walk.sv
 miter: prep -top mct_fv_low_ports
 miter: flatten
 miter: async2sync
@@ -32,10 +32,12 @@ setup: prep -top mct_fv_setup_walk
 
 [files]
 gold_mct_pkg.sv gold/rtl/mct_pkg.sv
+gold_mct_enc_low_pkg.sv gold/rtl/mct_enc_low_pkg.sv
 gold_mct_enc_pkg.sv gold/rtl/mct_enc_pkg.sv
 gold_mct_enc_matrix.sv gold/rtl/mct_enc_matrix.sv
 gold_mct_enc_select.sv gold/rtl/mct_enc_select.sv
 gate_mct_pkg.sv gate/rtl/mct_pkg.sv
+gate_mct_enc_low_pkg.sv gate/rtl/mct_enc_low_pkg.sv
 gate_mct_enc_pkg.sv gate/rtl/mct_enc_pkg.sv
 gate_mct_enc_matrix.sv gate/rtl/mct_enc_matrix.sv
 gate_mct_enc_select.sv gate/rtl/mct_enc_select.sv
