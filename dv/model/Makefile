@@ -31,12 +31,13 @@ $(BUILD_DIR)/low_reach: low_reach.cpp $(LIB)
 
 # The committed row table of the low column ports must match its generator
 test: $(BUILD_DIR)/selftest $(BUILD_DIR)/low_reach
-	$(BUILD_DIR)/selftest
 	@if $(BUILD_DIR)/low_reach --package | cmp -s - ../../rtl/mct_enc_low_pkg.sv; then \
 	  echo "PASS low_rows_table"; \
 	else \
-	  echo "FAIL low_rows_table: rtl/mct_enc_low_pkg.sv differs from low_reach --package"; exit 1; \
+	  echo "FAIL low_rows_table: rtl/mct_enc_low_pkg.sv differs from low_reach --package"; \
+	  echo "0 passed, 1 failed"; exit 1; \
 	fi
+	$(BUILD_DIR)/selftest
 
 low-rows: $(BUILD_DIR)/low_reach
 	$(BUILD_DIR)/low_reach
