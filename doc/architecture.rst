@@ -482,15 +482,63 @@ interleaved v1 and v2 part up to 32 rows of streams 1 and 2. A window runs on
 across column ends, so for small R it covers several columns. Its first
 column is read whole from the starting row r0. Sixteen low column ports read
 the first rows of the next sixteen column slots, and port p starts
-p·R - r0 rows into the window. Port p can only be inside a window when
-(p - 1)·R + 1 is below the window length, so it needs only the first
-62/(p - 1) rows of stream 0 and 30/(p - 1) rows of streams 1 and 2 (63 and
-31 for port 1). The column after port 16 also ends a window, which limits
-only R = 2 and 3 in v0. The offsets p·R - r0 are kept in registers, and the
-next window's offsets come from the products p·R, taken once per job, so no
-division is needed. A window never passes the end of v0 or Ncb. At Ncb the
-walk wraps to position 0, and a window that starts at an odd position of the
-v1 and v2 part skips its first value.
+p·R - r0 rows into the window. The column after port 16 also ends a window,
+which limits only R = 2 and 3 in v0. The offsets p·R - r0 are kept in
+registers, and the next window's offsets come from the products p·R, taken
+once per job, so no division is needed. A window never passes the end of v0
+or Ncb. At Ncb the walk wraps to position 0, and a window that starts at an
+odd position of the v1 and v2 part skips its first value.
+
+**Low port rows.** A low port only needs the rows that some walk can bring
+into a window, and only those rows are wired out of the matrices and into the
+window slots. Port p starts at least (p - 1)·R + 1 rows into a window of W
+rows, so it can never take more than min(R, W - 1 - (p - 1)·R) rows. The
+walk also fixes where windows start. We call a stretch of the walk a pass. A
+pass starts at k0, at 0 after a wrap or at the start of v1 and v2 when v0
+ends, and moves on by whole windows. So for R of 4 or more a window of v0
+starts 64·j rows after its pass began, and a window of v1 and v2 starts 32·j
+rows after. For R of 6 or more k0 is a multiple of R, because it never wraps.
+Five of the 32 bounds are smaller than the first rule gives because of this.
+For example,
+port 2 could take 31 rows of v0 only with R = 32 and a window starting at row
+31, or with R = 31 and a window starting at row 29 or 30. With R = 32 every
+window of v0 starts at row 0. With R = 31 the start rows step by two, and the
+window that starts at row 30 is the 16th of its pass, by which time port 2
+would lie past the last column.
+
+The rows per port come from ``dv/model/low_reach.cpp``, which walks the
+windows of every job that validation admits (every K, every Ncb from K to Kw
+and every rv) from the rules above, independently of the RTL, and writes the
+table as the package ``mct_enc_low_pkg``. ``make -C dv/model low-rows``
+regenerates it, and the model test fails when the committed package differs.
+Every bound in the table is reached by some job, and the formal proof
+``enc_low_bound`` shows that no walk takes a row past it.
+
+====  ==========  ================
+port  v0 rows     v1 and v2 rows
+====  ==========  ================
+1     63          31
+2     30          15
+3     20          10
+4     15          7
+5     12          6
+6     10          5
+7     8           4
+8     7           3
+9     6           3
+10    6           3
+11    5           2
+12    5           2
+13    4           2
+14    4           2
+15    4           2
+16    3           0
+====  ==========  ================
+
+A row beyond the bound reads as zero, and selection masks it with a constant,
+so it adds no multiplexer input. Port 16 never reaches v1 and v2, because it
+would need R = 2 and a window starting at row 1, and with R = 2 those windows
+always start at row 0.
 
 Each window gives 64 slots with a keep mask that drops nulls and positions
 outside the window. For a low port the null rows of column c in streams 0

@@ -24,7 +24,9 @@ definitions: positions of the parity-2 offset (for K = 6,144, v2 position 193
 carries y2(17) and v2 position 3,093 carries d2(134) where v0 carries d0(133)),
 the twelve tail bits and the first parity bits of a K = 40 block stepped
 through the trellis, k0 of every rv for three (K, Ncb) pairs, and null counts
-with filler.
+with filler. The same target rebuilds the row table of bit selection's low
+ports with ``low_reach`` and fails when it differs from the committed
+``mct_enc_low_pkg``.
 
 Accuracy
 --------
@@ -323,8 +325,9 @@ is listed in ``dv/known_failures.txt``.
 
 The table below counts the rows by their last run. Rows M01 to M37 were last
 run together in the CI run recorded in the README, except M05, M07, M20 and
-M36, which were run again with the new proofs. Rows M38 to M66 were run
-once each. M56 keeps the back stage of rate recovery busy after an error or an abort, so
+M36, which were run again with the new proofs (M36 last after the low port
+row table). Rows M38 to M66 were run once each, and M51 again after the row
+table. M56 keeps the back stage of rate recovery busy after an error or an abort, so
 the rate recovery bench now ends a run after 100,000 cycles without a
 finished job to turn such a hang into a failure.
 
@@ -349,11 +352,11 @@ cap is reached, so they stay listed in ``dv/known_failures.txt``, each with a
 sequential miter in ``formal/equiv`` that ``make mutants-long`` runs after
 the row's test (CI's ``make mutants`` leaves the miters out). A miter runs
 product and mutant side by side from reset on the same inputs, compares their
-outputs and is proved by k-induction. The M20 miter passes. The final M36
-miter timed out after 30 minutes in its induction step on a loaded machine
-(an earlier revision had passed), and the M51 miter had not finished either,
-so M36 and M51 are not proved. The times are listed in the Miters section of
-the mutant table's own document.
+outputs and is proved by k-induction. All three miters pass. The M36 and
+M51 miters only finished after bit selection moved to the generated row
+table of the low ports. Before that the M36 induction step timed out after
+30 minutes and the M51 miter did not finish. The times are listed in the
+Miters section of the mutant table's own document.
 
 - M20 sets the reset value of ``stop_q`` in iteration control to 1. The flag
   reaches only the sequencer's abort input, which changes nothing but the
@@ -366,21 +369,23 @@ the mutant table's own document.
   except ``stop_q``, which may differ only while control and sequencer are
   idle. It is proved for 4 lanes with a 128-bit bus and for 16 lanes with a
   256-bit bus.
-- M36 lets low column port 1 of bit selection read row 63 of v0 and rows 31
-  and 32 of v1 and v2. M51 drives the parity rows that a low port can never
-  reach to one instead of zero. Port p starts at least (p - 1)·R + 1 rows into
-  the window, so those rows always fall past the window's last slot. The
-  miter holds the matrices and bit selection with a 128-bit beat, since the
-  beat width only sizes the packer. Its helper invariant is that of the walk:
-  the row stays below R and port p starts p·R minus the row into the window,
-  saturated like the product. It assumes that a walk starts at a row below
-  R, and a second task proves that ``mct_enc_setup`` gives such a row for
-  every K and Ncb that validation admits. The sides share their registers
-  through ``share_state.py``, which asserts that both compute the same next
-  values, because the solver did not finish the plain miter in 20 minutes.
+- M36 builds low column port 1 of bit selection two rows past its bound in
+  the row table, so selection can read row 63 of v0 and row 31 of v1 and v2
+  through it. M51 drives the parity rows that no low port reaches to one
+  instead of zero. The proof ``enc_low_bound`` of ``make formal`` shows that
+  no walk takes a row of port p at or past its bound, so M36 changes nothing,
+  and selection masks the rows past the bound with a constant, so M51 changes
+  nothing either. The miter holds the matrices and bit selection with a
+  128-bit beat, since the beat width only sizes the packer. Its helper
+  invariant is that of the walk: the row stays below R and port p starts p·R
+  minus the row into the window, saturated like the product. It assumes that
+  a walk starts at a row below R, and a second task proves that
+  ``mct_enc_setup`` gives such a row for every K and Ncb that validation
+  admits. The sides share their registers through ``share_state.py``, which
+  asserts that both compute the same next values, because the solver did not
+  finish the plain miter in 20 minutes.
 
-No legal stimulus reaches any of the three. Only a walk that starts at row R
-or beyond would reach row 63 through port 1, and setup never starts one.
+No legal stimulus reaches any of the three.
 
 Formal proofs
 -------------
@@ -390,7 +395,8 @@ tests reach only by chance: order, nothing lost or duplicated, exclusive
 grants and progress within a bound. Each harness in ``formal/`` instantiates
 one unit at a small size and turns free inputs into legal stimulus by masking
 (no pop when empty, no write beyond the client's share, commands only inside
-the lane), so the only assumption is reset in the first cycle. Data carried
+the lane), so the only assumption is reset in the first cycle (the two
+encoder harnesses below are the exception). Data carried
 through a buffer is a sequence number, which is enough because the buffers
 never look at their data. Yosys takes an assertion of one expression, so every
 property is written twice in its harness: once in that form for SymbiYosys,
@@ -406,9 +412,12 @@ counterexample or an assertion. An undecided proof or a broken build always
 fails it.
 
 The table gives the results and run times of each proof, measured on its
-own with the machine shared with other builds. The last run of the whole
-target, with the 24 proofs and their 24 Verilator runs four at a time
-(``JOBS=4``), passed all 48 in 7.6 minutes.
+own with the machine shared with other builds. A run of the whole target
+with the 24 proofs before the two encoder proofs and their 24 Verilator runs,
+four at a time (``JOBS=4``), passed all 48 in 7.6 minutes. The last run, with
+all 26 proofs and 26 Verilator runs two at a time (``JOBS=2``) on two cores
+of a loaded machine, passed all 52 in 16.3 minutes, and ``enc_low_bound``
+took 421 s of it.
 
 ========================  ==============================================  ==============  ====================  ======  =====
 module                    properties                                      size            proof                 result  time
@@ -500,6 +509,13 @@ module                    properties                                      size  
                           completion is owed, empty exactly when
                           nothing is owed, record held while not ready
 ``mct_desc_ctx_retire``   the same                                        3 queues        k-induction, depth 5  pass    42 s
+``mct_enc_setup``         the walk start is k0 = R·(2·ceil(Ncb/8R)·rv +   every legal     k-induction, depth 3  pass    27 s
+                          2) wrapped once below Ncb, split into region,   job
+                          column slot, row below R and half, with R, Kπ
+                          and Ncb of the job
+``mct_enc_select``        low port p takes no row at or past its bound    128-bit beat,   k-induction, depth 2  pass    272 s
+                          in the row table, in windows of v0 and of v1    every legal
+                          and v2                                          job
 ========================  ==============================================  ==============  ====================  ======  =====
 
 The splitter proof reads four internal registers in helper assertions, so
@@ -541,6 +557,35 @@ for. Without them ``abc pdr`` proved three of the five properties and was
 still working on order and emptiness after 17 minutes. With them
 ``bitwuzla`` closes the induction in under a minute and ``yices`` had not
 finished after ten.
+
+The two encoder proofs are chained. ``enc_low_bound`` drives the real
+``mct_enc_select`` with jobs whose walk start follows the k0 formula, and
+``enc_setup_walk`` proves that ``mct_enc_setup`` gives exactly that start, so
+together they cover every walk that setup can hand to selection. Unlike the
+other harnesses, these two constrain their free inputs with assumptions. The
+job must pass the K and Ncb rules of validation, and a few free values
+(ceil(Ncb/8R), and the column slot and row of the start) must satisfy the
+relations that define them, which avoids a divider in the model. Each of these
+relations has exactly one solution, so it narrows nothing. The Verilator runs
+compute the same values with a division. Three things stay outside the
+proofs. The validation rules are assumed here and covered by the validation
+tests. The copy of the setup result through the encoder's job table to
+selection is a register copy and is not proved. The matrices are left out,
+because the property is about which rows selection takes and not about their
+data.
+
+Selection alone does not close the induction, so the harness states the walk
+invariant as helper assertions. The row stays below R, the offsets are p·R
+minus the row, and n0 follows the column slot and row. Every window but the
+last of a pass is 64 rows of v0 or 32 rows of v1 and v2, so the index of the
+window start minus that of the pass start is a multiple of 64 or 32. For R of
+2 or 3 a window of v0 ends at the column after port 16 instead, so every
+window after the first of its pass starts at row 0. The pass starts at k0,
+or at index 0 after a wrap or at the end of v0. With these the bound follows
+in the same cycle, and
+two steps of induction close in under five minutes. To check that the bound
+can fail, the entry of port 16 in v0 was lowered from 3 to 2 in a scratch copy,
+and a bounded run found the violation in step 3.
 
 To check that the checks can fail, one property of every harness was broken
 on purpose (and once the page limit was removed from a copy of the
@@ -1264,13 +1309,16 @@ stage                large    small    laid out in
 ``mct_enc_input``    open     open     both builds
 ``mct_enc_trellis``  5,269    same     large build
 ``mct_enc_staging``  1,447    same     large build
-``mct_enc_matrix``   90,457   same     neither
-``mct_enc_select``   53,608   52,800   both builds
+``mct_enc_matrix``   83,018   same     neither
+``mct_enc_select``   45,958   44,697   both builds
 ``mct_enc_output``   2,806    1,647    both builds
 ===================  =======  =======  ==================
 
 The generic synthesis of the input stage had not finished in either build
-when this table was written, so its count is still open.
+when this table was written, so its count is still open. The matrix and
+selection counts were taken again, with the same Yosys commands, after the
+low ports were cut to the rows that a walk reaches. Before that they were
+90,457, 53,608 and 52,800.
 
 The staging RAM sits in four ``fakeregfile_128x64`` macros and the output
 buffer in seven ``fakeregfile_32x46``. The interleaver matrices hold
@@ -1413,7 +1461,7 @@ code block buffer        large        1,407,005    over 60,000 cells (flop RAM b
 boundary store           large        508,640      over 60,000 cells (flop RAM banks)
 extrinsic memory         large        277,344      over 60,000 cells (flop RAM banks)
 iteration control        large        135,028      over 60,000 cells
-encoder matrices stage   both         90,457       over 60,000 cells (flop matrices)
+encoder matrices stage   both         83,018       over 60,000 cells (flop matrices)
 rate recovery            small        977,304      over 60,000 cells (flop RAM banks)
 iteration control        small        128,665      over 60,000 cells
 =======================  ===========  ===========  ====================================

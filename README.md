@@ -99,7 +99,7 @@ needs Icarus Verilog as well. These run outside CI, each on its own:
 |---|---|---|
 | `make -C dv/tb long BUILD=large` (or `small`) | longer top-level tests | 8 minutes, after `make test` has built the testbench |
 | `make mutants-long` | every row of the mutant table, with the eqy proofs of the two waivers and the miters of the listed survivors | about 260 CPU-minutes before the build speed-ups, plus up to 30 minutes a miter |
-| `make formal JOBS=4` | SymbiYosys proofs of `formal/` and the same properties in Verilator | 7.6 minutes on a quiet machine (24 proofs and 24 simulations, all passed) |
+| `make formal JOBS=4` | SymbiYosys proofs of `formal/` and the same properties in Verilator | 7.6 minutes on a quiet machine for the 24 proofs and 24 simulations before the two encoder proofs, all passed; 16.3 minutes with `JOBS=2` on two cores of a loaded machine for all 26 and 26, all passed |
 | `make coverage BUILD=large` (or `small`) | line, branch and named cover point coverage over the CI list | 6 to 10 minutes a build |
 | `make accuracy` | frame error rates of the C++ models and the FER 1e-2 crossings, one thread a core (`ACCURACY_ARGS="--threads N"` limits it) | 62 minutes on six shared cores |
 | `make synth BUILD=small` (or `large`) | whole-design synthesis, each distinct module mapped once, and timing unit by unit | about 3 hours for the small build on a loaded machine; the large build has not finished |
@@ -212,7 +212,7 @@ covering test or run.
 - The encoder is laid out by stage. Setup, input, trellis, staging,
   selection and output have configurations (trellis, staging and output were
   checked to the end of floorplan), and only setup has been laid out. The
-  matrices stage (90,457 cells) is over the limit of one layout, and the input
+  matrices stage (83,018 cells) is over the limit of one layout, and the input
   stage's cell count is unknown because its synthesis did not finish in 82
   minutes. Rate recovery, the code block buffer, boundary store, extrinsic
   memory and iteration control are too large to lay out whole and are listed
@@ -254,14 +254,18 @@ covering test or run.
   `scripts/run_mutants.py` but never together in one `make mutants-long`.
   M05 and M49 are waived with eqy proofs, which uses the two waivers the
   requirements allow. Three more survivors stay listed in
-  `dv/known_failures.txt`: M20 (the reset value of the stop flag in iteration
-  control) is proved equivalent by a sequential miter, but cannot be waived;
-  the miters of M36 and M51 (rows of bit selection that a low column port can
-  never reach) did not finish, M36's timing out after 30 minutes in its
-  induction step. Bit selection keeps more parity rows per low column port
-  than a walk can reach, so a mutant on those rows will survive any test.
-  Rows M04 and M31 are the same fault on the same line (both rejected by
-  slang).
+  `dv/known_failures.txt`, each proved equivalent by its sequential miter but
+  not waived: M20 (the reset value of the stop flag in iteration control),
+  M36 (low column port 1 of bit selection built two rows past its bound) and
+  M51 (parity rows that no low column port reaches read as one). The proof
+  `enc_low_bound` of `make formal` is why M36 and M51 are equivalent: no walk
+  takes a row of a low port past its bound. Rows M04 and M31 are the same
+  fault on the same line (both rejected by slang).
+- The proof that bit selection's low column ports never take a row past
+  their bound (`enc_low_bound`, with `enc_setup_walk` for the walk start)
+  assumes the K and Ncb rules of descriptor validation, which the validation
+  tests cover but no proof does. The copy of the setup result through the
+  encoder's job table to bit selection is not proved either.
 - The queues checker's assertion that a normal acceptance needs SQ_HEAD and
   SQ_TAIL to differ has held in every test, but no mutant has shown that it
   can fire.
