@@ -175,9 +175,10 @@ module mct_fv_enc_low_bound
   assign walked = index - base;
 
   // Invariants of the walk. Port p starts p·R - row rows into the window,
-  // the position n0 follows the column and row, every window but the last
-  // of a pass is 64 rows of v0 (17·R - row for R up to 3) or 32 rows of v1
-  // and v2, and the pass starts at k0 or at index 0.
+  // the position n0 follows the column and row, and every window but the
+  // last of a pass is 64 rows of v0 or 32 rows of v1 and v2. For R up to 3 a
+  // window of v0 ends at the column after port 16, so the next starts at
+  // row 0. A pass starts at k0 or at index 0.
   logic job_ok;
   logic walk_ok;
 
