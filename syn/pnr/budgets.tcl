@@ -18,6 +18,15 @@
 set clock_insertion_wc 160
 set clock_insertion_bc 105
 
+# A block whose own tree is far deeper than these figures pads every input
+# for hold (the DMA master's is 360 to 539 ps at WC and 264 to 393 ps at BC).
+# Its config.mk can then give its own smallest latencies after CTS, which is
+# what its neighbours would see once the top-level tree balances them.
+if {[info exists ::env(MCT_CLOCK_INSERTION_WC)]} {
+  set clock_insertion_wc $::env(MCT_CLOCK_INSERTION_WC)
+  set clock_insertion_bc $::env(MCT_CLOCK_INSERTION_BC)
+}
+
 # A neighbour flop costs its clock-to-output and a wire (max at WC, min at BC
 # without the wire), and a port that passes through logic of the neighbour
 # gets a share of the period
