@@ -786,16 +786,21 @@ unit                     large line           large branch         small line   
 ``mct_rate_recovery``    98.1 % (206/210)     99.1 % (331/334)     98.1 % (206/210)     99.1 % (331/334)
 ``mct_cb_buffer``        100 % (6/6)          100 % (18/18)        100 % (6/6)          100 % (18/18)
 ``mct_decoder``          97.4 % (305/313)     97.9 % (460/470)     97.8 % (306/313)     97.9 % (460/470)
-``mct_encoder``          96.9 % (188/194)     95.8 % (293/306)     96.9 % (188/194)     95.1 % (291/306)
+``mct_encoder``          94.9 % (188/198)     95.8 % (293/306)     94.9 % (188/198)     95.1 % (291/306)
 ``mct_reset_sync``       100 % (1/1)          100 % (2/2)          100 % (1/1)          100 % (2/2)
 package functions        100 % (5/5)          75.0 % (3/4)         100 % (5/5)          75.0 % (3/4)
-total                    97.2 % (1090/1121)   98.2 % (1792/1824)   97.2 % (1090/1121)   98.2 % (1791/1824)
+total                    96.9 % (1090/1125)   98.2 % (1792/1824)   96.9 % (1090/1125)   98.2 % (1791/1824)
 =======================  ===================  ===================  ===================  ===================
 
 Both builds were run again after the last test change (the buffer lifetime
-checks, ``qstat_clear_race``, ``memory_lifetime`` and the second sequence of
-``reconfig``) and gave the same figures, with all 146 cover point checks
-passing in each. Both builds count the same lines and branches, because the
+checks, ``qstat_clear_race``, ``memory_lifetime``, the second sequence of
+``reconfig`` and the held-head section of ``reg_doorbell``) and after bit
+selection moved to the generated row table of its low ports, and the table
+gives that run (6 and 4 minutes with the tests on four cores). All 146 cover
+point checks passed in each. The four encoder lines added by that change, and
+never reached, are the body of ``reach_masks`` in ``mct_enc_select``, a
+function that only runs during elaboration, so the line figure fell from
+97.2 %. Both builds count the same lines and branches, because the
 instances of a generate loop share their points. Most lines never reached are the flush
 branch of ``mct_fifo`` in instances whose flush input is tied low. Block
 coverage says nothing about toggles or expressions, which were not measured.

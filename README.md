@@ -179,7 +179,7 @@ minutes before that change and has not been timed since.
 | QPP address unit, routed netlist through the QPP unit bench (every P from 1 to 16) | 6 passed, 0 failed, reset check from X passes | not run | bit-exact | `make gls BLOCK=mct_qpp_agu` |
 | SISO engine layout, after detailed routing | 52,187 cells, 6,889 µm², 47.8 % utilization, setup +591.7 ps and TNS 0 (WC), hold −9.3 ps (BC, missed), 0 DRC, 43.5 mW (WC) | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_siso` |
 | SISO engine, routed netlist through the SISO unit bench | 72 passed, 0 failed, reset check from X passes | same module | bit-exact | `make gls BLOCK=mct_siso` |
-| line and branch coverage over the CI list, after the last test change | 97.2 % lines, 98.2 % branches, 146 cover point checks passed | 97.2 %, 98.2 %, 146 passed | 90 % | `make coverage BUILD=large`, `BUILD=small` |
+| line and branch coverage over the CI list, after the last test and RTL change | 96.9 % lines, 98.2 % branches, 146 cover point checks passed | 96.9 %, 98.2 %, 146 passed | 90 % | `make coverage BUILD=large`, `BUILD=small` |
 
 The idle time with the next block not yet loaded comes from short blocks in
 the mixed sequence, which decode faster than rate recovery can load the next
