@@ -316,9 +316,8 @@ checker's ``a_accept_nonempty`` fire.
 ``make mutants`` applies each row of the first draws (M01 to M37, which hold
 the 30 faults spread over every unit) to a copy of the tree and runs the named
 suite, which stops at its first failure. The later draws (M38 onward) run in
-``make mutants-long`` outside CI, because the whole table takes about 260
-CPU-minutes, most of it in Verilator builds of the rate recovery and decoder
-benches, and CI would pass its time budget on two cores. A slang failure counts as not
+``make mutants-long`` outside CI, because the whole table with its miters
+would push CI past its time budget on two cores. A slang failure counts as not
 built, and an assertion, a failing test or a stopped simulation counts as a
 kill, which includes the cycle watchdog of a bench. A survivor needs a new
 test that kills it or a proof that it is equivalent to the design. At
@@ -326,13 +325,11 @@ most two survivors are waived, and the runner counts a waiver only when the
 row's script in ``formal/equiv`` proves equivalence. A survivor with neither
 is listed in ``dv/known_failures.txt``.
 
-The table below counts the rows by their last run. Rows M01 to M37 were last
-run together in the CI run recorded in the README, except M05, M07, M20 and
-M36, which were run again with the new proofs (M36 last after the low port
-row table). Rows M38 to M67 were run once each, and M51 again after the row
-table. M67 is killed by ``a_accept_nonempty`` in ``reg_doorbell`` of the
-small build's top-level suite, and the mutant table's own document gives the
-case. M56 keeps the back stage of rate recovery busy after an error or an abort, so
+The table below counts the rows of one ``make mutants-long`` run over the
+whole table on this RTL (``MUTANT_JOBS=3``, 17 minutes on a shared
+eight-core machine). M67 is killed by ``a_accept_nonempty`` in
+``reg_doorbell`` of the small build's top-level suite, and the mutant table's
+own document gives the case. M56 keeps the back stage of rate recovery busy after an error or an abort, so
 the rate recovery bench now ends a run after 100,000 cycles without a
 finished job to turn such a hang into a failure.
 
@@ -1157,20 +1154,21 @@ slack covers the blocks inside it, and paths between units are listed apart.
 Cells include the macros, and area is the Liberty cell area in square
 micrometres.
 
-The small build of the current design went through this flow to the end.
-The runs shared the machine with two detailed routes and CI jobs (a load of
-28 to 57 on eight cores, and at times less than 0.5 GB of free memory), so
-the times say little about a quiet machine.
+Both builds of the current design went through this flow to the end. The
+small build's run shared the machine with two detailed routes and CI jobs (a
+load of 28 to 57 on eight cores, and at times less than 0.5 GB of free
+memory). The large build ran with ``SYNTH_JOBS=2`` beside two detailed
+routes that held most of the memory, and took 1,112 s in all.
 
 ============================  ==========================  ==========================
 step                          small build                 large build
 ============================  ==========================  ==========================
-elaboration and merging       2.8 minutes (Yosys 0.7 GB)  12.9 minutes (Yosys 0.6 GB)
+elaboration and merging       2.8 minutes (Yosys 0.7 GB)  40 s (Yosys 0.6 GB)
 modules elaborated, to map    289, 104                    501, 104
-shares mapped                 16 of 16                    none of 16
-largest mapping process       2.4 GB                      not reached
-timing                        done, largest process 1.1   not reached
-                              GB
+shares mapped                 16 of 16                    16 of 16 in 671 s
+largest mapping process       2.4 GB                      1.3 GB
+timing                        done, largest process 1.1   done, largest process
+                              GB                          0.9 GB
 ============================  ==========================  ==========================
 
 Fifteen of the small build's shares were mapped three to five at a time
@@ -1178,8 +1176,8 @@ within 2 hours 20 minutes. The share that holds the encoder input store
 (``mct_enc_input``) first failed at the old 3,000 MB limit after 14 minutes,
 and then mapped in 16 minutes (810 s of processor time) under a 7,000 MB
 limit, so the default is now 8,000 MB. That last run, which kept the other
-15 shares, and the timing took 1,379 s. The large build was stopped during
-mapping, before any share had finished, to leave memory to the small one.
+15 shares, and the timing took 1,379 s. On a machine with free cores the
+large build's shares took 2 to 4 minutes each.
 
 ``make synth BUILD=small`` on the current design gave this table, where a
 unit's slack is its worst register-to-register path inside it:
@@ -1205,6 +1203,30 @@ from the context unit's SQ_HEAD outputs into the register file. Within the
 decoder, the SISO array is the worst block at +1,379.4 ps, and the three QPP
 address units are at +2,085.9 ps. The encoder's worst path runs inside bit
 selection, from its slot register into the offset registers.
+
+``make synth BUILD=large`` on the current design gave this table:
+
+=============================  =========  ===========  ======  ==================
+unit                           cells      area (µm²)   macros  worst slack (ps)
+=============================  =========  ===========  ======  ==================
+``mct_axi_dma``                38,443     9,114        22      +2,188.0
+``mct_cb_buffer``              1,400,101  194,109      0       +2,356.2
+``mct_desc_ctx``               75,619     10,729       0       +1,521.0
+``mct_encoder``                299,996    39,408       11      +1,407.5
+``mct_rate_recovery``          1,050,272  146,045      0       +1,428.9
+``mct_regs_queues``            69,920     9,015        0       +1,223.2
+``mct_reset_sync``             5          1            0       +2,986.3
+``mct_decoder``                2,050,839  258,748      64      +1,355.3
+total                          4,985,195  667,168      97      +726.0
+=============================  =========  ===========  ======  ==================
+
+No path fails here either. Inside the units the worst slack is +1,223.2 ps
+(in the register file), and between units +726.0 ps, the same with the top's
+ports counted, all with a TNS of 0. The worst path between units runs from
+the fence mask of iteration control into ``cmd_init`` of the read and parity
+QPP units, the same path as in the older large synthesis below (+528 ps
+there). Within the decoder, the SISO array is the worst block at
++1,355.3 ps.
 
 The tables below are from the stock flow, run whole on one core, on the
 design as it stood before the encoder, abort, flush and per-queue statistics
@@ -1319,7 +1341,7 @@ Yosys generic cells, in which a macro counts as one cell.
 stage                large    small    laid out in
 ===================  =======  =======  ==================
 ``mct_enc_setup``    2,365    same     large build
-``mct_enc_input``    open     open     both builds
+``mct_enc_input``    90,447   open     neither
 ``mct_enc_trellis``  5,269    same     large build
 ``mct_enc_staging``  1,447    same     large build
 ``mct_enc_matrix``   83,018   same     neither
@@ -1327,8 +1349,9 @@ stage                large    small    laid out in
 ``mct_enc_output``   2,806    1,647    both builds
 ===================  =======  =======  ==================
 
-The generic synthesis of the input stage had not finished in either build
-when this table was written, so its count is still open. The matrix and
+The generic synthesis of the input stage did not finish in either build, so
+its large count is of ASAP7 cells from the layout flow's own synthesis, which
+puts it over the limit. Its small count is still open. The matrix and
 selection counts were taken again, with the same Yosys commands, after the
 low ports were cut to the rows that a walk reaches. Before that they were
 90,457, 53,608 and 52,800.
@@ -1479,24 +1502,28 @@ alone took over 25 minutes in both global and detailed routing.
 Not laid out
 ~~~~~~~~~~~~
 
-The units below stay out of layout. Their cell counts come from the
+The units below stay out of layout. Most cell counts come from the
 whole-design synthesis described above (``make synth``), taken before the
-encoder was added, except for the encoder's matrices stage, whose count is of
-Yosys generic gates after flattening. The encoder's input stage is not in the
-table because its synthesis has not finished, so its size is unknown.
+encoder was added. The encoder's matrices stage is counted in Yosys generic
+gates after flattening, and the context unit, the register file and queue
+manager and the encoder's input stage in ASAP7 cells from the layout flow's
+own synthesis of the block.
 
-=======================  ===========  ===========  ====================================
-unit                     build        cells        reason
-=======================  ===========  ===========  ====================================
-rate recovery            large        1,048,400    over 60,000 cells (flop RAM banks)
-code block buffer        large        1,407,005    over 60,000 cells (flop RAM banks)
-boundary store           large        508,640      over 60,000 cells (flop RAM banks)
-extrinsic memory         large        277,344      over 60,000 cells (flop RAM banks)
-iteration control        large        135,028      over 60,000 cells
-encoder matrices stage   both         83,018       over 60,000 cells (flop matrices)
-rate recovery            small        977,304      over 60,000 cells (flop RAM banks)
-iteration control        small        128,665      over 60,000 cells
-=======================  ===========  ===========  ====================================
+=============================  ===========  ===========  =========================================
+unit                           build        cells        reason
+=============================  ===========  ===========  =========================================
+rate recovery                  large        1,048,400    over 60,000 cells (flop RAM banks)
+code block buffer              large        1,407,005    over 60,000 cells (flop RAM banks)
+boundary store                 large        508,640      over 60,000 cells (flop RAM banks)
+extrinsic memory               large        277,344      over 60,000 cells (flop RAM banks)
+iteration control              large        135,028      over 60,000 cells
+context unit                   large        71,973       over 60,000 cells
+register file, queue manager   large        61,667       over 60,000 cells, route passed 20 GB
+encoder input stage            large        90,447       over 60,000 cells
+encoder matrices stage         both         83,018       over 60,000 cells (flop matrices)
+rate recovery                  small        977,304      over 60,000 cells (flop RAM banks)
+iteration control              small        128,665      over 60,000 cells
+=============================  ===========  ===========  =========================================
 
 Gate-level test
 ---------------
@@ -1588,9 +1615,6 @@ bench itself runs for about 7 minutes.
 Not run yet
 -----------
 
-The QPP unit, the SISO engine and the encoder's setup stage have finished
-layout, and the SISO engine misses hold at BC by 9.3 ps. The other blocks and
-the small build have not been laid out.
-The whole-design synthesis of this design has finished for the small build
-only. The later mutant draws (M38 onward)
-have not been run together in one ``make mutants-long``.
+The small build has not been laid out, and the blocks of the large build
+listed under Not laid out stay out of layout. Placement, routing and a clock tree have not been run on the
+whole design.

@@ -98,12 +98,12 @@ needs Icarus Verilog as well. These run outside CI, each on its own:
 | command | what it does | time on this machine |
 |---|---|---|
 | `make -C dv/tb long BUILD=large` (or `small`) | longer top-level tests | 8 minutes, after `make test` has built the testbench |
-| `make mutants-long` | every row of the mutant table, with the eqy proofs of the two waivers and the miters of the listed survivors | about 260 CPU-minutes before the build speed-ups, plus up to 30 minutes a miter |
+| `make mutants-long` | every row of the mutant table, with the eqy proofs of the two waivers and the miters of the listed survivors | 17 minutes with `MUTANT_JOBS=3` on eight cores shared with layouts, miters included (the last run, all 67 rows) |
 | `make formal JOBS=4` | SymbiYosys proofs of `formal/` and the same properties in Verilator | 7.6 minutes on a quiet machine for the 24 proofs and 24 simulations before the two encoder proofs, all passed; 16.3 minutes with `JOBS=2` on two cores of a loaded machine for all 26 and 26, all passed |
 | `make coverage BUILD=large` (or `small`) | line, branch and named cover point coverage over the CI list | 6 to 10 minutes a build |
 | `make accuracy` | frame error rates of the C++ models and the FER 1e-2 crossings, one thread a core (`ACCURACY_ARGS="--threads N"` limits it) | 62 minutes on six shared cores |
-| `make synth BUILD=small` (or `large`) | whole-design synthesis, each distinct module mapped once, and timing unit by unit | about 3 hours for the small build on a loaded machine; the large build has not finished |
-| `make pnr BUILD=large BLOCK=mct_qpp_agu` | layout of one block (or of several, named in `BLOCK`) with the stock OpenROAD flow; without `BLOCK` every block of the build | 2 to 3 hours a block on a loaded machine |
+| `make synth BUILD=small` (or `large`) | whole-design synthesis, each distinct module mapped once, and timing unit by unit | 19 minutes for the large build with `SYNTH_JOBS=2` beside two layouts, about 3 hours for the small build on a heavily loaded machine |
+| `make pnr BUILD=large BLOCK=mct_qpp_agu` | layout of one block (or of several, named in `BLOCK`) with the stock OpenROAD flow; without `BLOCK` every block of the build | 10 to 30 minutes for the small encoder stages, about 50 minutes for the QPP unit and 1 hour 40 minutes for the SISO engine on a shared machine; one detailed route of the register file and queue manager needs over 20 GB |
 | `make gls BLOCK=mct_qpp_agu` (or `mct_siso`) | the block's unit bench on the routed netlist of a finished `make pnr BUILD=large BLOCK=...` run, or on the netlist given by `NETLIST=`, and a reset check from X in Icarus | 6 to 11 minutes once a netlist exists |
 | `make synth-smu`, `make synth-qpp` | synthesis and timing of the state metric engine and the QPP address unit | minutes on a quiet machine |
 
@@ -171,13 +171,16 @@ minutes before that change and has not been timed since.
 | Max-Log-MAP, scale 0.75, gap at FER 1e-2 | 0.248 dB (95 % interval 0.227 to 0.250) | same model | 0.4 dB | `make accuracy` |
 | state metric loop slack, ASAP7 slow corner, 3,125 ps, after synthesis | +441 ps | same unit | 0 | `make synth-smu` |
 | QPP address unit worst slack, same conditions | +967 ps (every path) | not run | 0 | `make synth-qpp` |
-| whole design, worst register-to-register slack, same conditions, before placement | not finished on this RTL | +1,353.4 ps, TNS 0 (+912.2 ps counting the top's ports) | 0 | `make synth BUILD=small` |
-| whole design, cells and area before placement | not finished on this RTL | 1,901,556 cells, 357,087 µm², 398 macros | none | `make synth BUILD=small` |
-| large build before the encoder, abort, flush and statistics, worst register-to-register slack and cells, same conditions | +528 ps, TNS 0, 4,648,329 cells, 621,148 µm², 86 macros | (older flow) | 0 | `make synth BUILD=large`, older flow |
-| QPP address unit layout (16 lanes), after detailed routing | 29,768 cells, 3,352 µm², 46.0 % utilization, setup +468.7 ps and TNS 0 (WC), hold +19.7 ps (BC), 0 DRC, 25.4 mW (WC) | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_qpp_agu` |
-| encoder setup stage layout, after detailed routing | 4,623 cells, 520 µm², 50.8 % utilization, setup +1,452.8 ps and TNS 0 (WC), hold +4.8 ps (BC), 0 DRC, 1.64 mW (WC) | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_setup` |
+| whole design, worst register-to-register slack, same conditions, before placement | +726.0 ps, TNS 0 (the same counting the top's ports) | +1,353.4 ps, TNS 0 (+912.2 ps counting the top's ports) | 0 | `make synth BUILD=large`, `BUILD=small` |
+| whole design, cells and area before placement | 4,985,195 cells, 667,168 µm², 97 macros | 1,901,556 cells, 357,087 µm², 398 macros | none | `make synth BUILD=large`, `BUILD=small` |
+| QPP address unit layout (16 lanes), after detailed routing | 28,819 cells, 3,284 µm², 45.1 % utilization, setup +362.3 ps and TNS 0 (WC), hold +37.3 ps (BC), 0 DRC, 25.4 mW (WC), 17 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_qpp_agu` |
+| encoder setup stage layout, after detailed routing | 4,492 cells, 511 µm², 49.9 % utilization, setup +1,600.5 ps and TNS 0 (WC), hold +17.8 ps (BC), 0 DRC, 1.64 mW (WC), 1 hold buffer | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_setup` |
 | QPP address unit, routed netlist through the QPP unit bench (every P from 1 to 16) | 6 passed, 0 failed, reset check from X passes | not run | bit-exact | `make gls BLOCK=mct_qpp_agu` |
-| SISO engine layout, after detailed routing | 52,187 cells, 6,889 µm², 47.8 % utilization, setup +591.7 ps and TNS 0 (WC), hold −9.3 ps (BC, missed), 0 DRC, 43.5 mW (WC) | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_siso` |
+| SISO engine layout, after detailed routing | 50,453 cells, 6,764 µm², 47.0 % utilization, setup +693.5 ps and TNS 0 (WC), hold +8.0 ps (BC), 0 DRC, 43.5 mW (WC), 2,264 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_siso` |
+| encoder trellis stage layout, after detailed routing | 6,903 cells, 811 µm², 47.9 % utilization, setup +1,322.7 ps and TNS 0 (WC), hold +24.9 ps (BC), 0 DRC, 3.04 mW (WC), 43 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_trellis` |
+| encoder staging stage layout (4 macros), after detailed routing | 3,603 cells, 1,543 µm², 47.3 % utilization, setup +1,644.0 ps and TNS 0 (WC), hold +3.5 ps (BC), 0 DRC, 7.88 mW (WC), 263 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_staging` |
+| encoder output stage layout (7 macros), after detailed routing | 7,173 cells, 1,572 µm², 50.1 % utilization, setup +1,107.3 ps and TNS 0 (WC), hold +0.8 ps (BC), 0 DRC, 14.0 mW (WC), 908 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_output` |
+@MORE_ROWS@
 | SISO engine, routed netlist through the SISO unit bench | 72 passed, 0 failed, reset check from X passes | same module | bit-exact | `make gls BLOCK=mct_siso` |
 | line and branch coverage over the CI list, after the last test and RTL change | 96.9 % lines, 98.2 % branches, 146 cover point checks passed | 96.9 %, 98.2 %, 146 passed | 90 % | `make coverage BUILD=large`, `BUILD=small` |
 
@@ -187,9 +190,7 @@ one behind a 100-cycle memory. The specification reports it separately from
 the reconfiguration figure. The accuracy figures come from one run of
 `make accuracy` with at least 100 frame errors at every point that brackets
 a crossing, and the verification plan gives every point. The synthesis
-figures are before placement, and the large build's whole-design ones were
-taken on the design before the encoder, abort, flush and per-queue statistics
-were added (see the known issues). The layout figures are after detailed routing,
+figures are before placement. The layout figures are after detailed routing,
 timed with extracted parasitics at each corner.
 
 ## Known issues
@@ -199,50 +200,48 @@ suites, a missed target, a check not run or a weakness found so far. No CI
 test fails, and every row of the design review record is closed with its
 covering test or run.
 
-- Layout (`make pnr`) has finished for three blocks of the large build. The
-  QPP address unit and the encoder's setup stage meet every target. The SISO
-  engine misses hold at the fast corner by 9.3 ps, from the `fwd_addr_s2`
-  flops into the write address of an alpha buffer fakeregfile (50 ps hold in
-  its model, on a clock branch of its own). That is after one attempt. The
-  second, from the clock tree with a hold margin for repair, has not run.
-  The DMA master, the register file and queue manager and the context unit
-  have their configurations but were never laid out, because one layout takes
-  two to three hours here and only one detailed route of this size fits in
-  memory beside the other work. The small build has not been laid out.
-- The encoder is laid out by stage. Setup, input, trellis, staging,
-  selection and output have configurations (trellis, staging and output were
-  checked to the end of floorplan), and only setup has been laid out. The
-  matrices stage (83,018 cells) is over the limit of one layout, and the input
-  stage's cell count is unknown because its synthesis did not finish in 82
-  minutes. Rate recovery, the code block buffer, boundary store, extrinsic
-  memory and iteration control are too large to lay out whole and are listed
-  with their cell counts in `syn/pnr/not_laid_out.txt`.
+- Layout (`make pnr`) of the large build has finished for the SISO engine,
+  the QPP address unit and the encoder's setup, trellis, staging and output
+  stages, and each meets setup at WC, hold at BC and has no DRC violation.
+  @DMA_SELECT@ The register file and queue manager (61,667 cells after the
+  flow's synthesis, just over the limit of about 60,000) reached detailed
+  routing, but the route grew past 20 GB and still had 22,845 violations after
+  its first pass, so it was stopped after 59 minutes and is listed. The
+  context unit (71,973 cells), the encoder's input stage (90,447) and its
+  matrices stage (83,018 Yosys generic cells) are over the limit, and rate
+  recovery, the code block buffer, boundary store, extrinsic memory and
+  iteration control far over it. `syn/pnr/not_laid_out.txt` lists them all
+  with their counts. The small build has not been laid out.
 - The block port budgets close a path that crosses two blocks only where one
   side of the boundary is a flop. Where both sides have logic (for example
   the encoder's output requests into the DMA), the two SDCs together allow
   more than one period, so such paths rest on the whole-design timing, which
   has run on this RTL only for the small build.
-- The block SDCs give inputs driven by a neighbour's flop a minimum delay of
-  20 ps, which leaves out the neighbour's clock insertion delay (240 to 380 ps
-  at the slow corner). The SISO engine's clock tree step therefore inserted
-  3,999 hold buffers, about 8 % of its cells.
+- The block SDCs budget every port against one neighbour clock insertion
+  delay per corner (160 ps at WC, 105 ps at BC, the QPP unit's smallest
+  latencies after CTS). The flow reads one SDC for both corners, so the hold
+  check at WC sees the BC figure on every input, and a block whose own tree
+  is deeper than the figures pads its inputs for the difference. The SISO
+  engine still takes 2,264 hold buffers (4.5 % of its cells), and the DMA
+  master, whose tree is 360 to 539 ps at WC, ran out of hold buffers in CTS
+  with the shared figures (8,358 inserted, −191.8 ps left), so its config
+  budgets against its own tree instead. Budgets per corner need one SDC per
+  corner, which this flow does not take.
 - The gate-level test ran on the routed netlists of the SISO engine and the
   QPP unit only. The 4-lane QPP bench, the tail beta and the RAM wrapper
   benches have no netlist run, and the simulation has no delays.
-- The whole-design synthesis (`make synth`) of this RTL has finished for the
-  small build only, with no failing path. The flow maps each distinct module
-  once (104 modules in either build) in parallel processes and times each unit
+- The whole-design synthesis (`make synth`) maps each distinct module once
+  (104 modules in either build) in parallel processes and times each unit
   alone, with its neighbours as timing models, which is approximate at the
-  unit boundaries. The large build was stopped during mapping to leave memory
-  to the layouts, so its figures are of the design before the encoder, abort,
-  flush and per-queue statistics, whose worst path ran from the fence mask
-  into the odd-step registers of the parity QPP unit (+528 ps), whose outputs
-  the decoder does not use.
+  unit boundaries. Placement, routing and a clock tree have not been run on
+  the whole design. Its worst path between units in the large build runs
+  from the fence mask of iteration control into `cmd_init` of the read and
+  parity QPP units (+726.0 ps).
 - RAMs of 4,096 bits or fewer stay in flops in the RAM wrappers. Rate
   recovery's buffer (96 banks of 193 × 8 bits) and, in the large build, the
   code block buffer, boundary store and extrinsic memory banks therefore
-  become flop arrays, 62 % of the small build's cells and 70 % of the large
-  build's in the older whole-design synthesis.
+  become flop arrays, 62 % of the small build's cells and 65 % of the
+  large build's.
 - CI takes 68.5 minutes on two cores, inside the 90-minute budget but far
   over the requirements' aim of half an hour.
 - `make formal`, `make coverage`, `make mutants-long`, `make accuracy`,
@@ -250,8 +249,9 @@ covering test or run.
   run time. On a heavily loaded machine a proof of `make formal` can hit its
   15-minute limit and fail (`regs_wrr_3` did once), so run it on a quiet one.
 - CI runs the first mutant draws only (M01 to M37), without the miters of the
-  listed survivors. The later rows (M38 to M67) were each run once with
-  `scripts/run_mutants.py` but never together in one `make mutants-long`.
+  listed survivors. `make mutants-long` ran all 67 rows once on this RTL:
+  57 killed, 2 waived, 3 listed survivors whose miters passed, 4 rejected by
+  slang and 1 with its line gone (M15).
   M05 and M49 are waived with eqy proofs, which uses the two waivers the
   requirements allow. Three more survivors stay listed in
   `dv/known_failures.txt`, each proved equivalent by its sequential miter but
