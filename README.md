@@ -180,7 +180,6 @@ minutes before that change and has not been timed since.
 | encoder trellis stage layout, after detailed routing | 6,903 cells, 811 µm², 47.9 % utilization, setup +1,322.7 ps and TNS 0 (WC), hold +24.9 ps (BC), 0 DRC, 3.04 mW (WC), 43 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_trellis` |
 | encoder staging stage layout (4 macros), after detailed routing | 3,603 cells, 1,543 µm², 47.3 % utilization, setup +1,644.0 ps and TNS 0 (WC), hold +3.5 ps (BC), 0 DRC, 7.88 mW (WC), 263 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_staging` |
 | encoder output stage layout (7 macros), after detailed routing | 7,173 cells, 1,572 µm², 50.1 % utilization, setup +1,107.3 ps and TNS 0 (WC), hold +0.8 ps (BC), 0 DRC, 14.0 mW (WC), 908 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_output` |
-@MORE_ROWS@
 | SISO engine, routed netlist through the SISO unit bench | 72 passed, 0 failed, reset check from X passes | same module | bit-exact | `make gls BLOCK=mct_siso` |
 | line and branch coverage over the CI list, after the last test and RTL change | 96.9 % lines, 98.2 % branches, 146 cover point checks passed | 96.9 %, 98.2 %, 146 passed | 90 % | `make coverage BUILD=large`, `BUILD=small` |
 
@@ -203,7 +202,7 @@ covering test or run.
 - Layout (`make pnr`) of the large build has finished for the SISO engine,
   the QPP address unit and the encoder's setup, trellis, staging and output
   stages, and each meets setup at WC, hold at BC and has no DRC violation.
-  @DMA_SELECT@ The register file and queue manager (61,667 cells after the
+  The DMA master and the encoder's selection stage are in detailed routing. The register file and queue manager (61,667 cells after the
   flow's synthesis, just over the limit of about 60,000) reached detailed
   routing, but the route grew past 20 GB and still had 22,845 violations after
   its first pass, so it was stopped after 59 minutes and is listed. The
