@@ -1422,81 +1422,84 @@ straight into the decoder's s1 and w1 flops and get the flop budget.
 Results
 ~~~~~~~
 
-The QPP address unit of the large build is the first block through the
-whole flow. ``make pnr BUILD=large BLOCK=mct_qpp_agu`` printed this table,
-timed after detailed routing with extracted parasitics at each corner:
+Every block below was laid out with the port budgets above, by ``make pnr
+BUILD=large BLOCK=<block>``, and timed after detailed routing with extracted
+parasitics at each corner. ``syn/pnr/report.py`` printed the table. The hold
+buffers are those that the flow's hold repair inserted after CTS and after
+global routing.
 
-===============  ======  ========  ======  ======  =========  =========  ==========  ===  =====
-block            cells   area      util.   macros  WC WNS     WC TNS     BC hold     DRC  WC
-                         (µm²)     (%)             (ps)       (ps)       (ps)             (mW)
-===============  ======  ========  ======  ======  =========  =========  ==========  ===  =====
-``mct_qpp_agu``  29,768  3,352     46.0    0       +468.7     0          +19.7       0    25.40
-===============  ======  ========  ======  ======  =========  =========  ==========  ===  =====
+===================  ======  ========  ======  ======  =========  ==========  =====  =====  =======
+block                cells   area      util.   macros  WC WNS     BC hold     DRC    WC     hold
+                             (µm²)     (%)             (ps)       (ps)               (mW)   buffers
+===================  ======  ========  ======  ======  =========  ==========  =====  =====  =======
+``mct_siso``         50,453  6,764     47.0    4       +693.5     +8.0        0      43.50  2,264
+``mct_qpp_agu``      28,819  3,284     45.1    0       +362.3     +37.3       0      25.40  17
+``mct_axi_dma``       46,813  9,809     38.7    22      +1,079.9   −15.4       0      51.10  5,024
+``mct_enc_setup``    4,492   511       49.9    0       +1,600.5   +17.8       0      1.64   1
+``mct_enc_trellis``  6,903   811       47.9    0       +1,322.7   +24.9       0      3.04   43
+``mct_enc_staging``  3,603   1,543     47.3    4       +1,644.0   +3.5        0      7.88   263
+``mct_enc_output``   7,173   1,572     50.1    7       +1,107.3   +0.8        0      14.00  908
+===================  ======  ========  ======  ======  =========  ==========  =====  =====  =======
 
-The encoder's setup stage followed (``make pnr BUILD=large
-BLOCK=mct_enc_setup``): 4,623 cells, 520 µm², 50.8 % utilization, +1,452.8 ps
-setup slack with a TNS of 0 at WC, +4.8 ps hold slack at BC, no DRC
-violation and 1.64 mW at WC.
+Every block in the table meets setup at WC (with a TNS of 0) and has no DRC
+violation, and every block but the DMA master meets hold at BC.
 
-The QPP unit meets every target, so the path from the fence mask into the odd-step
-registers needed no register at the block boundary. The layout took about
-three hours on a machine with a load of 30 to 60 on eight cores, with the
-SISO engine routing beside it.
+The SISO engine, the QPP unit and the setup stage had been laid out once
+before, with every port budgeted against the ideal clock edge. Adding the
+insertion delay to the budgets cut the hold buffers of the QPP unit from 965
+to 17 (its cells fell from 29,768 to 28,819) and those of the SISO engine
+from 3,999 to 2,264 (52,187 cells to 50,453), although the engine now also
+repairs hold with a 20 ps margin (``HOLD_SLACK_MARGIN`` in its
+``config.mk``). The engine keeps more because its own tree (240 to 380 ps at
+WC) is deeper than the shared figure, and because the hold check at WC sees
+the BC figure on its inputs. That second reason is our reading of the budget
+arithmetic, not a count of the repairs by corner. The engine's first layout
+missed hold at BC by 9.3 ps, from the ``fwd_addr_s2`` flops into the write
+address of an alpha buffer fakeregfile, whose model asks for 50 ps of hold
+and whose clock comes from a branch of its own. With the margin and the new
+budgets its worst hold slack at BC is +8.0 ps, so the second attempt meets the
+target. Its detailed route took 58 minutes with a peak of 13.8 GB. The setup
+stage went from 4,623 to 4,492 cells.
 
-The SISO engine finished next (``make pnr BUILD=large BLOCK=mct_siso``):
+The staging and output stages keep their RAMs in fakeregfile macros (four
+``fakeregfile_128x64`` and seven ``fakeregfile_32x46``), whose models ask for
+about 50 ps of hold on their write pins, and most of their hold buffers sit
+in front of those pins.
 
-===============  ======  ========  ======  ======  =========  =========  ==========  ===  =====
-block            cells   area      util.   macros  WC WNS     WC TNS     BC hold     DRC  WC
-                         (µm²)     (%)             (ps)       (ps)       (ps)             (mW)
-===============  ======  ========  ======  ======  =========  =========  ==========  ===  =====
-``mct_siso``     52,187  6,889     47.8    4       +591.7     0          -9.3        0    43.50
-===============  ======  ========  ======  ======  =========  =========  ==========  ===  =====
+The DMA master took two attempts. Its own tree is far deeper than the shared
+figures (360 to 539 ps at WC and 264 to 393 ps at BC after CTS, measured with
+``insertion.tcl`` on a CTS run without repair). Its die is 161 µm on a side,
+at the 35 % utilization that gives its 22 read buffer macros room. With the shared figures, the
+hold repair after CTS found 1,894 endpoints short by up to 346 ps, mostly the
+AXI read data and the splitters' address registers, and stopped at the flow's
+buffer limit after 8,358 buffers with −191.8 ps left, so the first attempt
+ended in CTS. For the second, its ``config.mk`` sets its own smallest
+latencies (355 ps at WC and 260 ps at BC) in place of the shared figures,
+which is what a neighbour would see once the top-level tree balances the
+blocks. CTS then inserted 4,992 hold buffers and the block routed with no DRC
+violation. It misses hold at BC by 15.4 ps on an output driven straight from
+a flop: ``busy_q`` of a read splitter reaches ``dma_clients_rd_req_ready[1]``
+at 244.6 ps, because the routed tree clocks that flop at 188 ps, earlier than
+the 260 ps that CTS estimated with placement parasitics. The miss is listed
+in the README with this figure.
 
-It misses the hold target by 9.3 ps at BC. The worst hold path runs from the
-``fwd_addr_s2`` flops into the write address of an alpha buffer
-fakeregfile, whose Liberty model asks for 50 ps of hold. The macro's clock
-comes from its own branch of the tree, with five delay buffers, while the
-flop hangs on the register branch, and the hold repair after global routing
-did not leave enough margin for the routed parasitics. This was the first
-attempt. The second will rerun the flow from the clock tree with a hold
-margin for repair (``HOLD_SLACK_MARGIN``), which takes about four hours here,
-so it has not run yet. Setup at WC has +591.7 ps, and detailed routing
-ended with no DRC violation after about three hours, with a peak of 13.7 GB.
+The register file and queue manager came out of the flow's synthesis at
+61,667 cells, just over the limit of about 60,000, and we tried it anyway.
+Its CTS step inserted 261 hold buffers, but the detailed route grew past
+20 GB and still had 22,845 violations after its first pass. We stopped it
+after 59 minutes so that the DMA master and the selection stage could route,
+and it is listed under Not laid out.
 
-The DMA master, the register file and queue manager, the context unit and
-the encoder stages other than setup have not been started, and the small
-build has not been run. The SISO figures before routing below come from the
-flow's own metrics. Slack is the worst over both corners with the flow's
-estimated parasitics.
+The encoder's selection stage (44,515 cells after the flow's synthesis) first
+stopped in pin placement, because its 4,297 pins did not fit the edge of a
+die at the default 45 % utilization. At 38 % it reached detailed routing,
+which was still running when this table was made.
 
-==========================  ==============  ==============
-figure                      after CTS       after global
-                                            routing
-==========================  ==============  ==============
-cells (macros included)     52,187          52,187
-area (µm²)                  6,889           6,889
-utilization                 47.8 %          47.8 %
-macros                      4               4
-worst setup slack           +691 ps         +584 ps
-worst hold slack            +0.03 ps        +2.6 ps
-TNS (setup and hold)        0               0
-hold buffers inserted       3,999           none more
-==========================  ==============  ==============
-
-Synthesis gave 47,803 cells for the engine and 28,603 for the QPP unit of the
-large build. Before placement, the QPP unit's path from ``cmd_init`` (at its
-40 % budget) into ``delta_next_q`` had +698 ps of slack at WC.
-
-Note that the minimum input delays leave out the clock insertion delay of the
-neighbour, which in the SISO engine is 240 to 380 ps at WC after CTS. Every
-input that reaches a flop directly is therefore padded for hold, and those
-3,999 buffers are about 8 % of the engine's cells. A minimum budget that
-includes the insertion delay would avoid them.
-
-The flow stayed under 1 GB of memory for the SISO engine up to global
-routing. It took about two hours to get there, because the machine was
-shared with other builds (a load of about 30 on eight cores), and pin access
-alone took over 25 minutes in both global and detailed routing.
+The runs shared the eight cores with each other, with the mutant and coverage
+runs and with the first runs of the QPP unit and setup stage that measured the
+insertion delay. The SISO engine took about 1 hour 40 minutes from synthesis
+to the end, the QPP unit about 50 minutes, and the encoder stages 10 to 30
+minutes each.
 
 
 Not laid out
@@ -1600,9 +1603,10 @@ only. The tail beta bench and the RAM wrapper bench were not run either,
 since their units are not part of these netlists.
 
 The routed ``6_final.v`` of both blocks passed ``make gls`` with its default
-netlist, the QPP unit in 661 s and the SISO engine in 361 s. The SISO
-engine's routed netlist still carries the 9.3 ps hold miss of its layout,
-which a simulation without delays cannot show.
+netlist. The runs in the table are of the second layouts, made with the
+port budgets that include the clock insertion delay, and took about 10
+minutes for the QPP unit and 5 for the SISO engine. The first layouts' netlists
+had passed the same runs before (661 s and 361 s).
 
 To make sure that the bench really runs the netlist, a copy of the flattened
 SISO netlist with one bit of ``out_ext`` inverted was run as well, and all 72

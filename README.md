@@ -142,16 +142,15 @@ needs Icarus Verilog as well. These run outside CI, each on its own:
 
 ## Test status
 
-A run of `.ci/run` on a fresh clone with an empty HOME, pinned to two cores
-(`taskset -c 0,1`) while the other six ran layouts and builds, passed in 68.5
-minutes (7,002 CPU-seconds): `make lint`, `make test` with 548 passed,
-0 failed and no known failing test, `make elab` on both builds, and
-`make mutants` over rows M01 to M37 of the table. Of those 37 rows, 30 were
-killed, 3 are rejected by slang (not built), 1 is waived with an eqy proof of
-equivalence (M05), 2 are listed survivors (M20, M36) and 1 has its line gone
-(M15). The same two-core run took 98.7 minutes before the testbench models
-were built split at -O1 through ccache. On eight cores `.ci/run` took 39
-minutes before that change and has not been timed since.
+A run of `.ci/run` on a fresh clone of this release with an empty HOME, on
+eight cores while a detailed route ran beside it, passed in 12 minutes
+(720 s): `make lint`, `make test` with 549 passed, 0 failed and no known
+failing test, `make elab` on both builds, and `make mutants` over rows M01 to
+M37 of the table. Of those 37 rows, 30 were killed, 3 are rejected by slang
+(not built), 1 is waived with an eqy proof of equivalence (M05), 2 are
+listed survivors (M20, M36) and 1 has its line gone (M15). On two cores
+(`taskset -c 0,1`) an earlier run of `.ci/run` took 68.5 minutes, before the
+last test changes, and the two-core time has not been taken again.
 
 ## Measured results
 
@@ -177,6 +176,7 @@ minutes before that change and has not been timed since.
 | encoder setup stage layout, after detailed routing | 4,492 cells, 511 µm², 49.9 % utilization, setup +1,600.5 ps and TNS 0 (WC), hold +17.8 ps (BC), 0 DRC, 1.64 mW (WC), 1 hold buffer | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_setup` |
 | QPP address unit, routed netlist through the QPP unit bench (every P from 1 to 16) | 6 passed, 0 failed, reset check from X passes | not run | bit-exact | `make gls BLOCK=mct_qpp_agu` |
 | SISO engine layout, after detailed routing | 50,453 cells, 6,764 µm², 47.0 % utilization, setup +693.5 ps and TNS 0 (WC), hold +8.0 ps (BC), 0 DRC, 43.5 mW (WC), 2,264 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_siso` |
+| DMA master layout (22 macros), after detailed routing, second attempt | 46,813 cells, 9,809 µm², 38.7 % utilization, setup +1,079.9 ps and TNS 0 (WC), hold −15.4 ps (BC, missed), 0 DRC, 51.1 mW (WC), 5,024 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_axi_dma` |
 | encoder trellis stage layout, after detailed routing | 6,903 cells, 811 µm², 47.9 % utilization, setup +1,322.7 ps and TNS 0 (WC), hold +24.9 ps (BC), 0 DRC, 3.04 mW (WC), 43 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_trellis` |
 | encoder staging stage layout (4 macros), after detailed routing | 3,603 cells, 1,543 µm², 47.3 % utilization, setup +1,644.0 ps and TNS 0 (WC), hold +3.5 ps (BC), 0 DRC, 7.88 mW (WC), 263 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_staging` |
 | encoder output stage layout (7 macros), after detailed routing | 7,173 cells, 1,572 µm², 50.1 % utilization, setup +1,107.3 ps and TNS 0 (WC), hold +0.8 ps (BC), 0 DRC, 14.0 mW (WC), 908 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_output` |
@@ -202,7 +202,8 @@ covering test or run.
 - Layout (`make pnr`) of the large build has finished for the SISO engine,
   the QPP address unit and the encoder's setup, trellis, staging and output
   stages, and each meets setup at WC, hold at BC and has no DRC violation.
-  The DMA master and the encoder's selection stage are in detailed routing. The register file and queue manager (61,667 cells after the
+  The DMA master misses hold at BC by 15.4 ps after two attempts (see
+  below). @SELECT@ The register file and queue manager (61,667 cells after the
   flow's synthesis, just over the limit of about 60,000) reached detailed
   routing, but the route grew past 20 GB and still had 22,845 violations after
   its first pass, so it was stopped after 59 minutes and is listed. The
@@ -221,11 +222,15 @@ covering test or run.
   latencies after CTS). The flow reads one SDC for both corners, so the hold
   check at WC sees the BC figure on every input, and a block whose own tree
   is deeper than the figures pads its inputs for the difference. The SISO
-  engine still takes 2,264 hold buffers (4.5 % of its cells), and the DMA
-  master, whose tree is 360 to 539 ps at WC, ran out of hold buffers in CTS
-  with the shared figures (8,358 inserted, −191.8 ps left), so its config
-  budgets against its own tree instead. Budgets per corner need one SDC per
-  corner, which this flow does not take.
+  engine still takes 2,264 hold buffers (4.5 % of its cells). The DMA
+  master's tree is 360 to 539 ps at WC, and its first layout ran out of hold
+  buffers in CTS with the shared figures (8,358 inserted, −191.8 ps left).
+  Its second attempt budgets against its own tree (355 ps at WC and 260 ps
+  at BC, from CTS with placement parasitics). It routed with no DRC
+  violation and +1,079.9 ps of setup slack, but the routed tree reaches some
+  flops at BC as early as 188 ps, so an output driven straight from a flop
+  (`dma_clients_rd_req_ready[1]`) misses its hold budget by 15.4 ps. Budgets
+  per corner need one SDC per corner, which this flow does not take.
 - The gate-level test ran on the routed netlists of the SISO engine and the
   QPP unit only. The 4-lane QPP bench, the tail beta and the RAM wrapper
   benches have no netlist run, and the simulation has no delays.
@@ -241,8 +246,9 @@ covering test or run.
   code block buffer, boundary store and extrinsic memory banks therefore
   become flop arrays, 62 % of the small build's cells and 65 % of the
   large build's.
-- CI takes 68.5 minutes on two cores, inside the 90-minute budget but far
-  over the requirements' aim of half an hour.
+- CI took 68.5 minutes on two cores when last timed there, inside the
+  90-minute budget but far over the requirements' aim of half an hour. On
+  eight cores it takes 12 minutes.
 - `make formal`, `make coverage`, `make mutants-long`, `make accuracy`,
   `make synth`, `make pnr` and `make gls` are not part of CI because of their
   run time. On a heavily loaded machine a proof of `make formal` can hit its
