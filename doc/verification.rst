@@ -1434,7 +1434,7 @@ block                cells   area      util.   macros  WC WNS     BC hold     DR
 ===================  ======  ========  ======  ======  =========  ==========  =====  =====  =======
 ``mct_siso``         50,453  6,764     47.0    4       +693.5     +8.0        0      43.50  2,264
 ``mct_qpp_agu``      28,819  3,284     45.1    0       +362.3     +37.3       0      25.40  17
-``mct_axi_dma``       46,813  9,809     38.7    22      +1,079.9   −15.4       0      51.10  5,024
+``mct_axi_dma``      46,813  9,809     38.7    22      +1,079.9   −15.4       0      51.10  5,024
 ``mct_enc_setup``    4,492   511       49.9    0       +1,600.5   +17.8       0      1.64   1
 ``mct_enc_trellis``  6,903   811       47.9    0       +1,322.7   +24.9       0      3.04   43
 ``mct_enc_staging``  3,603   1,543     47.3    4       +1,644.0   +3.5        0      7.88   263
@@ -1462,15 +1462,14 @@ target. Its detailed route took 58 minutes with a peak of 13.8 GB. The setup
 stage went from 4,623 to 4,492 cells.
 
 The staging and output stages keep their RAMs in fakeregfile macros (four
-``fakeregfile_128x64`` and seven ``fakeregfile_32x46``), whose models ask for
-about 50 ps of hold on their write pins, and most of their hold buffers sit
-in front of those pins.
+``fakeregfile_128x64`` and seven ``fakeregfile_32x46``) and took 263 and 908
+hold buffers. Which pins those buffers serve was not counted.
 
 The DMA master took two attempts. Its own tree is far deeper than the shared
 figures (360 to 539 ps at WC and 264 to 393 ps at BC after CTS, measured with
 ``insertion.tcl`` on a CTS run without repair). Its die is 161 µm on a side,
-at the 35 % utilization that gives its 22 read buffer macros room. With the shared figures, the
-hold repair after CTS found 1,894 endpoints short by up to 346 ps, mostly the
+at the 35 % utilization that gives its 22 read buffer macros room. With the
+shared figures, the hold repair after CTS found 1,894 endpoints short by up to 346 ps, mostly the
 AXI read data and the splitters' address registers, and stopped at the flow's
 buffer limit after 8,358 buffers with −191.8 ps left, so the first attempt
 ended in CTS. For the second, its ``config.mk`` sets its own smallest
