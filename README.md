@@ -204,7 +204,7 @@ covering test or run.
   stages, and each meets setup at WC, hold at BC and has no DRC violation.
   The DMA master misses hold at BC by 15.4 ps after two attempts (see
   below). The encoder's selection stage was still in detailed routing when
-  this release was made. The register file and queue manager (61,667 cells after the
+  this release was made, with 3,551 violations left after three passes. The register file and queue manager (61,667 cells after the
   flow's synthesis, just over the limit of about 60,000) reached detailed
   routing, but the route grew past 20 GB and still had 22,845 violations after
   its first pass, so it was stopped after 59 minutes and is listed. The
