@@ -1493,8 +1493,7 @@ The encoder's selection stage (44,515 cells after the flow's synthesis) first
 stopped in pin placement, because its 4,297 pins did not fit the edge of a
 die at the default 45 % utilization. At 38 % it reached detailed routing,
 which was still running when this table was made, with 21,402 violations
-after its first pass, 3,975 halfway through the second and 3,551 after the
-third.
+after its first pass, 4,372 after the second and 3,551 after the third.
 
 The runs shared the eight cores with each other, with the mutant and coverage
 runs and with the first runs of the QPP unit and setup stage that measured the
