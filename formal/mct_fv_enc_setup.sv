@@ -112,15 +112,12 @@ module mct_fv_enc_setup
   localparam logic [2:0] StateSplit = 3'd4;
   localparam logic [2:0] StateDivide = 3'd5;
 
-  logic [NcbW+FactorW-1:0] unwrapped;
   logic [BlocksW-1:0] counted;
   logic [ColW:0] quotient;
   logic [4:0] below;
   logic state_ok;
 
   always_comb begin
-    unwrapped = (NcbW + FactorW)'(rows) *
-        (NcbW + FactorW)'((FactorW'(blocks) * FactorW'(rv_q) + FactorW'(1)) << 1);
     counted = (BlocksW'(u_setup.step_q) < blocks) ? BlocksW'(u_setup.step_q) : blocks;
     quotient = (ColW + 1)'(u_setup.col_q);
     below = 5'((1 << (u_setup.step_q + 1)) - 1);
@@ -137,7 +134,7 @@ module mct_fv_enc_setup
         state_ok = state_ok && (u_setup.repeat_q == 4'(blocks));
       end
       StateWrap: begin
-        state_ok = state_ok && ((NcbW + FactorW)'(u_setup.k0_q) == unwrapped);
+        state_ok = state_ok && ((NcbW + FactorW)'(u_setup.k0_q) == k0);
       end
       StateSplit: begin
         state_ok = state_ok && (u_setup.k0_q == position);
