@@ -87,10 +87,10 @@ fails on a latch, a combinational loop, an undriven or a multiply driven net.
 one survives that is neither waived with a proof nor listed in
 `dv/known_failures.txt`. Verilator 5.052, slang, Yosys with `read_slang`,
 Verible, ccache and g++ are needed, and `.ci/run` installs what Debian
-provides.
+provides. `make mutants` also runs the eqy proof of its waived row (M05),
+which needs eqy with SymbiYosys and yices.
 
-`make formal` also needs SymbiYosys with yices and bitwuzla, and
-`make mutants-long` needs eqy. `make synth`, `make synth-smu`,
+`make formal` also needs bitwuzla. `make synth`, `make synth-smu`,
 `make synth-qpp`, `make pnr` and `make gls` need OpenROAD-flow-scripts with its
 ASAP7 platform and `FLOW_HOME` set to its `flow` directory, and `make gls`
 needs Icarus Verilog as well. These run outside CI, each on its own:
