@@ -41,7 +41,7 @@ irq                out    1         level interrupt
 ==========  =============  ==========  ==================  =====
 parameter   meaning        large       small               range
 ==========  =============  ==========  ==================  =====
-NumSiso     engines (S)    16          4                   2, 4, 8, 16
+NumSiso     engines (S)    16          4                   4, 8, 16
 NumQueues   queues         8           4                   1..8
 AxiDataW    data bits (D)  256         128                 128, 256
 ==========  =============  ==========  ==================  =====

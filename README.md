@@ -286,7 +286,9 @@ covering test or run.
   top-level `queues` test checks the exact grant order in that situation.
 - The queue manager's acceptance sequence takes six cycles, so it accepts at
   most one descriptor every six cycles.
-- Only power-of-two engine counts (2, 4, 8, 16) elaborate.
+- Only power-of-two engine counts from 4 up (4, 8, 16) elaborate. With two
+  engines the extrinsic banks and the code block pool outgrow the address
+  widths of the package, and elaboration stops with an error.
 - The testbench allows a job accepted before an abort to complete normally
   only within a bound for its retiring context (K/8 cycles for the final CRC
   plus the output and record writes behind the memory latency). The
