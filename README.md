@@ -181,7 +181,7 @@ last test changes, and the two-core time has not been taken again.
 | encoder staging stage layout (4 macros), after detailed routing | 3,603 cells, 1,543 µm², 47.3 % utilization, setup +1,644.0 ps and TNS 0 (WC), hold +3.5 ps (BC), 0 DRC, 7.88 mW (WC), 263 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_staging` |
 | encoder output stage layout (7 macros), after detailed routing | 7,173 cells, 1,572 µm², 50.1 % utilization, setup +1,107.3 ps and TNS 0 (WC), hold +0.8 ps (BC), 0 DRC, 14.0 mW (WC), 908 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_output` |
 | SISO engine, routed netlist through the SISO unit bench | 72 passed, 0 failed, reset check from X passes | same module | bit-exact | `make gls BLOCK=mct_siso` |
-| line and branch coverage over the CI list, after the last test and RTL change | 96.9 % lines, 98.2 % branches, 146 cover point checks passed | 96.9 %, 98.2 %, 146 passed | 90 % | `make coverage BUILD=large`, `BUILD=small` |
+| line and branch coverage over the CI list, after the last test and RTL change | 96.9 % lines, 98.2 % branches, all 146 checks passed (140 of them cover points) | 96.9 %, 98.2 %, 146 passed | 90 % | `make coverage BUILD=large`, `BUILD=small` |
 
 The idle time with the next block not yet loaded comes from short blocks in
 the mixed sequence, which decode faster than rate recovery can load the next
@@ -217,7 +217,7 @@ covering test or run.
   side of the boundary is a flop. Where both sides have logic (for example
   the encoder's output requests into the DMA), the two SDCs together allow
   more than one period, so such paths rest on the whole-design timing, which
-  has run on this RTL only for the small build.
+  both builds meet on this RTL but only before placement.
 - The block SDCs budget every port against one neighbour clock insertion
   delay per corner (160 ps at WC, 105 ps at BC, the QPP unit's smallest
   latencies after CTS). The flow reads one SDC for both corners, so the hold
@@ -245,7 +245,7 @@ covering test or run.
 - RAMs of 4,096 bits or fewer stay in flops in the RAM wrappers. Rate
   recovery's buffer (96 banks of 193 × 8 bits) and, in the large build, the
   code block buffer, boundary store and extrinsic memory banks therefore
-  become flop arrays, 62 % of the small build's cells and 65 % of the
+  become flop arrays, 51 % of the small build's cells and 65 % of the
   large build's.
 - CI took 68.5 minutes on two cores when last timed there, inside the
   90-minute budget but far over the requirements' aim of half an hour. On
@@ -306,9 +306,9 @@ covering test or run.
   small one, against 768 cycles at 8 information bits a cycle. Without
   stalls they take 773.
 - The encoder holds about 35,400 flops (a Yosys generic synthesis of the
-  unit, run outside the make targets), above the architecture's estimate of about 32,000 for
-  the job table, encoder bit store and interleaver together.
+  unit, run outside the make targets), above the 32,000 or so that were
+  planned for the job table, encoder bit store and interleaver together.
 - The per-queue statistics share one set of adders, but still cost about
-  15,700 cells (a Yosys generic synthesis of the unit, run outside the make targets, down from
-  20,000), most of them the 5,376 flops of the live counters and snapshots
-  and their read multiplexers.
+  15,700 cells (a Yosys generic synthesis of the unit, run outside the make
+  targets, down from 20,000), most of them the 5,376 flops of the live
+  counters and snapshots and their read multiplexers.
