@@ -112,7 +112,8 @@ word   bits     field     meaning
 Every other bit, and bits 63:40 of the addresses, is reserved and must be 0.
 harq_in is read only for harq=combine, and harq_out is written for harq=store
 and harq=combine, and may equal harq_in. Encode jobs ignore algo, crc, stop,
-harq, scale, it_min, it_max and the HARQ addresses.
+harq, scale, it_min, it_max and the HARQ addresses, although rule 8 of
+validation still applies to their reserved codes and bits.
 
 Validation
 ----------
