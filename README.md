@@ -64,6 +64,10 @@ The build is selected by the file list (`rtl/mct_large.f` or
   the results of the longer runs.
 - `doc/design_review.rst`: review findings, their fixes and covering tests.
 - `dv/tb/README.rst`: the top-level testbench and its command language.
+- `dv/model/README.rst`: the reference model, its channel and the accuracy
+  run.
+- `dv/mutants/README.rst`: the deliberate test bugs, their waivers, miters
+  and the last run of the whole table.
 - `sw/include/mct_regs.h`: register header for software.
 
 ## Running
