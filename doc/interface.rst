@@ -67,17 +67,17 @@ Data formats
 ------------
 
 LLRs and HARQ values are 8-bit two's complement bytes, positive for bit 0. A
-HARQ input byte of -128 is read as -127, so every soft value stays within
--127 to 127. The LLR buffer of a decode job holds E bytes in the order of bit selection. A HARQ
-buffer holds Kw = 96·ceil((K+4)/32) bytes in circular-buffer order, nulls
-included (written as 0). The decoded output holds the K hard decisions as K/8
-bytes, decision 8j + t in bit t of byte j. For an encode job the input holds
-the K information bits in the same packing, and the output holds the E
-rate-matched bits in the same packing, padded with zero bits to a whole byte.
-The encoder writes exactly ceil(E/8) output bytes and reads the K/8 input
-bytes in whole bus beats, as every read of the block does. It encodes the
-first F input bits as 0, whatever the input buffer holds there. Every buffer
-address must be 64-byte aligned.
+HARQ input byte of -128 is read as -127, so every soft value stays within -127
+to 127. The LLR buffer of a decode job holds E bytes in the order of bit
+selection. A HARQ buffer holds Kw = 96·ceil((K+4)/32) bytes in circular-buffer
+order, nulls included (written as 0). The decoded output holds the K hard
+decisions as K/8 bytes, decision 8j + t in bit t of byte j. For an encode job
+the input holds the K information bits in the same packing, and the output
+holds the E rate-matched bits in the same packing, padded with zero bits to a
+whole byte. The encoder writes exactly ceil(E/8) output bytes and reads the
+K/8 input bytes in whole bus beats, as every read of the block does. It
+encodes the first F input bits as 0, whatever the input buffer holds there.
+Every buffer address must be 64-byte aligned.
 
 Descriptor
 ----------
@@ -302,17 +302,17 @@ Queue operation
 ---------------
 
 A queue is eligible when it is enabled, not paused, not flushing, holds a
-validated head descriptor, and has a completion slot that no accepted job has reserved, and
-when the pipeline that its head needs (decode, encode, or none for an INVALID
-completion) has room. Among eligible queues the block picks by weighted
-round-robin: queue q is granted up to weight(q) acceptances in a row before
-the turn passes to the next eligible queue in index order. Acceptance advances
-SQ_HEAD and reserves one completion slot. Completions of one queue are written
-in acceptance order, each to the next completion slot, and CQ_TAIL advances
-only after the record's B response. The order of completions across queues is
-free, and a completion never waits for a job of another queue. An INVALID,
-FETCH_ERROR, ABORTED, FLUSHED or encode completion of one queue is written
-while a decode of another queue runs.
+validated head descriptor, and has a completion slot that no accepted job has
+reserved, and when the pipeline that its head needs (decode, encode, or none
+for an INVALID completion) has room. Among eligible queues the block picks by
+weighted round-robin: queue q is granted up to weight(q) acceptances in a row
+before the turn passes to the next eligible queue in index order. Acceptance
+advances SQ_HEAD and reserves one completion slot. Completions of one queue
+are written in acceptance order, each to the next completion slot, and CQ_TAIL
+advances only after the record's B response. The order of completions across
+queues is free, and a completion never waits for a job of another queue. An
+INVALID, FETCH_ERROR, ABORTED, FLUSHED or encode completion of one queue is
+written while a decode of another queue runs.
 
 Descriptors are fetched ahead of acceptance, one head per queue. A fetch
 error (SLVERR or DECERR on the descriptor read) makes the slot's head an
@@ -406,14 +406,15 @@ encode job                          the next burst boundary of its input read or
 
 A job that has already seen a response error completes with DMA_ERROR rather
 than ABORTED, and an accepted descriptor that failed validation or could not
-be read keeps its INVALID or FETCH_ERROR record, because it moves no data. The harq_partial flag of an aborted job is set when at least one
-HARQ-out write burst was issued and the HARQ-out stream did not finish. A
-burst whose address was issued before the abort is completed with every
-byte strobe off, so the buffer can be unchanged while the flag is set. The job's code block region and every other
-resource it held are freed. Jobs accepted after the abort write are not
-affected, and an abort of a queue with no job in the block changes nothing.
-The output and HARQ-out buffers of an aborted job are undefined, except that
-bytes that were never written keep their old values.
+be read keeps its INVALID or FETCH_ERROR record, because it moves no data. The
+harq_partial flag of an aborted job is set when at least one HARQ-out write
+burst was issued and the HARQ-out stream did not finish. A burst whose address
+was issued before the abort is completed with every byte strobe off, so the
+buffer can be unchanged while the flag is set. The job's code block region and
+every other resource it held are freed. Jobs accepted after the abort write
+are not affected, and an abort of a queue with no job in the block changes
+nothing. The output and HARQ-out buffers of an aborted job are undefined,
+except that bytes that were never written keep their old values.
 
 A flush pauses the queue, aborts its accepted jobs and sets flush busy. It
 drops the held head, and a descriptor read of the queue that is in flight
