@@ -305,6 +305,9 @@ covering test or run.
 - The mixed encode and decode test at three iterations (`encode_mixed_fast`)
   runs in the long list, because its 2 % throughput limit lies within the
   spread over memory seeds.
+- The top-level `throughput` test prints the decode rate against the targets
+  of 2.2 and 0.6 bits a clock, but it does not fail when the rate falls
+  below them, so a loss of throughput would show only in its log.
 - Behind the 100-cycle memory with 25 % stalls on every channel, back-to-back
   K=6,144 encode jobs take 902 cycles each in the large build and 991 in the
   small one, against 768 cycles at 8 information bits a cycle. Without
