@@ -97,38 +97,54 @@ intervals at their unfavourable ends.
 Unit benches
 ------------
 
-=================  ==========================================  ===============================================
-suite              unit under test                             what is checked
-=================  ==========================================  ===============================================
-siso               ``mct_siso``, ``mct_tail_beta``             every extrinsic, hard decision, window-start
-                                                               beta and lane-end alpha against an independent
-                                                               model of the arithmetic, cycle by cycle, random
-                                                               and saturated inputs, both algorithms, scales
-                                                               0, 12 and 16
-qpp                ``mct_qpp_agu``, ``mct_perm_net``           rows and sub-block indices forward and backward
-                                                               against π computed directly, every P in both
-                                                               builds, layout conflict-freedom
-cb_buffer          ``mct_cb_buffer``                           allocation, wrap, bank data and tails
-rr                 ``mct_rate_recovery``                       code block writes, tails and HARQ-out bytes
-                                                               against an independent model, rv 0 to 3,
-                                                               repetition, filler, short Ncb, saturation,
-                                                               HARQ chains, DMA errors, throughput figure
-dma                ``mct_axi_dma``                             data integrity, order per client, burst rules,
-                                                               error mapping under random latency
-regs               ``mct_regs_queues``                         directed register, doorbell and arbitration
-                                                               tests
-regs (stats)       ``mct_regs_stats``                          every snapshot word, every cycle, against a
-                                                               cycle model under random records, snapshots
-                                                               and clears, with runs of back-to-back records
-                                                               of one queue
-ctx                ``mct_desc_ctx``                            every validation reason, QPP pairs, derived
-                                                               values for every K, error paths, table capture,
-                                                               per-queue completion order, abort in every
-                                                               stage, flush, encode hand-over, early_stop
-decoder_large,     ``mct_decoder`` with ``mct_cb_buffer``      every half-iteration's extrinsics, output
-decoder_small                                                  bytes, iteration counts and CRC flags against
-                                                               the model, P from 1 to S, fences, stops
-=================  ==========================================  ===============================================
+=====================  ==========================================  ===============================================
+suite                  unit under test                             what is checked
+=====================  ==========================================  ===============================================
+siso                   ``mct_siso``, ``mct_tail_beta``             every extrinsic, hard decision, window-start
+                                                                   beta and lane-end alpha against an independent
+                                                                   model of the arithmetic, cycle by cycle, random
+                                                                   and saturated inputs, both algorithms, scales
+                                                                   0, 12 and 16
+qpp                    ``mct_qpp_agu``, ``mct_perm_net``           rows and sub-block indices forward and backward
+                                                                   against π computed directly, every P in both
+                                                                   builds, layout conflict-freedom
+cb_buffer              ``mct_cb_buffer``                           allocation, wrap, bank data and tails
+rr                     ``mct_rate_recovery``                       code block writes, tails and HARQ-out bytes
+                                                                   against an independent model, rv 0 to 3,
+                                                                   repetition, filler, short Ncb, saturation,
+                                                                   HARQ chains, DMA errors, throughput figure
+dma                    ``mct_axi_dma``                             data integrity, order per client, burst rules,
+                                                                   error mapping under random latency
+regs                   ``mct_regs_queues``                         directed register, doorbell and arbitration
+                                                                   tests
+regs (stats)           ``mct_regs_stats``                          every snapshot word, every cycle, against a
+                                                                   cycle model under random records, snapshots
+                                                                   and clears, with runs of back-to-back records
+                                                                   of one queue
+ctx                    ``mct_desc_ctx``                            every validation reason, QPP pairs, derived
+                                                                   values for every K, error paths, table capture,
+                                                                   per-queue completion order, abort in every
+                                                                   stage, flush, encode hand-over, early_stop
+decoder_large          ``mct_decoder`` with ``mct_cb_buffer``      every half-iteration's extrinsics, output
+                                                                   bytes, iteration counts and CRC flags against
+                                                                   the model, P from 1 to S, fences, stops
+decoder_small          the same                                    the same in the small build
+decoder_smoke_large    ``mct_decoder`` with ``mct_cb_buffer``      blocks back to back, with output bytes,
+                                                                   iteration counts and CRC flags against the
+                                                                   model, a block committed while the one ahead
+                                                                   retires, skipped blocks and fenced engines,
+                                                                   and prints the cycles of a half-iteration
+decoder_smoke_small    the same                                    the same in the small build
+encoder                ``mct_encoder``                             output bytes and results against the model
+                                                                   with both bus widths, K from 40 to 6,144,
+                                                                   every rv, repetition, short Ncb, filler,
+                                                                   other column permutations, random jobs,
+                                                                   aborts and DMA errors, with limits on the
+                                                                   cycles a job and the values selected a cycle
+=====================  ==========================================  ===============================================
+
+The ``model`` suite runs the self-checks of the reference model described
+above.
 
 Top-level tests
 ---------------
@@ -163,7 +179,8 @@ decode_stop           early stop by CRC with each polynomial
 decode_harq           HARQ store, then combine into the stored buffer
 decode_modes          every algorithm, stop rule and HARQ mode, each rv with E below Ncb
                       and with E repeating past it
-decode_lanes          one block for every lane count P from 1 to 16
+decode_lanes          one block for every lane count P from 1 to 16 (1 to 4 in the small
+                      build)
 validation            one descriptor per validation rule, in rule order
 validation_qpp        random valid QPP pairs decode, non-permutations fail rule 6
 queues                exact grant order of four queues with weights 1 to 4, order per
@@ -193,6 +210,8 @@ memory_lifetime       a job whose buffers the test frees after the doorbell must
 decode_harq_m128      HARQ input bytes of -128
 stress_1 to stress_3  seeded random traffic and queue commands (see below)
 dma_errors            SLVERR and DECERR on every data channel
+dma_error_record      DMA_ERROR records of failed output writes, whose decode results
+                      (iterations, CRC flags, early stop) must match the model
 fetch_error           descriptor read error
 cpl_write_error       completion write error pauses the queue
 cpl_write_decerr      the same with DECERR
@@ -202,7 +221,7 @@ fence_decode          one block unfenced, fenced mid half-iteration and on one e
 fence_running         fences of one engine, four engines and all but one, each set
                       while a block runs
 axi_interleave        read data of different IDs interleaved beat by beat
-irq                   interrupt count threshold
+irq                   interrupt count threshold and timer, and a disabled source
 throughput            back-to-back K = 6,144 blocks, HARQ combine, 6 iterations
 reconfig              mixed sequence with K, f1, f2, algorithm and P changing, and no
                       idle gap with the next block ready above 64 cycles, then
@@ -216,7 +235,6 @@ encode_loopback       encode output sent through an AWGN channel into decode job
                       the same block, which must pass their CRC with the same bits
 encode_mixed          decode bits per clock and PERF_IDLE_MAX at six iterations, with
                       and without a queue of encode jobs beside (design review R4)
-encode_mixed_fast     the same at three iterations
 encode_abort          abort and flush of a queue of encode jobs at several stages,
                       with other queues running
 encode_abort_stages   abort of one encode job in bit selection and of the next waiting
@@ -311,7 +329,10 @@ on the abort paths of rate recovery and iteration control, restricted to
 lines that mention abort. The rewritten statistics and PERF counters got
 three and two rows after they reached main. M67 was chosen rather than drawn, on the
 SQ_TAIL check of the ring unit, because no drawn row had made the queues
-checker's ``a_accept_nonempty`` fire.
+checker's ``a_accept_nonempty`` fire. M36 was drawn on a line that went away
+when bit selection moved to the generated row table of its low ports, and it
+was rewritten by hand to make the same fault on the table (port 1 two rows
+deeper). M51 only moved to its line's new number.
 
 ``make mutants`` applies each row of the first draws (M01 to M37, which hold
 the 30 faults spread over every unit) to a copy of the tree and runs the named
@@ -417,10 +438,14 @@ fails it.
 The table gives the results and run times of each proof, measured on its
 own with the machine shared with other builds. A run of the whole target
 with the 24 proofs before the two encoder proofs and their 24 Verilator runs,
-four at a time (``JOBS=4``), passed all 48 in 7.6 minutes. The last run, with
-all 26 proofs and 26 Verilator runs two at a time (``JOBS=2``) on two cores
-of a loaded machine, passed all 52 in 16.3 minutes, and ``enc_low_bound``
-took 421 s of it.
+four at a time (``JOBS=4``), passed all 48 in 7.6 minutes. A run with all 26
+proofs and 26 Verilator runs two at a time (``JOBS=2``) on two cores of a
+loaded machine passed all 52 in 16.3 minutes, and ``enc_low_bound`` took
+421 s of it. The last run, on a fresh clone with ``JOBS=3`` on four cores,
+passed all 52 in 9.5 minutes. After it the setup harness was changed to
+check setup's k0 before the wrap against the harness's own k0, and
+``enc_setup_walk`` and its simulation passed again on their own (the table
+gives that proof's time).
 
 ========================  ==============================================  ==============  ====================  ======  =====
 module                    properties                                      size            proof                 result  time
@@ -512,7 +537,7 @@ module                    properties                                      size  
                           completion is owed, empty exactly when
                           nothing is owed, record held while not ready
 ``mct_desc_ctx_retire``   the same                                        3 queues        k-induction, depth 5  pass    42 s
-``mct_enc_setup``         the walk start is k0 = R·(2·ceil(Ncb/8R)·rv +   every legal     k-induction, depth 3  pass    27 s
+``mct_enc_setup``         the walk start is k0 = R·(2·ceil(Ncb/8R)·rv +   every legal     k-induction, depth 3  pass    75 s
                           2) wrapped once below Ncb, split into region,   job
                           column slot, row below R and half, with R, Kπ
                           and Ncb of the job
@@ -632,9 +657,8 @@ those proofs and the two flush rows from another, both with
 ``scripts/run_formal.py`` and their names, two at a time, and all six
 Verilator runs of those harnesses passed as well. The machine was busy with
 other builds during the ring run. The two-queue ring proof took 92 s before
-the harness accepted on a delayed sample and 471 s after, so the 13 minutes
-given above for the whole target no longer hold. The whole target has not
-been run since.
+the harness accepted on a delayed sample and 471 s after. The runs of the
+whole target given above came after that change.
 
 The flush harness plays SQ_HEAD, SQ_TAIL and its doorbells under the SQ_TAIL
 rule, a count of reserved completion slots, and the arbiter. The arbiter
@@ -767,12 +791,13 @@ change needs a removed ``build/coverage/<build>/sim``.
 Results
 ~~~~~~~
 
-The figures below come from one run of each build over the CI list of 54
-tests, made after every other branch had been merged, in which every test
-passed. The two builds ran side by side on this machine while it was shared
-with other jobs (load average near 18 on eight cores). The large build took
-5.7 minutes to build and its tests 3.5, and the small build took 4.1 minutes
-to build and its tests 2.2.
+The first run of each build over the CI list, then 54 tests, was made after
+every other branch had been merged, and every test passed. The two builds ran
+side by side on this machine while it was shared with other jobs (load
+average near 18 on eight cores). The large build took 5.7 minutes to build
+and its tests 3.5, and the small build took 4.1 minutes to build and its
+tests 2.2. The table below comes from a later run over the present CI list of
+56 tests, described after it.
 
 =======================  ===================  ===================  ===================  ===================
 unit                     large line           large branch         small line           small branch
@@ -1323,14 +1348,19 @@ Blocks
 A block is a unit of ``mct_top``, of the decoder or of the encoder that stays
 under about 60,000 cells in a flattened Yosys generic synthesis of the module
 alone (``read_slang``, ``synth -flatten`` and ``stat``), with the parameters
-it gets in the build. The laid-out blocks, in the order they run, are the SISO
-engine, the QPP address unit as the decoder instantiates it, the AXI DMA
-master, the register file and queue manager, the context unit, and then the
-encoder stages in pipeline order: job setup, input reads, trellis, staging
-RAM, bit selection and output writes. A module without parameters is the same
-in both builds, so we lay it out once, in the large build. This holds for the
-SISO engine and for the setup, trellis and staging stages, so the small build
-lays out only the input, selection and output stages of the encoder.
+it gets in the build. ``syn/pnr/blocks.txt`` lists the blocks of each build
+in the order they run. For the large build these are the SISO engine, the QPP
+address unit as the decoder instantiates it, the AXI DMA master, and then the
+encoder stages in pipeline order: job setup, trellis, staging RAM, bit
+selection and output writes. The register file and queue manager, the
+context unit and the encoder's input stage were on that list too. They came
+off it because the layout flow's own synthesis put them over the limit, the
+register file only after a detailed route that passed 20 GB (see Not laid
+out). A module without parameters is the same in both builds, so we lay
+it out once, in the large build. This holds for the SISO engine and for the
+setup, trellis and staging stages, so the small build lists the QPP unit, the
+DMA master, the register file and queue manager, the context unit and only
+the input, selection and output stages of the encoder.
 
 The whole encoder is far too large for one layout, so we lay it out stage by
 stage. ``AxiDataW`` is the only build parameter that reaches the stages, and
@@ -1572,16 +1602,16 @@ loaded them.
 Results
 ~~~~~~~
 
-The routed netlists were not ready when these runs were made, so the table
-gives the netlists of the earlier stages that were. The SISO engine ran after
-placement, after clock tree synthesis and after global routing of ``make
-pnr``, with netlists written from its databases by OpenROAD's
-``write_verilog``, as the flow writes ``6_final.v``. From clock tree synthesis
-on, the netlist has 309 clock buffers between ``clk`` and the flops. The QPP
-unit ran on the netlist of the synthesis step of ``make pnr``, because its
-layout had not started. Both blocks also ran on a netlist from the flow's
-synthesis step alone, with a configuration of our own that read only the
-block's sources.
+The first runs were made before the routed netlists were ready, on the
+netlists of the earlier stages, and the last two rows of the table are the
+routed ones. The SISO engine ran after placement, after clock tree synthesis
+and after global routing of ``make pnr``, with netlists written from its
+databases by OpenROAD's ``write_verilog``, as the flow writes ``6_final.v``.
+From clock tree synthesis on, the netlist has 309 clock buffers between
+``clk`` and the flops. The QPP unit ran on the netlist of the synthesis step
+of ``make pnr``, because its layout had not started then. Both blocks also
+ran on a netlist from the flow's synthesis step alone, with a configuration
+of our own that read only the block's sources.
 
 ====================================================  ====================  ===========
 netlist                                               unit bench            reset check
