@@ -2,6 +2,7 @@
 module mct_fv_enc_low_bound
   import mct_pkg::*;
   import mct_enc_pkg::*;
+  import mct_fv_walk_pkg::*;
 #(
     parameter int unsigned AxiDataW = 128
 ) (
@@ -13,9 +14,6 @@ module mct_fv_enc_low_bound
   localparam int unsigned Reach = LowPorts + 1;
   localparam int unsigned OffW = 9;
   localparam int unsigned OffMax = 2 ** OffW - 1;
-  localparam int unsigned IdxW = KW + 1;
-  localparam int unsigned FactorW = 7;
-  localparam int unsigned BlocksW = 4;
 
   // Job drawn from stim
   logic [KW-1:0] job_k;
@@ -24,17 +22,13 @@ module mct_fv_enc_low_bound
   logic [BlocksW-1:0] job_blocks;
   logic [RowsW-1:0] job_rows;
   logic [NcbW-1:0] job_kw;
-
-  // Start of the walk, k0 = R·(2·ceil(Ncb/8R)·rv + 2) wrapped once below Ncb
-  logic [NcbW+FactorW-1:0] job_k0;
-  logic [NcbW-1:0] job_start;
-  logic job_region;
-  logic [IdxW-1:0] job_index;
+  walk_start_t job_start;
   logic [ColW-1:0] job_col;
   logic [RowsW-1:0] job_row;
 
-  assign job_rows = RowsW'((job_k + KW'(35)) >> 5);
+  assign job_rows = rows_of(job_k);
   assign job_kw = NcbW'(job_rows) * NcbW'(96);
+  assign job_start = walk_start(job_rows, job_ncb, job_blocks, job_rv);
 
 `ifdef FORMAL
   // Validation admits the job, and the blocks count, column and row are
@@ -46,25 +40,15 @@ module mct_fv_enc_low_bound
   assign job_col = stim[38:34];
   assign job_row = stim[46:39];
 `else
-  // A division picks a legal job directly, which only the simulation can afford
   always_comb begin
-    job_k = KW'(KMin + 8 * (int'(stim[12:0]) % ((KMax - KMin) / 8 + 1)));
-    job_ncb = NcbW'(job_k) + NcbW'(int'(stim[27:13]) % (int'(job_kw) - int'(job_k) + 1));
-    if (stim[46:44] == '0) job_ncb = job_kw;
+    job_k = sim_k(stim[12:0]);
+    job_ncb = (stim[46:44] == '0) ? job_kw : sim_ncb(job_k, stim[27:13]);
     job_rv = stim[29:28];
-    job_blocks = BlocksW'((int'(job_ncb) + 8 * int'(job_rows) - 1) / (8 * int'(job_rows)));
-    job_col = ColW'(int'(job_index) / int'(job_rows));
-    job_row = RowsW'(int'(job_index) % int'(job_rows));
+    job_blocks = sim_blocks(job_rows, job_ncb);
+    job_col = ColW'(int'(job_start.index) / int'(job_rows));
+    job_row = RowsW'(int'(job_start.index) % int'(job_rows));
   end
 `endif
-
-  assign job_k0 = (NcbW + FactorW)'(job_rows) *
-      (NcbW + FactorW)'((FactorW'(job_blocks) * FactorW'(job_rv) + FactorW'(1)) << 1);
-  assign job_start = (job_k0 >= (NcbW + FactorW)'(job_ncb)) ?
-      NcbW'(job_k0 - (NcbW + FactorW)'(job_ncb)) : NcbW'(job_k0);
-  assign job_region = (job_start >= (NcbW'(job_rows) << 5));
-  assign job_index = job_region ? IdxW'((job_start - (NcbW'(job_rows) << 5)) >> 1) :
-      IdxW'(job_start);
 
   // Selection, with free matrix data
   logic start;
@@ -84,11 +68,11 @@ module mct_fv_enc_low_bound
   assign start = rst_n && !busy && stim[47] && stim[48];
   assign flush = &stim[58:49];
   assign push_ready = stim[54] || stim[55];
-  assign walk.region = job_region;
+  assign walk.region = job_start.region;
   assign walk.col = job_col;
   assign walk.row = job_row;
-  assign walk.half = job_region && job_start[0];
-  assign walk.n0 = job_start - NcbW'(job_region && job_start[0]);
+  assign walk.half = job_start.region && job_start.position[0];
+  assign walk.n0 = job_start.position - NcbW'(job_start.region && job_start.position[0]);
 
   always_comb begin
     for (int c = 0; c < SubblockCols; c++) colperm[c] = ColW'(c);
@@ -153,25 +137,16 @@ module mct_fv_enc_low_bound
   // Start of the running walk, from the held job
   logic [RowsW-1:0] rows;
   logic [NcbW-1:0] ncb;
-  logic [NcbW+FactorW-1:0] run_k0;
-  logic [NcbW-1:0] run_start;
-  logic run_region;
-  logic [IdxW-1:0] run_index;
+  walk_start_t run_start;
   logic [IdxW-1:0] index;
   logic [IdxW-1:0] base;
   logic [IdxW-1:0] walked;
 
   assign rows = u_select.rows_q;
   assign ncb = u_select.ncb_q;
-  assign run_k0 = (NcbW + FactorW)'(rows) *
-      (NcbW + FactorW)'((FactorW'(run_blocks_q) * FactorW'(run_rv_q) + FactorW'(1)) << 1);
-  assign run_start = (run_k0 >= (NcbW + FactorW)'(ncb)) ?
-      NcbW'(run_k0 - (NcbW + FactorW)'(ncb)) : NcbW'(run_k0);
-  assign run_region = (run_start >= (NcbW'(rows) << 5));
-  assign run_index = run_region ? IdxW'((run_start - (NcbW'(rows) << 5)) >> 1) :
-      IdxW'(run_start);
+  assign run_start = walk_start(rows, ncb, run_blocks_q, run_rv_q);
   assign index = IdxW'(u_select.slot_q) * IdxW'(rows) + IdxW'(u_select.row_q);
-  assign base = first_pass_q ? run_index : '0;
+  assign base = first_pass_q ? run_start.index : '0;
   assign walked = index - base;
 
   // Invariants of the walk. Port p starts p·R - row rows into the window,
@@ -183,12 +158,9 @@ module mct_fv_enc_low_bound
   logic walk_ok;
 
   always_comb begin
-    job_ok = (run_k_q[2:0] == '0) && (run_k_q >= KW'(KMin)) && (run_k_q <= KW'(KMax)) &&
-        (rows == RowsW'((run_k_q + KW'(35)) >> 5)) && (ncb >= NcbW'(run_k_q)) &&
-        (ncb <= NcbW'(rows) * NcbW'(96)) &&
-        ((NcbW + 1)'(rows) * (NcbW + 1)'({run_blocks_q, 3'b000}) >= (NcbW + 1)'(ncb)) &&
-        ((NcbW + 1)'(rows) * (NcbW + 1)'({run_blocks_q - BlocksW'(1), 3'b000}) < (NcbW + 1)'(ncb)) &&
-        (run_blocks_q != '0) && (run_start < ncb);
+    job_ok = k_legal(run_k_q) && (rows == rows_of(run_k_q)) && (ncb >= NcbW'(run_k_q)) &&
+        (ncb <= NcbW'(rows) * NcbW'(96)) && blocks_match(rows, ncb, run_blocks_q) &&
+        (run_start.position < ncb);
 
     walk_ok = (u_select.row_q < rows);
     for (int port = 1; port <= Reach; port++) begin
@@ -206,7 +178,8 @@ module mct_fv_enc_low_bound
         (u_select.n0_q == (u_select.region_q ?
             (NcbW'(rows) << 5) + (NcbW'(index) << 1) : NcbW'(index))) &&
         (u_select.n0_q < ncb);
-    walk_ok = walk_ok && (index >= base) && (!first_pass_q || (u_select.region_q == run_region));
+    walk_ok = walk_ok && (index >= base) &&
+        (!first_pass_q || (u_select.region_q == run_start.region));
     if (u_select.region_q) begin
       walk_ok = walk_ok && (walked[4:0] == '0);
     end else if (rows >= RowsW'(4)) begin
@@ -240,14 +213,11 @@ module mct_fv_enc_low_bound
 
   always_comb begin
     if (start) begin
-      assume (job_k[2:0] == '0 && job_k >= KW'(KMin) && job_k <= KW'(KMax));
+      assume (k_legal(job_k));
       assume (job_ncb >= NcbW'(job_k) && job_ncb <= job_kw);
-      assume (job_blocks != '0);
-      assume ((NcbW + 1)'(job_rows) * (NcbW + 1)'({job_blocks, 3'b000}) >= (NcbW + 1)'(job_ncb));
-      assume ((NcbW + 1)'(job_rows) * (NcbW + 1)'({job_blocks - BlocksW'(1), 3'b000}) <
-              (NcbW + 1)'(job_ncb));
+      assume (blocks_match(job_rows, job_ncb, job_blocks));
       assume (job_row < job_rows);
-      assume (IdxW'(job_col) * IdxW'(job_rows) + IdxW'(job_row) == job_index);
+      assume (IdxW'(job_col) * IdxW'(job_rows) + IdxW'(job_row) == job_start.index);
     end
   end
 

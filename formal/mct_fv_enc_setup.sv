@@ -2,15 +2,12 @@
 module mct_fv_enc_setup
   import mct_pkg::*;
   import mct_enc_pkg::*;
+  import mct_fv_walk_pkg::*;
 (
     input logic        clk,
     input logic        rst_n,
     input logic [63:0] stim
 );
-
-  localparam int unsigned IdxW = KW + 1;
-  localparam int unsigned FactorW = 7;
-  localparam int unsigned BlocksW = 4;
 
   // Job drawn from stim, Ncb 0 standing for Kw
   logic [KW-1:0] job_k;
@@ -20,23 +17,21 @@ module mct_fv_enc_setup
   logic [NcbW-1:0] job_kw;
   logic [BlocksW-1:0] blocks;
 
-  assign job_rows = RowsW'((job_k + KW'(35)) >> 5);
-  assign job_kw = NcbW'(job_rows) * NcbW'(96);
+  assign job_rows = rows_of(job_k);
+  assign job_kw   = NcbW'(job_rows) * NcbW'(96);
 
 `ifdef FORMAL
   // Validation admits the job, and the blocks count is the unique value that
   // satisfies its assumption below
-  assign job_k = stim[12:0];
+  assign job_k   = stim[12:0];
   assign job_ncb = stim[27:13];
-  assign job_rv = stim[29:28];
-  assign blocks = stim[33:30];
+  assign job_rv  = stim[29:28];
+  assign blocks  = stim[33:30];
 `else
-  // A division picks a legal job directly, which only the simulation can afford
   always_comb begin
-    job_k = KW'(KMin + 8 * (int'(stim[12:0]) % ((KMax - KMin) / 8 + 1)));
-    job_ncb = NcbW'(job_k) + NcbW'(int'(stim[27:13]) % (int'(job_kw) - int'(job_k) + 1));
-    if (stim[36:34] == '0) job_ncb = '0;
-    job_rv = stim[29:28];
+    job_k   = sim_k(stim[12:0]);
+    job_ncb = (stim[36:34] == '0) ? '0 : sim_ncb(job_k, stim[27:13]);
+    job_rv  = stim[29:28];
   end
 `endif
 
@@ -62,46 +57,40 @@ module mct_fv_enc_setup
   );
 
   // Job that setup took
-  logic [KW-1:0] k_q;
+  logic [  KW-1:0] k_q;
   logic [NcbW-1:0] ncb_q;
-  logic [RvW-1:0] rv_q;
+  logic [ RvW-1:0] rv_q;
 
   always_ff @(posedge clk) begin
     if (start && !busy) begin
-      k_q <= job_k;
+      k_q   <= job_k;
       ncb_q <= job_ncb;
-      rv_q <= job_rv;
+      rv_q  <= job_rv;
     end
   end
 
-  // Expected values, k0 = R·(2·ceil(Ncb/8R)·rv + 2) wrapped once below Ncb
+  // Expected values
   logic [RowsW-1:0] rows;
   logic [NcbW-1:0] ncb;
-  logic [NcbW+FactorW-1:0] k0;
-  logic [NcbW-1:0] position;
-  logic region;
-  logic [IdxW-1:0] index;
+  walk_start_t expected;
   logic result_ok;
 
 `ifndef FORMAL
-  assign blocks = BlocksW'((int'(ncb) + 8 * int'(rows) - 1) / (8 * int'(rows)));
+  assign blocks = sim_blocks(rows, ncb);
 `endif
 
   always_comb begin
-    rows = RowsW'((k_q + KW'(35)) >> 5);
+    rows = rows_of(k_q);
     ncb = (ncb_q == '0) ? NcbW'(rows) * NcbW'(96) : ncb_q;
-    k0 = (NcbW + FactorW)'(rows) *
-        (NcbW + FactorW)'((FactorW'(blocks) * FactorW'(rv_q) + FactorW'(1)) << 1);
-    position = (k0 >= (NcbW + FactorW)'(ncb)) ? NcbW'(k0 - (NcbW + FactorW)'(ncb)) : NcbW'(k0);
-    region = (position >= (NcbW'(rows) << 5));
-    index = region ? IdxW'((position - (NcbW'(rows) << 5)) >> 1) : IdxW'(position);
+    expected = walk_start(rows, ncb, blocks, rv_q);
 
     result_ok = (result.rows == rows) && (result.kpi == KW'(rows) << 5) &&
-        (result.ncb == ncb) && (position < ncb) &&
-        (result.walk.region == region) && (result.walk.half == (region && position[0])) &&
-        (result.walk.n0 == position - NcbW'(region && position[0])) &&
+        (result.ncb == ncb) && (expected.position < ncb) &&
+        (result.walk.region == expected.region) &&
+        (result.walk.half == (expected.region && expected.position[0])) &&
+        (result.walk.n0 == expected.position - NcbW'(expected.region && expected.position[0])) &&
         (result.walk.row < rows) &&
-        (IdxW'(result.walk.col) * IdxW'(rows) + IdxW'(result.walk.row) == index);
+        (IdxW'(result.walk.col) * IdxW'(rows) + IdxW'(result.walk.row) == expected.index);
   end
 
   // Setup's own registers against the job, state by state, so that induction
@@ -121,10 +110,11 @@ module mct_fv_enc_setup
     counted = (BlocksW'(u_setup.step_q) < blocks) ? BlocksW'(u_setup.step_q) : blocks;
     quotient = (ColW + 1)'(u_setup.col_q);
     below = 5'((1 << (u_setup.step_q + 1)) - 1);
-    state_ok = !u_setup.busy || ((k_q[2:0] == '0) && (k_q >= KW'(KMin)) && (k_q <= KW'(KMax)) &&
-        ((ncb_q == '0) || ((ncb_q >= NcbW'(k_q)) && (ncb_q <= NcbW'(rows) * NcbW'(96)))) &&
-        (u_setup.k_q == k_q) && (u_setup.rv_q == rv_q) &&
-        (u_setup.rows_q == rows) && (u_setup.kpi_q == KW'(rows) << 5) && (u_setup.ncb_q == ncb));
+    state_ok = !u_setup.busy ||
+        (k_legal(k_q) &&
+         ((ncb_q == '0) || ((ncb_q >= NcbW'(k_q)) && (ncb_q <= NcbW'(rows) * NcbW'(96)))) &&
+         (u_setup.k_q == k_q) && (u_setup.rv_q == rv_q) && (u_setup.rows_q == rows) &&
+         (u_setup.kpi_q == KW'(rows) << 5) && (u_setup.ncb_q == ncb));
     unique case (u_setup.state_q)
       StateWalk: begin
         state_ok = state_ok && (u_setup.repeat_q == 4'(counted)) &&
@@ -134,17 +124,18 @@ module mct_fv_enc_setup
         state_ok = state_ok && (u_setup.repeat_q == 4'(blocks));
       end
       StateWrap: begin
-        state_ok = state_ok && ((NcbW + FactorW)'(u_setup.k0_q) == k0);
+        state_ok = state_ok && ((NcbW + FactorW)'(u_setup.k0_q) == expected.k0);
       end
       StateSplit: begin
-        state_ok = state_ok && (u_setup.k0_q == position);
+        state_ok = state_ok && (u_setup.k0_q == expected.position);
       end
       StateDivide: begin
-        state_ok = state_ok && (u_setup.step_q <= 4'd4) && (u_setup.k0_q == position) &&
-            (u_setup.region_q == region) && (u_setup.half_q == (region && position[0])) &&
+        state_ok = state_ok && (u_setup.step_q <= 4'd4) && (u_setup.k0_q == expected.position) &&
+            (u_setup.region_q == expected.region) &&
+            (u_setup.half_q == (expected.region && expected.position[0])) &&
             ((5'(u_setup.col_q) & below) == '0) &&
             ((IdxW + 1)'(quotient) * (IdxW + 1)'(rows) + (IdxW + 1)'(u_setup.rest_q) ==
-             (IdxW + 1)'(index)) &&
+             (IdxW + 1)'(expected.index)) &&
             ((IdxW + 6)'(u_setup.rest_q) < ((IdxW + 6)'(rows) << (u_setup.step_q + 1)));
       end
       default: ;
@@ -158,14 +149,11 @@ module mct_fv_enc_setup
 
   always_comb begin
     if (start) begin
-      assume (job_k[2:0] == '0 && job_k >= KW'(KMin) && job_k <= KW'(KMax));
+      assume (k_legal(job_k));
       assume (job_ncb == '0 || (job_ncb >= NcbW'(job_k) && job_ncb <= job_kw));
     end
     if (done || u_setup.busy) begin
-      assume (blocks != '0);
-      assume ((NcbW + 1)'(rows) * (NcbW + 1)'({blocks, 3'b000}) >= (NcbW + 1)'(ncb));
-      assume ((NcbW + 1)'(rows) * (NcbW + 1)'({blocks - BlocksW'(1), 3'b000}) <
-              (NcbW + 1)'(ncb));
+      assume (blocks_match(rows, ncb, blocks));
     end
   end
 
