@@ -442,10 +442,11 @@ four at a time (``JOBS=4``), passed all 48 in 7.6 minutes. A run with all 26
 proofs and 26 Verilator runs two at a time (``JOBS=2``) on two cores of a
 loaded machine passed all 52 in 16.3 minutes, and ``enc_low_bound`` took
 421 s of it. The last run, on a fresh clone with ``JOBS=3`` on four cores,
-passed all 52 in 9.5 minutes. After it the setup harness was changed to
-check setup's k0 before the wrap against the harness's own k0, and
-``enc_setup_walk`` and its simulation passed again on their own (the table
-gives that proof's time).
+passed all 52 in 9.5 minutes. After it the two encoder harnesses moved
+their job arithmetic (k0, its wrap, region and index, the K rule and the
+blocks relation) into a small package, ``mct_fv_walk_pkg``, and both proofs
+and their simulations passed again on their own (the table gives those
+times).
 
 ========================  ==============================================  ==============  ====================  ======  =====
 module                    properties                                      size            proof                 result  time
@@ -537,11 +538,11 @@ module                    properties                                      size  
                           completion is owed, empty exactly when
                           nothing is owed, record held while not ready
 ``mct_desc_ctx_retire``   the same                                        3 queues        k-induction, depth 5  pass    42 s
-``mct_enc_setup``         the walk start is k0 = R·(2·ceil(Ncb/8R)·rv +   every legal     k-induction, depth 3  pass    75 s
+``mct_enc_setup``         the walk start is k0 = R·(2·ceil(Ncb/8R)·rv +   every legal     k-induction, depth 3  pass    26 s
                           2) wrapped once below Ncb, split into region,   job
                           column slot, row below R and half, with R, Kπ
                           and Ncb of the job
-``mct_enc_select``        low port p takes no row at or past its bound    128-bit beat,   k-induction, depth 2  pass    272 s
+``mct_enc_select``        low port p takes no row at or past its bound    128-bit beat,   k-induction, depth 2  pass    307 s
                           in the row table, in windows of v0 and of v1    every legal
                           and v2                                          job
 ========================  ==============================================  ==============  ====================  ======  =====
