@@ -133,7 +133,9 @@ decoder_smoke_large    ``mct_decoder`` with ``mct_cb_buffer``      blocks back t
                                                                    iteration counts and CRC flags against the
                                                                    model, a block committed while the one ahead
                                                                    retires, skipped blocks and fenced engines,
-                                                                   and prints the cycles of a half-iteration
+                                                                   and a K = 6,144 half-iteration of at most
+                                                                   K/(2P) + 30 cycles (222 at P = 16, 798 at
+                                                                   P = 4)
 decoder_smoke_small    the same                                    the same in the small build
 encoder                ``mct_encoder``                             output bytes and results against the model
                                                                    with both bus widths, K from 40 to 6,144,
@@ -222,7 +224,8 @@ fence_running         fences of one engine, four engines and all but one, each s
                       while a block runs
 axi_interleave        read data of different IDs interleaved beat by beat
 irq                   interrupt count threshold and timer, and a disabled source
-throughput            back-to-back K = 6,144 blocks, HARQ combine, 6 iterations
+throughput            back-to-back K = 6,144 blocks, HARQ combine, 6 iterations, and
+                      at least 2.2 bits a clock (0.6 in the small build)
 reconfig              mixed sequence with K, f1, f2, algorithm and P changing, and no
                       idle gap with the next block ready above 64 cycles, then
                       6,144, 40, 40, 6,144 with at most 64 idle cycles in all spent

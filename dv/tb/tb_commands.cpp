@@ -713,6 +713,10 @@ void CommandRunner::perf(const std::vector<std::string>& words, const Args& args
     std::snprintf(text, sizeof text, ", %.3f bits/clock (target %.2f, %s)", bits_per_clock, target,
                   bits_per_clock >= target ? "met" : "MISSED");
     note += text;
+    if (bits_per_clock < target) {
+      checks.fail(name + ": " + std::to_string(bits_per_clock) + " bits/clock, below the target " +
+                  std::to_string(target));
+    }
   }
   if (has(args, "idle_target") && blocks > 1) {
     double per_boundary = static_cast<double>(idle_ready) / (blocks - 1);
@@ -722,6 +726,10 @@ void CommandRunner::perf(const std::vector<std::string>& words, const Args& args
                   ", %.1f idle-ready cycles per block boundary (target %.0f, %s), %.1f idle-not-ready",
                   per_boundary, target, per_boundary <= target ? "met" : "MISSED", not_ready);
     note += text;
+    if (per_boundary > target) {
+      checks.fail(name + ": " + std::to_string(per_boundary) +
+                  " idle-ready cycles per block boundary, above the target " + std::to_string(target));
+    }
   }
   if (has(args, "idle_max")) {
     double limit = per_build(args.at("idle_max"), env_.build.name);

@@ -33,6 +33,7 @@ struct Block {
   unsigned it_max = 4;
   double ebn0_db = 1.0;
   bool skip = false;
+  bool timed = false;
 };
 
 struct Sequence {
@@ -377,9 +378,19 @@ bool Bench::run(const Sequence& sequence) {
       continue;
     }
     const double halves = 2.0 * p.expected.iterations;
+    const double per_half = busy_cycles[i] / halves;
     std::printf("  block %u K=%u P=%u iterations %u, %llu busy cycles, %.1f per half-iteration\n", i,
                 p.block.k, p.geometry.p, p.expected.iterations,
-                static_cast<unsigned long long>(busy_cycles[i]), busy_cycles[i] / halves);
+                static_cast<unsigned long long>(busy_cycles[i]), per_half);
+
+    // Budget: K/(2P) steady-state steps plus 30 cycles of window fill and pipeline latency
+    if (p.block.timed) {
+      const double budget = p.block.k / (2.0 * p.geometry.p) + 30.0;
+      if (per_half > budget) {
+        problems.push_back("block " + std::to_string(i) + ": " + std::to_string(per_half) +
+                           " cycles per half-iteration, budget " + std::to_string(budget));
+      }
+    }
   }
   std::printf("  idle with the next block ready: %llu cycles\n",
               static_cast<unsigned long long>(idle_ready));
@@ -458,6 +469,7 @@ std::vector<Sequence> sequences() {
     Block b;
     b.k = 6144;
     b.it_max = 6;
+    b.timed = true;
     s.blocks = {a, b, a};
     list.push_back(s);
   }
