@@ -65,9 +65,10 @@ module mct_decoder
   typedef logic [BankBits-1:0] bank_t;
   typedef logic [NumStates-1:0][MetricW-1:0] metrics_t;
 
-  // Bank and row arithmetic is done by bit slicing
-  if (NumSiso < 2 || (1 << BankBits) != NumSiso) begin : g_siso_check
-    $error("mct_decoder needs a power-of-two engine count from 2 up, not %0d", NumSiso);
+  // Bank and row arithmetic is done by bit slicing. Below four engines the
+  // extrinsic banks and the code block pool outgrow the package's address widths.
+  if (NumSiso < 4 || NumSiso > 16 || (1 << BankBits) != NumSiso) begin : g_siso_check
+    $error("mct_decoder needs 4, 8 or 16 engines, not %0d", NumSiso);
   end
 
   typedef struct packed {
