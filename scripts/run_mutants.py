@@ -101,6 +101,8 @@ def prove_equivalent(ident, copy):
                                     env=environment, timeout=PROOF_LIMIT).returncode
     except subprocess.TimeoutExpired:
         return False, f"eqy time-out after {PROOF_LIMIT} s"
+    except FileNotFoundError:
+        return False, "eqy not found"
     text = (work / "eqy.log").read_text(errors="replace")
     if status == 0 and re.search(r"Successfully proved designs equivalent", text) and \
             re.search(r"DONE \(PASS, rc=0\)", text):
