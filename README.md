@@ -290,9 +290,9 @@ covering test or run.
   top-level `queues` test checks the exact grant order in that situation.
 - The queue manager's acceptance sequence takes six cycles, so it accepts at
   most one descriptor every six cycles.
-- Only power-of-two engine counts from 4 up (4, 8, 16) elaborate. With two
-  engines the extrinsic banks and the code block pool outgrow the address
-  widths of the package, and elaboration stops with an error.
+- Only 4, 8 or 16 engines are supported, and the decoder stops elaboration
+  with an error for any other count. With two engines the extrinsic banks and
+  the code block pool would outgrow the address widths of the package.
 - The testbench allows a job accepted before an abort to complete normally
   only within a bound for its retiring context (K/8 cycles for the final CRC
   plus the output and record writes behind the memory latency). The
@@ -305,9 +305,6 @@ covering test or run.
 - The mixed encode and decode test at three iterations (`encode_mixed_fast`)
   runs in the long list, because its 2 % throughput limit lies within the
   spread over memory seeds.
-- The top-level `throughput` test prints the decode rate against the targets
-  of 2.2 and 0.6 bits a clock, but it does not fail when the rate falls
-  below them, so a loss of throughput would show only in its log.
 - Behind the 100-cycle memory with 25 % stalls on every channel, back-to-back
   K=6,144 encode jobs take 902 cycles each in the large build and 991 in the
   small one, against 768 cycles at 8 information bits a cycle. Without
