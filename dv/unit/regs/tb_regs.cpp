@@ -142,6 +142,8 @@ class Bench {
   std::vector<uint8_t> bad_status_for;
   // Record of the next normal acceptance, when a test wants particular fields
   std::function<void(Job&)> record_for;
+  // Called after every clock edge
+  std::function<void()> each_cycle;
 
   // Completion memory and DMA model
   std::map<uint64_t, uint8_t> memory;
@@ -319,6 +321,7 @@ void Bench::tick() {
   context_->timeInc(1);
   cycle++;
   drive();
+  if (each_cycle) each_cycle();
 }
 
 uint32_t Bench::read(uint32_t address, bool* error) {
@@ -813,6 +816,105 @@ void test_completion_error(Bench& b) {
   b.expect((b.read(kStatus) & 2) == 0 && !b.top_->irq, "error cleared");
 }
 
+// First error on queue 0, left standing in ERROR with its IRQ_STATUS bit
+// cleared, then a second error whose response the bench returns offset cycles
+// before a clear of IRQ_STATUS bit 16 or of ERROR bit 0 starts. A new error
+// wins over a clear in the same cycle (interface specification, Interrupt).
+// Returns whether irq showed the second error before the clear.
+bool race_error_with_clear(Bench& b, uint32_t address, int offset, const std::string& what) {
+  uint64_t base = 0x38'0000'0000ull;
+  auto record = [&](int q, uint32_t slot) { return base + (uint64_t{1} << 24) * q + 16 * slot; };
+  std::vector<bool> irq_at;
+  b.each_cycle = [&] {
+    irq_at.resize(b.cycle + 1);
+    irq_at[b.cycle] = b.top_->irq;
+  };
+
+  // Standing error
+  configure_queue(b, 0, 3, 3, record(0, 0));
+  b.error_address = record(0, 0);
+  b.expect(b.write(kIrqEnable, 0x10000), what + ": IRQ_ENABLE");
+  b.expect(b.write(queue_reg(0, kQCtrl), 0x101), what + ": enable");
+  b.expect(b.write(queue_reg(0, kSqTail), 1), what + ": doorbell");
+  b.run_until([&] { return b.top_->irq; }, 2000);
+  b.expect(b.top_->irq && b.read(kError) == 0x1, what + ": first error");
+
+  // We can't see when a write lands inside the block, so we time a lone clear
+  // of bit 16 on irq and use the same delay for the racing clear. This takes
+  // ERROR to be written at the same point of the access as IRQ_STATUS.
+  uint64_t start = b.cycle;
+  b.expect(b.write(kIrqStatus, 0x10000), what + ": IRQ_STATUS clear");
+  b.run_until([&] { return false; }, 10);
+  uint64_t delay = 1;
+  while (start + delay < b.cycle && irq_at[start + delay]) delay++;
+  b.expect(start + delay < b.cycle && !b.top_->irq, what + ": lone clear never reached irq");
+
+  // Racing error, from a second queue where the build has one
+  int second = kQueues > 1 ? 1 : 0;
+  uint32_t slot = second == 0 ? 1 : 0;
+  if (second != 0) configure_queue(b, second, 3, 3, record(second, 0));
+  b.error_address = record(second, slot);
+  uint64_t quiet = b.cycle;
+  b.expect(b.write(queue_reg(second, kQCtrl), 0x101), what + ": enable or resume");
+  b.expect(b.write(queue_reg(second, kSqTail), slot + 1), what + ": doorbell");
+  b.run_until([&] { return !b.responses.empty(); }, 2000);
+  b.expect(b.responses.size() == 1 && b.responses.front().second == 2,
+           what + ": no error response pending");
+  if (b.responses.empty()) return false;
+  uint64_t respond = b.responses.front().first;
+  b.expect(b.cycle <= respond + offset, what + ": response due before the clear could start");
+
+  // Clear
+  while (b.cycle < respond + offset) b.tick();
+  start = b.cycle;
+  b.expect(b.write(address, address == kError ? 0x1 : 0x10000), what + ": clear");
+  b.run_until([&] { return false; }, 40);
+  bool seen = false;
+  for (uint64_t cycle = quiet; cycle < start + delay; cycle++) seen = seen || irq_at[cycle];
+  b.each_cycle = nullptr;
+
+  // Outcome
+  uint32_t error = b.read(kError);
+  bool flagged = (b.read(kStatus) & 2) != 0;
+  bool pending = (b.read(kIrqStatus) & 0x10000) != 0;
+  std::string when = seen ? " with the error seen first" : " with the error not seen first";
+  if (address == kIrqStatus) {
+    b.expect(pending == !seen && b.top_->irq == !seen, what + when + ": IRQ_STATUS bit 16 or irq");
+    b.expect(error == 0x1 && flagged, what + when + ": standing ERROR changed to " +
+                                          std::to_string(error));
+  } else {
+    uint32_t expected = seen ? 0 : static_cast<uint32_t>(second) << 8 | 1;
+    b.expect(pending && b.top_->irq, what + when + ": error interrupt lost");
+    b.expect(error == expected && flagged == !seen,
+             what + when + ": ERROR " + std::to_string(error) + ", expected " +
+                 std::to_string(expected));
+  }
+  b.expect((b.read(queue_reg(second, kQCtrl)) & 2) != 0, what + ": queue not paused by the error");
+  return seen;
+}
+
+// Sweeps the clear across the error so that one run must meet it at the same edge
+void test_error_clear_race(Bench& b) {
+  for (uint32_t address : {kIrqStatus, kError}) {
+    std::string name = address == kError ? "ERROR clear" : "IRQ_STATUS clear";
+    bool seen_first = false;
+    bool unseen_first = false;
+    for (int offset = -4; offset <= 8; offset++) {
+      Bench run;
+      run.reset();
+      std::string what = name + " at offset " + std::to_string(offset);
+      if (race_error_with_clear(run, address, offset, what)) {
+        seen_first = true;
+      } else {
+        unseen_first = true;
+      }
+      std::string failure = run.take_failure();
+      b.expect(failure.empty(), failure);
+    }
+    b.expect(seen_first && unseen_first, name + ": every offset on one side of the error");
+  }
+}
+
 void test_perf(Bench& b) {
   uint32_t first = b.read(kPerfCycles);
   uint32_t second = b.read(kPerfCycles);
@@ -1184,6 +1286,7 @@ int main(int argc, char** argv) {
       {"grant_order", test_grant_order},
       {"room_and_class", test_room_and_class},
       {"completion_error", test_completion_error},
+      {"error_clear_race", test_error_clear_race},
       {"perf_counters", test_perf},
       {"perf_idle_max", test_perf_idle_max},
       {"flush", test_flush},
