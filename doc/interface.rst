@@ -487,10 +487,11 @@ OKAY response since its last interrupt reaches the count threshold, or when
 the timer expires with at least one such completion. The timer starts at the
 first completion after the last interrupt. A completion write error raises
 bit 16, sets STATUS.error, records the queue in ERROR and pauses that queue.
-irq is high while any IRQ_STATUS bit is set whose IRQ_ENABLE bit is set. The
-interrupt for a completion is raised only after that completion's B response.
-An event in the same cycle as the write that clears its bit wins, so its
-IRQ_STATUS bit stays set, and ERROR then holds the queue of the new error.
+irq is high while any IRQ_STATUS bit is set whose IRQ_ENABLE bit is set. It
+is registered, so it follows both registers one cycle later. The interrupt
+for a completion is raised only after that completion's B response. An event
+in the same cycle as the write that clears its bit wins, so its IRQ_STATUS
+bit stays set, and ERROR then holds the queue of the new error.
 
 Text commands
 -------------

@@ -116,7 +116,8 @@ rr                     ``mct_rate_recovery``                       code block wr
 dma                    ``mct_axi_dma``                             data integrity, order per client, burst rules,
                                                                    error mapping under random latency
 regs                   ``mct_regs_queues``                         directed register, doorbell and arbitration
-                                                                   tests
+                                                                   tests, and W1C clears of IRQ_STATUS and
+                                                                   ERROR swept across a new error's cycle
 regs (stats)           ``mct_regs_stats``                          every snapshot word, every cycle, against a
                                                                    cycle model under random records, snapshots
                                                                    and clears, with runs of back-to-back records
