@@ -124,12 +124,13 @@ position (k0 + j) mod Ncb, skips null positions, and emits E values.
 
 Rate recovery reverses this with one soft value per circular-buffer position.
 The soft buffer b starts with harq_in(n) for a job with harq=combine, at
-positions n below Ncb that are not null, and with 0 everywhere else. Then,
-for every received value e(k) in order k = 0 to E-1, b at the position that
-bit selection gave e(k) becomes sat8(b + e(k)), where sat8 clamps to
--127..127. With harq=store or harq=combine the whole buffer of Kw bytes is
-written to harq_out afterwards, so null positions and positions at or beyond
-Ncb read back as 0.
+positions n below Ncb that are not null, and with 0 everywhere else. A
+harq_in byte of -128 is taken as -127, so a position that no e(k) reaches
+never writes -128 back. Then, for every received value e(k) in order k = 0
+to E-1, b at the position that bit selection gave e(k) becomes
+sat8(b + e(k)), where sat8 clamps to -127..127. With harq=store or
+harq=combine the whole buffer of Kw bytes is written to harq_out afterwards,
+so null positions and positions at or beyond Ncb read back as 0.
 
 The decoder input is sat6(b) at each position of d0, d1 and d2, where sat6
 clamps to -31..31. Filler positions of d0 and d1 are then set to +31, the
