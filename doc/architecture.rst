@@ -376,10 +376,10 @@ combine pass starts writing the buffer once the deinterleave has read the
 last row and every earlier HARQ-out write has its response. When a job needs
 only one pass over the circular buffer (E at most Ncb - 3·ND - 2·F), HARQ-out
 streams from that pass: the beats from the one holding k0 to the end go
-first, then those from 0 up to k0, and the beat holding k0 is written twice
-with complementary byte strobes. Jobs with more passes write HARQ-out in a
-pass of their own. After a DMA error, HARQ-out requests that were already
-issued complete with every strobe off.
+first, then those from 0 up to k0. When k0 is not the first byte of its
+beat, that beat is written twice with complementary byte strobes. Jobs with
+more passes write HARQ-out in a pass of their own. After a DMA error or an
+abort, HARQ-out requests already issued complete with every strobe off.
 
 The DMA read buffer gives 16 beats each to the descriptor and encoder input
 clients and 96 beats each to the LLR and HARQ-in streams, which is what the
