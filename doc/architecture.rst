@@ -64,8 +64,8 @@ steps, between 32 and 62. Every window length is even because M is even.
 
 For example K = 6,144 gives P = 16, M = 384 and 12 windows of 32 steps in the
 large build, and P = 4, M = 1,536 and 48 windows in the small build. K = 40
-gives P = 1 and one window of 40 steps. K = 6,104 gives P = 14 and M = 436,
-so each lane has 13 windows and the last one has 52 steps.
+gives P = 1 and one window of 40 steps. K = 6,104 gives P = 14 and M = 436 in
+the large build, so each lane has 13 windows and the last one has 52 steps.
 
 Trellis
 -------
