@@ -659,7 +659,9 @@ regs_ctx_sq_clear[q]            to ctx     pulse: the ring was moved or resized,
 ctx_regs_sq_head[q]             to regs    consumer index with wrap bit, advanced at acceptance
 ctx_regs_head_valid[q]          to regs    a validated head descriptor is held
 ctx_regs_head_class[q]          to regs    ``head_class_e`` of the held head
-ctx_regs_fetch_busy[q]          to regs    a descriptor read of this queue is outstanding
+ctx_regs_fetch_busy[q]          to regs    a descriptor read of this queue is outstanding, or its
+                                           refused head waits because two refused descriptors of
+                                           the queue are still to complete
 ctx_regs_room_decode            to regs    the job table can take a decode job
 ctx_regs_room_encode            to regs    the encoder can take a job
 regs_ctx_accept_valid           to ctx     pulse: accept the head of regs_ctx_accept_queue
@@ -833,7 +835,7 @@ out_valid, out_last               out        one radix-4 step of output; out_las
 out_ext[2], out_hd[2]             out        scaled extrinsics and hard decisions, even [0] and odd [1]
 out_beta_valid, out_beta[8]       out        beta at the window start, once per window
 out_alpha_valid, out_alpha[8]     out        alpha at the lane end, once per lane
-idle                              out        no window input or backward pass in progress
+idle                              out        every radix-4 step taken in has given its output
 ================================  =========  ============================================================
 
 Window inputs arrive on consecutive cycles. The output of radix-4 step j of a
