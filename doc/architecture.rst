@@ -571,19 +571,21 @@ reports reason 5, and one on an output write stops its further writes and
 reports reason 6, both plus 128 for DECERR. A job reports either aborted or
 dma_error, never both.
 
-**Throughput.** On the unit bench, with a memory of 100 cycles of latency
-and no backpressure, a K = 6,144, E = 18,444 job takes 1,407 cycles from
-acceptance to its report in the large build and 1,533 in the small one. A
-stream of such jobs completes one every 773 cycles in both builds, which is
-the encoding. Bit selection has to run at about twice the encoding rate for
-this, because only two jobs can be in the unit. The third job is accepted
-when the first reports, so two periods must cover one job's input read,
-encoding, bit selection and last write response.
+**Throughput.** The ``encoder`` entry of ``make test`` runs the unit bench
+with a memory of 100 cycles of latency and no backpressure. There a
+K = 6,144, E = 18,444 job takes 1,407 cycles from acceptance to its report in
+the large build and 1,533 in the small one, and a stream of such jobs
+completes one every 773 cycles in both builds, which is the encoding. Bit
+selection has to run at about twice the encoding rate for this, because only
+two jobs can be in the unit. The third job is accepted when the first
+reports, so two periods must cover one job's input read, encoding, bit
+selection and last write response.
 
 Nulls use up some of the positions of a window, so for E = 3(K + 4) small
-blocks select fewer values a cycle than large ones. The bench measures
-32.4 values a cycle for K = 40 (R = 2, ND = 20) in the large build, the
-slowest block size it tries, and between 38 and 64 for the others.
+blocks select fewer values a cycle than large ones. The same entry of
+``make test`` measures 32.4 values a cycle for K = 40 (R = 2, ND = 20) in the
+large build and 32.6 in the small one, the slowest block size it tries, and
+between 38 and 64 for the others.
 
 ======================================  ==============================================
 storage                                 implementation
@@ -627,10 +629,11 @@ design with one set of adders per queue, so software sees no difference.
 
 Each adder runs from the update flops to the live counters, with only the
 clear gating in front and the write select behind, so no path holds two adds
-in a row. The queue multiplexer of the fetch stage ends in flops. In a generic
-Yosys synthesis with eight queues the module has 15,710 cells, against 20,010
-with an adder set per queue. Most of the rest is the 5,376 flops of the live
-counters and snapshots and the two read multiplexers.
+in a row. The queue multiplexer of the fetch stage ends in flops. A generic
+Yosys synthesis of the module with eight queues, run outside the make
+targets, gives 15,710 cells, against 20,010 with an adder set per queue. Most
+of the rest is the 5,376 flops of the live counters and snapshots and the two
+read multiplexers.
 
 The bound checker ``mct_regs_stats_checker`` asserts that the operand of
 every update equals the live counters of its queue, and that every record of
