@@ -292,8 +292,9 @@ mask applies only with the array drained, or at once when it is idle. A
 constituent-2 half-iteration writes the hard-decision buffer that the previous
 one did not, and waits while a CRC or output job still reads it. The code
 block region is released when the block retires, or at commit for a skipped
-block, whose result still follows the results of earlier blocks. The completion reports i, whether a CRC was selected, whether it
-passed for h(i), and the output is h(i).
+block, whose result still follows the results of earlier blocks. The
+completion reports i, whether a CRC was selected, whether it passed for h(i),
+and the output is h(i).
 
 **CRC.** A polynomial register holds the 24 coefficients below x^24, bit 23
 for x^23. The check runs a 24-bit register r from 0 over the K decisions in
@@ -691,17 +692,17 @@ regs_ctx_accept_flush           to ctx     with accept: a flush acceptance. The 
 ==============================  =========  ============================================================
 
 The queue manager raises accept only for a queue whose head is valid, whose
-class has room, and which has a free completion slot. During a flush the queue manager
-issues flush acceptances instead, one per descriptor between SQ_HEAD and
-SQ_TAIL, each with a free completion slot, and only when
+class has room, and which has a free completion slot. During a flush the
+queue manager issues flush acceptances instead, one per descriptor between
+SQ_HEAD and SQ_TAIL, each with a free completion slot, and only when
 ``ctx_regs_fetch_busy[q]`` is low and ``regs_ctx_flush[q]`` was already high
 in the previous cycle, so a descriptor read that started before the flush has
-finished. The context unit keeps
-head_valid and room stable until an accept, so the queue manager may
-arbitrate on registered copies. SQ_TAIL and CQ_HEAD only move forward, so the
-free completion slots that the arbiter sampled two cycles before an
-acceptance are still free when it comes. The live global tables reach the context unit
-as ``regs_ctx_crc_poly1``, ``regs_ctx_crc_poly2`` and ``regs_ctx_colperm``.
+finished. The context unit keeps head_valid and room stable until an accept,
+so the queue manager may arbitrate on registered copies. SQ_TAIL and CQ_HEAD
+only move forward, so the free completion slots that the arbiter sampled two
+cycles before an acceptance are still free when it comes. The live global
+tables reach the context unit as ``regs_ctx_crc_poly1``,
+``regs_ctx_crc_poly2`` and ``regs_ctx_colperm``.
 
 **Context unit, rate recovery and code block buffer.** The context unit
 allocates a code block region (``ctx_cb_alloc_valid/ready``,
@@ -747,11 +748,12 @@ Encode jobs follow the same rule: a job not yet offered on
 completes at once and reaches the encoder with its bit set.
 
 **Context unit and encoder.** Encode jobs go to the encoder in acceptance
-order as ``ctx_enc_job_valid`` and ``enc_ctx_job_ready`` with ``ctx_enc_job`` (``enc_job_t``),
-and the encoder answers each in order with ``enc_ctx_done_valid`` and
-``enc_ctx_done`` (``enc_result_t``) after the B responses of its output
-writes. The encoder has two slots, so ``ctx_regs_room_encode`` is high while
-fewer than two encode jobs are accepted and not yet retired.
+order as ``ctx_enc_job_valid`` and ``enc_ctx_job_ready`` with
+``ctx_enc_job`` (``enc_job_t``), and the encoder answers each in order with
+``enc_ctx_done_valid`` and ``enc_ctx_done`` (``enc_result_t``) after the B
+responses of its output writes. The encoder has two slots, so
+``ctx_regs_room_encode`` is high while fewer than two encode jobs are accepted
+and not yet retired.
 
 **Context unit and decoder.** The first shadow slot is offered as
 ``ctx_dec_cfg_valid`` and ``ctx_dec_cfg`` (``dec_cfg_t``). The decoder pulses
@@ -760,9 +762,10 @@ registers, at a block boundary. A slot is offered only after rate recovery has
 finished its job. ``ctx_dec_pending`` is high while a decode job is accepted
 and not yet offered, which lets the decoder count idle cycles with the next
 block ready and not ready separately. In ``dec_cfg_t``, ``windows`` is W and
-``last_window_r4`` the number of radix-4 steps in the last window (16 to 31). The decoder reports each block, in order, with
-``dec_ctx_result_valid`` and ``dec_ctx_result`` (``dec_result_t``) after the
-B responses of its output writes.
+``last_window_r4`` the number of radix-4 steps in the last window (16 to
+31). The decoder reports each block, in order, with ``dec_ctx_result_valid``
+and ``dec_ctx_result`` (``dec_result_t``) after the B responses of its output
+writes.
 
 **Code block buffer ports.** There are three streams (0 systematic, 1 parity
 1, 2 parity 2), two halves and S banks. Addresses on the ports are the region
@@ -864,11 +867,11 @@ with ``out_valid`` two cycles later, held until the next result.
 ``cmd_load`` with ``load_state``, ``cmd_forward`` (t + 2) and
 ``cmd_backward`` (t - 2), one per cycle. The configuration is ``cfg_k``,
 ``cfg_p``, ``cfg_m``, ``cfg_seed`` and ``cfg_interleave``. Each command moves
-two steps. Besides δ(t) the unit holds δ(t+2), δ(t+1), δ(t-1) and δ(t-2), each moving by
-4·f2 mod K per command, so every register takes one modular add a cycle and
-forward and backward commands may follow each other in any order without a
-load. The odd step t+1 is held in registers of its own next to the even
-state, so every output comes from a flop. A forward command moves it by
+two steps. Besides δ(t) the unit holds δ(t+2), δ(t+1), δ(t-1) and δ(t-2), each
+moving by 4·f2 mod K per command, so every register takes one modular add a
+cycle and forward and backward commands may follow each other in any order
+without a load. The odd step t+1 is held in registers of its own next to the
+even state, so every output comes from a flop. A forward command moves it by
 δ(t+1) + δ(t+2), and a backward command sets it to the even state minus
 δ(t-1). Without a command the odd registers reload one step past the held
 state, so they follow a configuration change one cycle late. The unit
