@@ -286,15 +286,17 @@ cycles after the last step of the one before (n is the length of its last
 window), so its first read follows the last write. Window-0 betas and lane-end
 alphas wait in pending registers until the last window of the half-iteration
 has produced its beta, which has the same effect as latching every boundary
-value at the half-iteration start. Where the stop rule must read the
-decisions, or a fence change is waiting, the array drains first. A new fence
-mask applies only with the array drained, or at once when it is idle. A
-constituent-2 half-iteration writes the hard-decision buffer that the previous
-one did not, and waits while a CRC or output job still reads it. The code
-block region is released when the block retires, or at commit for a skipped
-block, whose result still follows the results of earlier blocks. The
-completion reports i, whether a CRC was selected, whether it passed for h(i),
-and the output is h(i).
+value at the half-iteration start. Once i is at least it_min under a stop
+rule other than none, the array drains after every constituent-2
+half-iteration, so that the rule sees every decision. It also drains before
+any half-iteration while a fence change is waiting. A new fence mask applies
+only with the array drained, or at once when it is idle. A constituent-2
+half-iteration writes the hard-decision buffer that the previous one did not,
+and waits while a CRC or output job still reads it. The code block region is
+released when the block retires, or at commit for a skipped block, whose
+result still follows the results of earlier blocks. The completion reports i,
+whether a CRC was selected, whether it passed for h(i), and the output is
+h(i).
 
 **CRC.** A polynomial register holds the 24 coefficients below x^24, bit 23
 for x^23. The check runs a 24-bit register r from 0 over the K decisions in
