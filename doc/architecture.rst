@@ -64,8 +64,8 @@ steps, between 32 and 62. Every window length is even because M is even.
 
 For example K = 6,144 gives P = 16, M = 384 and 12 windows of 32 steps in the
 large build, and P = 4, M = 1,536 and 48 windows in the small build. K = 40
-gives P = 1 and one window of 40 steps. K = 6,104 gives P = 14 and M = 436,
-so each lane has 13 windows and the last one has 52 steps.
+gives P = 1 and one window of 40 steps. K = 6,104 gives P = 14 and M = 436 in
+the large build, so each lane has 13 windows and the last one has 52 steps.
 
 Trellis
 -------
@@ -124,12 +124,13 @@ position (k0 + j) mod Ncb, skips null positions, and emits E values.
 
 Rate recovery reverses this with one soft value per circular-buffer position.
 The soft buffer b starts with harq_in(n) for a job with harq=combine, at
-positions n below Ncb that are not null, and with 0 everywhere else. Then,
-for every received value e(k) in order k = 0 to E-1, b at the position that
-bit selection gave e(k) becomes sat8(b + e(k)), where sat8 clamps to
--127..127. With harq=store or harq=combine the whole buffer of Kw bytes is
-written to harq_out afterwards, so null positions and positions at or beyond
-Ncb read back as 0.
+positions n below Ncb that are not null, and with 0 everywhere else. A
+harq_in byte of -128 is taken as -127, so a position that no e(k) reaches
+never writes -128 back. Then, for every received value e(k) in order k = 0
+to E-1, b at the position that bit selection gave e(k) becomes
+sat8(b + e(k)), where sat8 clamps to -127..127. With harq=store or
+harq=combine the whole buffer of Kw bytes is written to harq_out afterwards,
+so null positions and positions at or beyond Ncb read back as 0.
 
 The decoder input is sat6(b) at each position of d0, d1 and d2, where sat6
 clamps to -31..31. Filler positions of d0 and d1 are then set to +31, the
@@ -285,14 +286,17 @@ cycles after the last step of the one before (n is the length of its last
 window), so its first read follows the last write. Window-0 betas and lane-end
 alphas wait in pending registers until the last window of the half-iteration
 has produced its beta, which has the same effect as latching every boundary
-value at the half-iteration start. Where the stop rule must read the
-decisions, or a fence change is waiting, the array drains first. A new fence
-mask applies only with the array drained, or at once when it is idle. A
-constituent-2 half-iteration writes the hard-decision buffer that the previous
-one did not, and waits while a CRC or output job still reads it. The code
-block region is released when the block retires, or at commit for a skipped
-block, whose result still follows the results of earlier blocks. The completion reports i, whether a CRC was selected, whether it
-passed for h(i), and the output is h(i).
+value at the half-iteration start. Once i is at least it_min under a stop
+rule other than none, the array drains after every constituent-2
+half-iteration, so that the rule sees every decision. It also drains before
+any half-iteration while a fence change is waiting. A new fence mask applies
+only with the array drained, or at once when it is idle. A constituent-2
+half-iteration writes the hard-decision buffer that the previous one did not,
+and waits while a CRC or output job still reads it. The code block region is
+released when the block retires, or at commit for a skipped block, whose
+result still follows the results of earlier blocks. The completion reports i,
+whether a CRC was selected, whether it passed for h(i), and the output is
+h(i).
 
 **CRC.** A polynomial register holds the 24 coefficients below x^24, bit 23
 for x^23. The check runs a 24-bit register r from 0 over the K decisions in
@@ -375,10 +379,10 @@ combine pass starts writing the buffer once the deinterleave has read the
 last row and every earlier HARQ-out write has its response. When a job needs
 only one pass over the circular buffer (E at most Ncb - 3·ND - 2·F), HARQ-out
 streams from that pass: the beats from the one holding k0 to the end go
-first, then those from 0 up to k0, and the beat holding k0 is written twice
-with complementary byte strobes. Jobs with more passes write HARQ-out in a
-pass of their own. After a DMA error, HARQ-out requests that were already
-issued complete with every strobe off.
+first, then those from 0 up to k0. When k0 is not the first byte of its
+beat, that beat is written twice with complementary byte strobes. Jobs with
+more passes write HARQ-out in a pass of their own. After a DMA error or an
+abort, HARQ-out requests already issued complete with every strobe off.
 
 The DMA read buffer gives 16 beats each to the descriptor and encoder input
 clients and 96 beats each to the LLR and HARQ-in streams, which is what the
@@ -570,19 +574,21 @@ reports reason 5, and one on an output write stops its further writes and
 reports reason 6, both plus 128 for DECERR. A job reports either aborted or
 dma_error, never both.
 
-**Throughput.** On the unit bench, with a memory of 100 cycles of latency
-and no backpressure, a K = 6,144, E = 18,444 job takes 1,407 cycles from
-acceptance to its report in the large build and 1,533 in the small one. A
-stream of such jobs completes one every 773 cycles in both builds, which is
-the encoding. Bit selection has to run at about twice the encoding rate for
-this, because only two jobs can be in the unit. The third job is accepted
-when the first reports, so two periods must cover one job's input read,
-encoding, bit selection and last write response.
+**Throughput.** The ``encoder`` entry of ``make test`` runs the unit bench
+with a memory of 100 cycles of latency and no backpressure. There a
+K = 6,144, E = 18,444 job takes 1,407 cycles from acceptance to its report in
+the large build and 1,533 in the small one, and a stream of such jobs
+completes one every 773 cycles in both builds, which is the encoding. Bit
+selection has to run at about twice the encoding rate for this, because only
+two jobs can be in the unit. The third job is accepted when the first
+reports, so two periods must cover one job's input read, encoding, bit
+selection and last write response.
 
 Nulls use up some of the positions of a window, so for E = 3(K + 4) small
-blocks select fewer values a cycle than large ones. The bench measures
-32.4 values a cycle for K = 40 (R = 2, ND = 20) in the large build, the
-slowest block size it tries, and between 38 and 64 for the others.
+blocks select fewer values a cycle than large ones. The same entry of
+``make test`` measures 32.4 values a cycle for K = 40 (R = 2, ND = 20) in the
+large build and 32.6 in the small one, the slowest block size it tries, and
+between 38 and 64 for the others.
 
 ======================================  ==============================================
 storage                                 implementation
@@ -626,10 +632,11 @@ design with one set of adders per queue, so software sees no difference.
 
 Each adder runs from the update flops to the live counters, with only the
 clear gating in front and the write select behind, so no path holds two adds
-in a row. The queue multiplexer of the fetch stage ends in flops. In a generic
-Yosys synthesis with eight queues the module has 15,710 cells, against 20,010
-with an adder set per queue. Most of the rest is the 5,376 flops of the live
-counters and snapshots and the two read multiplexers.
+in a row. The queue multiplexer of the fetch stage ends in flops. A generic
+Yosys synthesis of the module with eight queues, run outside the make
+targets, gives 15,710 cells, against 20,010 with an adder set per queue. Most
+of the rest is the 5,376 flops of the live counters and snapshots and the two
+read multiplexers.
 
 The bound checker ``mct_regs_stats_checker`` asserts that the operand of
 every update equals the live counters of its queue, and that every record of
@@ -658,7 +665,9 @@ regs_ctx_sq_clear[q]            to ctx     pulse: the ring was moved or resized,
 ctx_regs_sq_head[q]             to regs    consumer index with wrap bit, advanced at acceptance
 ctx_regs_head_valid[q]          to regs    a validated head descriptor is held
 ctx_regs_head_class[q]          to regs    ``head_class_e`` of the held head
-ctx_regs_fetch_busy[q]          to regs    a descriptor read of this queue is outstanding
+ctx_regs_fetch_busy[q]          to regs    a descriptor read of this queue is outstanding, or its
+                                           refused head waits because two refused descriptors of
+                                           the queue are still to complete
 ctx_regs_room_decode            to regs    the job table can take a decode job
 ctx_regs_room_encode            to regs    the encoder can take a job
 regs_ctx_accept_valid           to ctx     pulse: accept the head of regs_ctx_accept_queue
@@ -685,17 +694,17 @@ regs_ctx_accept_flush           to ctx     with accept: a flush acceptance. The 
 ==============================  =========  ============================================================
 
 The queue manager raises accept only for a queue whose head is valid, whose
-class has room, and which has a free completion slot. During a flush the queue manager
-issues flush acceptances instead, one per descriptor between SQ_HEAD and
-SQ_TAIL, each with a free completion slot, and only when
+class has room, and which has a free completion slot. During a flush the
+queue manager issues flush acceptances instead, one per descriptor between
+SQ_HEAD and SQ_TAIL, each with a free completion slot, and only when
 ``ctx_regs_fetch_busy[q]`` is low and ``regs_ctx_flush[q]`` was already high
 in the previous cycle, so a descriptor read that started before the flush has
-finished. The context unit keeps
-head_valid and room stable until an accept, so the queue manager may
-arbitrate on registered copies. SQ_TAIL and CQ_HEAD only move forward, so the
-free completion slots that the arbiter sampled two cycles before an
-acceptance are still free when it comes. The live global tables reach the context unit
-as ``regs_ctx_crc_poly1``, ``regs_ctx_crc_poly2`` and ``regs_ctx_colperm``.
+finished. The context unit keeps head_valid and room stable until an accept,
+so the queue manager may arbitrate on registered copies. SQ_TAIL and CQ_HEAD
+only move forward, so the free completion slots that the arbiter sampled two
+cycles before an acceptance are still free when it comes. The live global
+tables reach the context unit as ``regs_ctx_crc_poly1``,
+``regs_ctx_crc_poly2`` and ``regs_ctx_colperm``.
 
 **Context unit, rate recovery and code block buffer.** The context unit
 allocates a code block region (``ctx_cb_alloc_valid/ready``,
@@ -741,11 +750,12 @@ Encode jobs follow the same rule: a job not yet offered on
 completes at once and reaches the encoder with its bit set.
 
 **Context unit and encoder.** Encode jobs go to the encoder in acceptance
-order as ``ctx_enc_job_valid`` and ``enc_ctx_job_ready`` with ``ctx_enc_job`` (``enc_job_t``),
-and the encoder answers each in order with ``enc_ctx_done_valid`` and
-``enc_ctx_done`` (``enc_result_t``) after the B responses of its output
-writes. The encoder has two slots, so ``ctx_regs_room_encode`` is high while
-fewer than two encode jobs are accepted and not yet retired.
+order as ``ctx_enc_job_valid`` and ``enc_ctx_job_ready`` with
+``ctx_enc_job`` (``enc_job_t``), and the encoder answers each in order with
+``enc_ctx_done_valid`` and ``enc_ctx_done`` (``enc_result_t``) after the B
+responses of its output writes. The encoder has two slots, so
+``ctx_regs_room_encode`` is high while fewer than two encode jobs are accepted
+and not yet retired.
 
 **Context unit and decoder.** The first shadow slot is offered as
 ``ctx_dec_cfg_valid`` and ``ctx_dec_cfg`` (``dec_cfg_t``). The decoder pulses
@@ -754,9 +764,10 @@ registers, at a block boundary. A slot is offered only after rate recovery has
 finished its job. ``ctx_dec_pending`` is high while a decode job is accepted
 and not yet offered, which lets the decoder count idle cycles with the next
 block ready and not ready separately. In ``dec_cfg_t``, ``windows`` is W and
-``last_window_r4`` the number of radix-4 steps in the last window (16 to 31). The decoder reports each block, in order, with
-``dec_ctx_result_valid`` and ``dec_ctx_result`` (``dec_result_t``) after the
-B responses of its output writes.
+``last_window_r4`` the number of radix-4 steps in the last window (16 to
+31). The decoder reports each block, in order, with ``dec_ctx_result_valid``
+and ``dec_ctx_result`` (``dec_result_t``) after the B responses of its output
+writes.
 
 **Code block buffer ports.** There are three streams (0 systematic, 1 parity
 1, 2 parity 2), two halves and S banks. Addresses on the ports are the region
@@ -832,7 +843,7 @@ out_valid, out_last               out        one radix-4 step of output; out_las
 out_ext[2], out_hd[2]             out        scaled extrinsics and hard decisions, even [0] and odd [1]
 out_beta_valid, out_beta[8]       out        beta at the window start, once per window
 out_alpha_valid, out_alpha[8]     out        alpha at the lane end, once per lane
-idle                              out        no window input or backward pass in progress
+idle                              out        every radix-4 step taken in has given its output
 ================================  =========  ============================================================
 
 Window inputs arrive on consecutive cycles. The output of radix-4 step j of a
@@ -858,11 +869,11 @@ with ``out_valid`` two cycles later, held until the next result.
 ``cmd_load`` with ``load_state``, ``cmd_forward`` (t + 2) and
 ``cmd_backward`` (t - 2), one per cycle. The configuration is ``cfg_k``,
 ``cfg_p``, ``cfg_m``, ``cfg_seed`` and ``cfg_interleave``. Each command moves
-two steps. Besides δ(t) the unit holds δ(t+2), δ(t+1), δ(t-1) and δ(t-2), each moving by
-4·f2 mod K per command, so every register takes one modular add a cycle and
-forward and backward commands may follow each other in any order without a
-load. The odd step t+1 is held in registers of its own next to the even
-state, so every output comes from a flop. A forward command moves it by
+two steps. Besides δ(t) the unit holds δ(t+2), δ(t+1), δ(t-1) and δ(t-2), each
+moving by 4·f2 mod K per command, so every register takes one modular add a
+cycle and forward and backward commands may follow each other in any order
+without a load. The odd step t+1 is held in registers of its own next to the
+even state, so every output comes from a flop. A forward command moves it by
 δ(t+1) + δ(t+2), and a backward command sets it to the even state minus
 δ(t-1). Without a command the odd registers reload one step past the held
 state, so they follow a configuration change one cycle late. The unit
