@@ -824,7 +824,9 @@ checks, ``qstat_clear_race``, ``memory_lifetime``, the second sequence of
 ``reconfig`` and the held-head section of ``reg_doorbell``) and after bit
 selection moved to the generated row table of its low ports, and the table
 gives that run (6 and 4 minutes with the tests on four cores). All 146 cover
-point checks passed in each. The four encoder lines added by that change, and
+point checks passed in each. A later run of both builds on a fresh clone of
+this release gave the same totals and again passed all 146 (402 s for the
+large build and 249 s for the small one). The four encoder lines added by that change, and
 never reached, are the body of ``reach_masks`` in ``mct_enc_select``, a
 function that only runs during elaboration, so the line figure fell from
 97.2 %. Both builds count the same lines and branches, because the
@@ -1188,7 +1190,9 @@ Both builds of the current design went through this flow to the end. The
 small build's run shared the machine with two detailed routes and CI jobs (a
 load of 28 to 57 on eight cores, and at times less than 0.5 GB of free
 memory). The large build ran with ``SYNTH_JOBS=2`` beside two detailed
-routes that held most of the memory, and took 1,112 s in all.
+routes that held most of the memory, and took 1,112 s in all. A second run
+of the large build on a fresh clone of this release, beside a layout and CI,
+gave the same cells, area and slacks in 1,383 s.
 
 ============================  ==========================  ==========================
 step                          small build                 large build

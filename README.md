@@ -83,8 +83,9 @@ two cores), and the suites run `nproc / 2` entries side by side.
 
 `make lint` runs Verible's format check, Verilator `-Wall` and slang on both
 builds with the checkers bound. `make test` runs the unit and top-level
-suites listed in `dv/suites/` side by side and ends with one
-`N passed, N failed` line. `make elab` elaborates both builds with Yosys and
+suites listed in `dv/suites/` side by side, for both builds (it takes no
+`BUILD`), and ends with one `N passed, N failed` line. The top-level tests of
+one build alone run with `make -C dv/tb ci BUILD=small` (or `large`). `make elab` elaborates both builds with Yosys and
 fails on a latch, a combinational loop, an undriven or a multiply driven net.
 `make mutants` applies the first draws of the deliberate test bugs in
 `dv/mutants/mutants.tsv` (rows M01 to M37) to copies of the tree and fails if
@@ -104,9 +105,9 @@ needs Icarus Verilog as well. These run outside CI, each on its own:
 | `make -C dv/tb long BUILD=large` (or `small`) | longer top-level tests | 8 minutes for the large build, 80 s for the small one, after `make test` has built the testbench |
 | `make mutants-long` | every row of the mutant table, with the eqy proofs of the two waivers and the miters of the listed survivors | 17 minutes with `MUTANT_JOBS=3` on eight cores shared with layouts, miters included (the last run, all 67 rows) |
 | `make formal JOBS=4` | SymbiYosys proofs of `formal/` and the same properties in Verilator | 7.6 minutes on a quiet machine for the 24 proofs and 24 simulations before the two encoder proofs, all passed; 16.3 minutes with `JOBS=2` on two cores of a loaded machine for all 26 and 26, and 9.5 minutes with `JOBS=3` on four cores of a fresh clone, all passed |
-| `make coverage BUILD=large` (or `small`) | line, branch and named cover point coverage over the CI list | 6 to 10 minutes a build |
+| `make coverage BUILD=large` (or `small`) | line, branch and named cover point coverage over the CI list | 7 minutes for the large build and 4 for the small one, on a fresh clone beside a layout |
 | `make accuracy` | frame error rates of the C++ models and the FER 1e-2 crossings, one thread a core (`ACCURACY_ARGS="--threads N"` limits it) | 20 minutes with `--threads 4` on a fresh clone, beside a detailed route |
-| `make synth BUILD=small` (or `large`) | whole-design synthesis, each distinct module mapped once, and timing unit by unit | 19 minutes for the large build with `SYNTH_JOBS=2` beside two layouts, about 3 hours for the small build on a heavily loaded machine |
+| `make synth BUILD=small` (or `large`) | whole-design synthesis, each distinct module mapped once, and timing unit by unit | 19 to 23 minutes for the large build with `SYNTH_JOBS=2` beside layouts, about 3 hours for the small build on a heavily loaded machine |
 | `make pnr BUILD=large BLOCK=mct_qpp_agu` | layout of one block (or of several, named in `BLOCK`) with the stock OpenROAD flow; without `BLOCK` every block of the build | 10 to 30 minutes for the small encoder stages, about 50 minutes for the QPP unit and 1 hour 40 minutes for the SISO engine on a shared machine; one detailed route of the register file and queue manager needs over 20 GB |
 | `make gls BLOCK=mct_qpp_agu` (or `mct_siso`) | the block's unit bench on the routed netlist of a finished `make pnr BUILD=large BLOCK=...` run, or on the netlist given by `NETLIST=`, and a reset check from X in Icarus | 6 to 11 minutes once a netlist exists |
 | `make synth-smu`, `make synth-qpp` | synthesis and timing of the state metric engine and the QPP address unit | minutes on a quiet machine |
@@ -147,14 +148,14 @@ needs Icarus Verilog as well. These run outside CI, each on its own:
 ## Test status
 
 A run of `.ci/run` on a fresh clone of this release with an empty HOME, on
-eight cores while a detailed route ran beside it, passed in 12 minutes
-(720 s): `make lint`, `make test` with 549 passed, 0 failed and no known
-failing test, `make elab` on both builds, and `make mutants` over rows M01 to
-M37 of the table. Of those 37 rows, 30 were killed, 3 are rejected by slang
-(not built), 1 is waived with an eqy proof of equivalence (M05), 2 are
-listed survivors (M20, M36) and 1 has its line gone (M15). On two cores
-(`taskset -c 0,1`) an earlier run of `.ci/run` took 68.5 minutes, before the
-last test changes, and the two-core time has not been taken again.
+two cores (`taskset -c 6,7`) while a detailed route ran on the other six,
+passed in 37.7 minutes (2,261 s, the installation of ccache included):
+`make lint`, `make test` with 551 passed, 0 failed and no known failing
+test, `make elab` on both builds, and `make mutants` over rows M01 to M37 of
+the table. Of those 37 rows, 30 were killed, 3 are rejected by slang (not
+built), 1 is waived with an eqy proof of equivalence (M05), 2 are listed
+survivors (M20, M36) and 1 has its line gone (M15). An earlier run on eight
+cores, before the last unit test was added, took 12 minutes (720 s).
 
 ## Measured results
 
@@ -251,9 +252,9 @@ covering test or run.
   code block buffer, boundary store and extrinsic memory banks therefore
   become flop arrays, 51 % of the small build's cells and 65 % of the
   large build's.
-- CI took 68.5 minutes on two cores when last timed there, inside the
-  90-minute budget but far over the requirements' aim of half an hour. On
-  eight cores it takes 12 minutes.
+- CI took 37.7 minutes on two cores when last timed there, inside the
+  90-minute budget but over the requirements' aim of half an hour. On eight
+  cores it took 12 minutes.
 - `make formal`, `make coverage`, `make mutants-long`, `make accuracy`,
   `make synth`, `make pnr` and `make gls` are not part of CI because of their
   run time. On a heavily loaded machine a proof of `make formal` can hit its
