@@ -1376,17 +1376,17 @@ stage. ``AxiDataW`` is the only build parameter that reaches the stages, and
 only the input, selection and output stages take it. The counts below are
 Yosys generic cells, in which a macro counts as one cell.
 
-===================  =======  =======  ==================
-stage                large    small    laid out in
-===================  =======  =======  ==================
-``mct_enc_setup``    2,365    same     large build
-``mct_enc_input``    90,447   open     neither
-``mct_enc_trellis``  5,269    same     large build
-``mct_enc_staging``  1,447    same     large build
-``mct_enc_matrix``   83,018   same     neither
-``mct_enc_select``   45,958   44,697   both builds
-``mct_enc_output``   2,806    1,647    both builds
-===================  =======  =======  ==================
+===================  =======  =======  ==========================================
+stage                large    small    layout
+===================  =======  =======  ==========================================
+``mct_enc_setup``    2,365    same     laid out in the large build
+``mct_enc_input``    90,447   open     in neither build
+``mct_enc_trellis``  5,269    same     laid out in the large build
+``mct_enc_staging``  1,447    same     laid out in the large build
+``mct_enc_matrix``   83,018   same     in neither build
+``mct_enc_select``   45,958   44,697   laid out in the large build, small not yet
+``mct_enc_output``   2,806    1,647    laid out in the large build, small not yet
+===================  =======  =======  ==========================================
 
 The generic synthesis of the input stage did not finish in either build, so
 its large count is of ASAP7 cells from the layout flow's own synthesis, which
@@ -1477,6 +1477,7 @@ block                cells   area      util.   macros  WC WNS     BC hold     DR
 ``mct_enc_setup``    4,492   511       49.9    0       +1,600.5   +17.8       0      1.64   1
 ``mct_enc_trellis``  6,903   811       47.9    0       +1,322.7   +24.9       0      3.04   43
 ``mct_enc_staging``  3,603   1,543     47.3    4       +1,644.0   +3.5        0      7.88   263
+``mct_enc_select``   46,105  4,726     38.9    0       +230.2     +39.4       0      30.70  928
 ``mct_enc_output``   7,173   1,572     50.1    7       +1,107.3   +0.8        0      14.00  908
 ===================  ======  ========  ======  ======  =========  ==========  =====  =====  =======
 
@@ -1530,9 +1531,17 @@ and it is listed under Not laid out.
 
 The encoder's selection stage (44,515 cells after the flow's synthesis) first
 stopped in pin placement, because its 4,297 pins did not fit the edge of a
-die at the default 45 % utilization. At 38 % it reached detailed routing,
-which was still running when this table was made, with 21,402 violations
-after its first pass, 4,372 after the second and 3,551 after the third.
+die at the default 45 % utilization. At 38 % it reached detailed routing with
+no overflow in global routing, but the router was left with thousands of
+local M2 and M3 spacing, end-of-line and short violations (21,402 after its
+first pass, 4,372 after the second and 3,551 after the third), and the run
+was cut off before it finished. For the second attempt its ``config.mk``
+lowers the placement density from 0.60 to 0.45. Its first pass then left
+17,835 violations, mostly end-of-line keep-outs on M2, the third 2,812 and
+the seventh none. The detailed route took 47 minutes with six threads
+(``NUM_CORES=6`` given to make) and peaked at 15.1 GB, and the whole flow
+took 1 hour 30 minutes on a machine shared with CI. CTS inserted the 928
+hold buffers, and global routing needed none.
 
 The runs shared the eight cores with each other, with the mutant and coverage
 runs and with the first runs of the QPP unit and setup stage that measured the

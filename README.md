@@ -108,7 +108,7 @@ needs Icarus Verilog as well. These run outside CI, each on its own:
 | `make coverage BUILD=large` (or `small`) | line, branch and named cover point coverage over the CI list | 7 minutes for the large build and 4 for the small one, on a fresh clone beside a layout |
 | `make accuracy` | frame error rates of the C++ models and the FER 1e-2 crossings, one thread a core (`ACCURACY_ARGS="--threads N"` limits it) | 20 minutes with `--threads 4` on a fresh clone, beside a detailed route |
 | `make synth BUILD=small` (or `large`) | whole-design synthesis, each distinct module mapped once, and timing unit by unit | 19 to 23 minutes for the large build with `SYNTH_JOBS=2` beside layouts, about 3 hours for the small build on a heavily loaded machine |
-| `make pnr BUILD=large BLOCK=mct_qpp_agu` | layout of one block (or of several, named in `BLOCK`) with the stock OpenROAD flow; without `BLOCK` every block of the build | 10 to 30 minutes for the small encoder stages, about 50 minutes for the QPP unit and 1 hour 40 minutes for the SISO engine on a shared machine; one detailed route of the register file and queue manager needs over 20 GB |
+| `make pnr BUILD=large BLOCK=mct_qpp_agu` | layout of one block (or of several, named in `BLOCK`) with the stock OpenROAD flow; without `BLOCK` every block of the build | 10 to 30 minutes for the small encoder stages, about 50 minutes for the QPP unit, 1 hour 30 minutes for the encoder's selection stage and 1 hour 40 minutes for the SISO engine on a shared machine; one detailed route of the register file and queue manager needs over 20 GB |
 | `make gls BLOCK=mct_qpp_agu` (or `mct_siso`) | the block's unit bench on the routed netlist of a finished `make pnr BUILD=large BLOCK=...` run, or on the netlist given by `NETLIST=`, and a reset check from X in Icarus | 6 to 11 minutes once a netlist exists |
 | `make synth-smu`, `make synth-qpp` | synthesis and timing of the state metric engine and the QPP address unit | minutes on a quiet machine |
 
@@ -185,6 +185,7 @@ cores, before the last unit test was added, took 12 minutes (720 s).
 | encoder trellis stage layout, after detailed routing | 6,903 cells, 811 µm², 47.9 % utilization, setup +1,322.7 ps and TNS 0 (WC), hold +24.9 ps (BC), 0 DRC, 3.04 mW (WC), 43 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_trellis` |
 | encoder staging stage layout (4 macros), after detailed routing | 3,603 cells, 1,543 µm², 47.3 % utilization, setup +1,644.0 ps and TNS 0 (WC), hold +3.5 ps (BC), 0 DRC, 7.88 mW (WC), 263 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_staging` |
 | encoder output stage layout (7 macros), after detailed routing | 7,173 cells, 1,572 µm², 50.1 % utilization, setup +1,107.3 ps and TNS 0 (WC), hold +0.8 ps (BC), 0 DRC, 14.0 mW (WC), 908 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_output` |
+| encoder selection stage layout, after detailed routing, second attempt | 46,105 cells, 4,726 µm², 38.9 % utilization, setup +230.2 ps and TNS 0 (WC), hold +39.4 ps (BC), 0 DRC, 30.7 mW (WC), 928 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_select` |
 | SISO engine, routed netlist through the SISO unit bench | 72 passed, 0 failed, reset check from X passes | same module | bit-exact | `make gls BLOCK=mct_siso` |
 | line and branch coverage over the CI list, after the last test and RTL change | 96.9 % lines, 98.2 % branches, all 146 checks passed (140 of them cover points) | 96.9 %, 98.2 %, 146 passed | 90 % | `make coverage BUILD=large`, `BUILD=small` |
 
@@ -205,11 +206,10 @@ test fails, and every row of the design review record is closed with its
 covering test or run.
 
 - Layout (`make pnr`) of the large build has finished for the SISO engine,
-  the QPP address unit and the encoder's setup, trellis, staging and output
-  stages, and each meets setup at WC, hold at BC and has no DRC violation.
-  The DMA master misses hold at BC by 15.4 ps after two attempts (see
-  below). The encoder's selection stage was still in detailed routing when
-  this release was made, with 3,551 violations left after three passes. The register file and queue manager (61,667 cells after the
+  the QPP address unit and the encoder's setup, trellis, staging, selection
+  and output stages, and each meets setup at WC, hold at BC and has no DRC
+  violation. The DMA master misses hold at BC by 15.4 ps after two attempts
+  (see below). The register file and queue manager (61,667 cells after the
   flow's synthesis, just over the limit of about 60,000) reached detailed
   routing, but the route grew past 20 GB and still had 22,845 violations after
   its first pass, so it was stopped after 59 minutes and is listed. The
