@@ -102,6 +102,18 @@ unsigned pick(const std::map<std::string, std::string>& args, const char* key, u
   return static_cast<unsigned>(number(found->second));
 }
 
+// "0x100FF" or "large:0x100FF,small:0x1000F"
+uint64_t build_number(const std::string& text, const std::string& build) {
+  if (text.find(':') == std::string::npos) return number(text);
+  std::stringstream list(text);
+  std::string item;
+  while (std::getline(list, item, ',')) {
+    size_t colon = item.find(':');
+    if (item.substr(0, colon) == build) return number(item.substr(colon + 1));
+  }
+  throw TestAbort("no value for build " + build + " in " + text);
+}
+
 unsigned gcd(unsigned a, unsigned b) { return b == 0 ? a : gcd(b, a % b); }
 
 unsigned radical(unsigned value) {
@@ -274,6 +286,8 @@ void CommandRunner::run_line(const std::string& raw, TestOutcome& outcome) {
       if (has(args, "q") && q != get(args, "q", 0)) continue;
       if (clear && has(args, "delay")) {
         env_.clear_qstat_after_record(q, static_cast<unsigned>(get(args, "delay", 0)));
+      } else if (clear && !get(args, "snapshot", 1)) {
+        env_.clear_qstat_only(q);
       } else {
         env_.check_qstat(q, clear);
       }
@@ -545,7 +559,8 @@ void CommandRunner::queue_command(const std::vector<std::string>& words, const A
     uint32_t head_before = env_.read_ok(reg::queue(q, reg::kSqHead));
     env_.begin_stop(q, flush, head_before);
     encode_.before_stop(q, head_before);
-    ApbResult result = env_.apb_write(reg::queue(q, reg::kQCmd), flush ? 1 : 2);
+    uint32_t command = static_cast<uint32_t>(get(args, "value", flush ? 1 : 2));
+    ApbResult result = env_.apb_write(reg::queue(q, reg::kQCmd), command);
     if (result.error != expect_error) checks.fail("Q_CMD " + action + " PSLVERR " + std::to_string(result.error));
     uint32_t head_after = flush ? head_before : env_.read_ok(reg::queue(q, reg::kSqHead));
     env_.end_stop(q, flush, head_after, result.error);
@@ -622,6 +637,8 @@ void CommandRunner::register_access(const std::vector<std::string>& words, const
     uint32_t expected = 0;
     if (args.at("value") == "build") {
       expected = env_.build.num_siso | env_.build.num_queues << 8 | env_.build.axi_bits << 16;
+    } else if (args.at("value").find(':') != std::string::npos) {
+      expected = static_cast<uint32_t>(build_number(args.at("value"), env_.build.name));
     } else {
       expected = static_cast<uint32_t>(number(args.at("value")));
     }

@@ -637,6 +637,7 @@ void Env::on_write_commit(uint64_t address, const std::vector<uint64_t>& strobes
           state.pending.pop_front();
           state.completed++;
           completions_total_++;
+          state.cq_written = (state.cq_written + 1) % (2 * state.cq_entries());
         } else {
           checks.fail("completion write of queue " + std::to_string(q) + " failed unexpectedly");
         }
@@ -1107,12 +1108,25 @@ void Env::clear_qstat_after_record(unsigned q, unsigned delay) {
   check_qstat(q, true);
 }
 
+// QSTAT_CTRL.clear alone, between records. The live counters restart and the snapshot registers keep
+// what the last snapshot took.
+void Env::clear_qstat_only(unsigned q) {
+  QueueState& state = queues[q];
+  if (!state.stats_history.empty() && state.stats_history.back().first + kSnapshotWindow >= cycle_count) {
+    throw TestAbort("qstat clear snapshot=0 needs the queue's records to have settled");
+  }
+  ApbResult result = apb_write(reg::qstat(q, reg::kQStatCtrl), 2);
+  if (result.error) checks.fail("queue " + std::to_string(q) + " QSTAT clear refused with PSLVERR");
+  state.stats = QueueStats{};
+  state.stats_history.clear();
+}
+
 // Ring indices and statistics read back at the end of a test
 void Env::finish_checks() {
   for (unsigned q = 0; q < build.num_queues; q++) check_qstat(q, false);
   for (unsigned q = 0; q < build.num_queues; q++) {
     QueueState& state = queues[q];
-    if (!state.configured || state.lost_completions) continue;
+    if (!state.configured) continue;
     uint32_t cq_tail = read_ok(reg::queue(q, reg::kCqTail));
     uint32_t sq_head = read_ok(reg::queue(q, reg::kSqHead));
     if (cq_tail != state.cq_written) {

@@ -208,6 +208,7 @@ class Env {
   bool ring_has_room(unsigned q) const;
   void check_qstat(unsigned q, bool clear);
   void clear_qstat_after_record(unsigned q, unsigned delay);
+  void clear_qstat_only(unsigned q);
   unsigned qstat_races = 0;        // clears within a few cycles of a record of their queue
   unsigned qstat_races_after = 0;  // of those, clears that the record beat into the new count
   void release_consumed(unsigned q, unsigned head);
