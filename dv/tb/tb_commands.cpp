@@ -543,17 +543,31 @@ void CommandRunner::queue_command(const std::vector<std::string>& words, const A
       state.paused = pause;
     }
   };
+  // With frozen=N, no acceptance after the write, so SQ_HEAD as read right after it must hold N cycles
+  auto check_frozen = [&]() {
+    if (!has(args, "frozen")) return;
+    uint32_t head_address = reg::queue(q, reg::kSqHead);
+    uint32_t head = env_.read_ok(head_address);
+    env_.wait_cycles(get(args, "frozen", 0));
+    uint32_t later = env_.read_ok(head_address);
+    if (later != head) {
+      checks.fail("queue " + words[1] + " SQ_HEAD moved from " + std::to_string(head) + " to " +
+                  std::to_string(later) + " after the Q_CTRL write");
+    }
+  };
   std::string action = words.size() > 2 ? words[2] : "";
   if (has(args, "weight")) {
     modify(0xF00, static_cast<uint32_t>(get(args, "weight", 1) & 0xF) << 8);
   } else if (action == "pause") {
     modify(0, 2);
+    check_frozen();
   } else if (action == "resume") {
     modify(2, 0);
   } else if (action == "enable") {
     modify(0, 1);
   } else if (action == "disable") {
     modify(1, 0);
+    check_frozen();
   } else if (action == "flush" || action == "abort") {
     bool flush = action == "flush";
     uint32_t head_before = env_.read_ok(reg::queue(q, reg::kSqHead));
@@ -668,6 +682,7 @@ void CommandRunner::poll(const std::vector<std::string>& words, const Args& args
 }
 
 void CommandRunner::memory_config(const Args& args) {
+  if (has(args, "place")) env_.place_buffers(get(args, "place", 0));
   env_.memory.latency_mean = static_cast<int>(get(args, "latency", env_.memory.latency_mean));
   env_.memory.stall_percent = static_cast<int>(get(args, "stall", env_.memory.stall_percent));
   env_.memory.interleave_reads = get(args, "interleave", env_.memory.interleave_reads) != 0;

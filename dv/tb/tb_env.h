@@ -196,6 +196,7 @@ class Env {
   // Rings and jobs
   void setup_queue(unsigned q, unsigned sq_log2, unsigned cq_log2, bool enable);
   uint64_t allocate(uint64_t bytes, uint64_t align = 64);
+  void place_buffers(uint64_t address) { next_free_ = address; }
   void submit(PendingJob job, const mct::JobImages& images, bool chained_harq);
   void wait_idle(uint64_t limit);
   void wait_cycles(uint64_t count);
