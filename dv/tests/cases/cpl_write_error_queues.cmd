@@ -60,3 +60,24 @@ wait idle
 write IRQ_STATUS 0x10000
 write ERROR 0x1
 read ERROR value=0
+
+# A failed completion write does not count toward the queue's interrupt threshold
+write IRQ_ENABLE 0x1
+queue 0 coalesce count=2
+write IRQ_STATUS 0xFFFF
+submit q=0 k=40 f1=3 f2=10 e=132 it_max=2
+wait idle
+inject cpl resp=slverr
+submit q=0 k=40 f1=3 f2=10 e=132 it_max=2 expect=lost
+wait idle
+inject clear
+wait 300
+read IRQ_STATUS value=0x10000 mask=0x10001
+read Q_CTRL(0) value=0x2 mask=0x2
+queue 0 resume
+submit q=0 k=40 f1=3 f2=10 e=132 it_max=2
+wait idle
+poll IRQ_STATUS mask=0x1 value=0x1 timeout=500
+write IRQ_STATUS 0x10001
+write ERROR 0x1
+write IRQ_ENABLE 0
