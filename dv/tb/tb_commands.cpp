@@ -301,6 +301,16 @@ void CommandRunner::run_line(const std::string& raw, TestOutcome& outcome) {
     }
   } else if (command == "stress") {
     stress(args, outcome);
+  } else if (command == "irq" && words.size() > 1 && words[1] == "rise") {
+    // Wait for irq, which may rise only after the B response of a record that came in meanwhile
+    unsigned before = env_.completions_total();
+    uint64_t start = cycle_count;
+    while (!env_.irq()) {
+      env_.tick();
+      if (cycle_count % 16 == 0) env_.service();
+      if (cycle_count - start > get(args, "timeout", env_.watchdog_limit)) throw TestAbort("irq never rose");
+    }
+    if (env_.completions_total() == before) checks.fail("irq rose before the B response of any new record");
   } else if (command == "irq") {
     bool level = env_.irq();
     if (words.size() > 1 && level != (number(words[1]) != 0)) {
@@ -321,6 +331,8 @@ void CommandRunner::run_line(const std::string& raw, TestOutcome& outcome) {
     } else {
       throw TestAbort("header needs registers, records or count");
     }
+  } else if (command == "apb") {
+    env_.apb_prot = static_cast<unsigned>(get(args, "pprot", 0)) & 7;
   } else if (command == "watchdog") {
     env_.watchdog_limit = number(words.at(1));
   } else if (command == "print") {

@@ -180,7 +180,7 @@ ApbResult Env::apb_access(uint32_t address, bool write, uint32_t data, unsigned 
   top_->pwrite = write;
   top_->pwdata = write ? data : 0;
   top_->pstrb = write ? strobe : 0;
-  top_->pprot = 0;
+  top_->pprot = apb_prot;
   top_->psel = 1;
   top_->penable = 0;
   tick();

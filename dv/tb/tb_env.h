@@ -234,6 +234,7 @@ class Env {
   unsigned stat_done[8] = {};
   unsigned stat_error[8] = {};
   uint64_t watchdog_limit = 2000000;
+  unsigned apb_prot = 0;  // PPROT driven on every access
   uint64_t next_serial = 1;
 
  private:
