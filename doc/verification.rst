@@ -247,6 +247,56 @@ encode_cycles         encoder cycles per job for K = 6,144 and E = 18,444 behind
                       100-cycle memory, printed
 encode_tables         encode jobs under identity and reversed column permutations, one
                       job accepted before APPLY keeping the old one, with loop-back
+reg_strobes           byte strobes on the W1C and write-only registers (IRQ_STATUS,
+                      APPLY, PERF_CTRL, FENCE_SET, FENCE_CLEAR, Q_CMD, QSTAT_CTRL) and
+                      on the doorbells, where a write without byte 0 changes nothing
+reg_unmapped          PSLVERR in every hole of the map, past the queues and statistics
+                      of each build and on the remaining read-only counters, ring sizes
+                      above 12, and interrupt bits of queues the build lacks
+reg_pprot             register accesses and jobs with PPROT at 7 and 2
+reset_registers       every register back at its reset value after a reset that
+                      follows table changes, a fence, coalescing, weights, traffic
+                      and a completion write error
+ring_sizes            rings of 1 to 128 entries filled, refused one past full, drained
+                      and wrapped, and unequal submission and completion rings
+ring_clear_split      a submission ring write clears only SQ_HEAD and SQ_TAIL, a
+                      completion ring write only CQ_HEAD and CQ_TAIL
+address_high          rings and buffers above 4 GB up to the top of the 40-bit space,
+                      and rings and buffers on opposite sides of 4 GB
+validation_order      every pair of neighbouring rules broken together, reserved bits
+                      of unused addresses, encode ops under rules 8 and 13, K in the
+                      13-bit field beyond 6,144, and passing edge values such as
+                      f2 = 0 and E = K
+rate_k0_wrap          encode and decode with rv 3 and Ncb just above a multiple of 8R,
+                      where k0 lies past Ncb, and with k0 equal to Ncb
+irq_coalesce          the count restarting at the interrupt rather than at the clear,
+                      records of every status counting, count 0, timer 0, the timer's
+                      lower and upper bound and its start, enable and disable while a
+                      bit is set, and separate counts per queue
+irq_coalesce_wide     a count of 200 and a timer of 0x1001 units, and every field bit
+irq_after_b           irq rising only after a record's B response, behind a memory
+                      latency of 300 cycles
+cpl_error_queues      ERROR keeping the first of two failing queues and taking the
+                      next one after a clear, W1C writes that miss bit 0 or bit 16,
+                      every failing queue paused, and a failed write left out of the
+                      coalescing count
+qstat_snapshot        QSTAT reads holding the last snapshot of their own queue, and
+                      clear without a snapshot
+queue_status          STATUS.quiescent low while a job moves data, jobs in flight in
+                      Q_STATUS, and CQ_HEAD moved part of the way to CQ_TAIL
+queue_weights         exact grant order with weights 15 and 0, which counts as 1
+queue_retire_kinds    encode, FLUSHED and ABORTED records of other queues while a
+                      K = 6,144 decode runs
+pause_frozen          no acceptance after a pause or disable write, at several points
+                      in streams of decode, encode and INVALID descriptors
+perf_counters         PERF_CYCLES restarting at a clear, PERF_BUSY and PERF_BLOCKS at 0
+                      beside encode jobs and INVALID records, fence bits above the
+                      engines, and FENCE_ACK dropping with the fence
+flush_cmd             Q_CMD with both bits set as a flush, the queue staying paused
+                      after a flush, and a flush or abort of an empty queue
+harq_chain_queues     HARQ-in reads of one queue waiting for HARQ-out writes of an
+                      earlier job of another queue
+abort_harq_wait       abort of a combine job accepted behind another queue's HARQ store
 ====================  ===============================================================
 
 Every test also compares the per-queue statistics with the records it saw
@@ -317,7 +367,9 @@ the long list rather than in CI.
 The longer variants (``make -C dv/tb long``), including four longer stress
 seeds with K up to 6,144, run outside CI. Among them, ``encode_sizes_long``
 sends every LTE block size through the encoder twice, with rv, E, Ncb and
-filler varied, and ``encode_large_e`` runs two jobs with the largest E.
+filler varied, and ``encode_large_e`` runs two jobs with the largest E. ``ring_sizes_long`` fills, drains and wraps the rings of 256 to 4,096
+entries as ``ring_sizes`` does the smaller ones, about 16,000 INVALID
+descriptors in all.
 
 Mutants
 -------

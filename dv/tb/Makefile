@@ -36,7 +36,7 @@ RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 EXTRA_VERILATOR_FLAGS ?=
 EXTRA_RUN_FLAGS ?=
 
-# CI list, about a minute of simulation per build; the long list runs outside CI
+# CI list, about 140 s of simulation in the large build and 80 s in the small one; the long list runs outside CI
 CI_TESTS := registers regs_header reg_tables reg_doorbell reg_ring_move reg_fence \
   decode_k40 decode_sizes decode_rv decode_filler decode_algo decode_stop decode_harq \
   decode_modes decode_lanes fence_running reg_cq_head_behind cpl_write_decerr \
@@ -46,7 +46,7 @@ CI_TESTS := registers regs_header reg_tables reg_doorbell reg_ring_move reg_fenc
   decode_harq_m128 qstat qstat_clear_race memory_lifetime stress_1 stress_2 stress_3 \
   encode_dma encode_loopback encode_mixed encode_abort encode_abort_stages encode_cycles encode_tables \
   reg_strobes reg_unmapped reg_pprot reset_registers ring_sizes ring_clear_split address_high \
-  validation_order rate_k0_wrap irq_coalesce irq_coalesce_wide irq_after_b cpl_write_error_queues \
+  validation_order rate_k0_wrap irq_coalesce irq_coalesce_wide irq_after_b cpl_error_queues \
   qstat_snapshot queue_status queue_weights queue_retire_kinds pause_frozen perf_counters flush_cmd \
   harq_chain_queues abort_harq_wait
 LONG_TESTS := decode_sizes_long validation_qpp_long queues_long throughput_long reconfig_long \
