@@ -36,7 +36,8 @@ RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 EXTRA_VERILATOR_FLAGS ?=
 EXTRA_RUN_FLAGS ?=
 
-# CI list, about 140 s of simulation in the large build and 80 s in the small one; the long list runs outside CI
+# CI list, about 140 s of simulation in the large build and 80 s in the small one (make ci on this
+# list); the long list runs outside CI
 CI_TESTS := registers regs_header reg_tables reg_doorbell reg_ring_move reg_fence \
   decode_k40 decode_sizes decode_rv decode_filler decode_algo decode_stop decode_harq \
   decode_modes decode_lanes fence_running reg_cq_head_behind cpl_write_decerr \
