@@ -271,8 +271,9 @@ rate_k0_wrap          encode and decode with rv 3 and Ncb just above a multiple 
                       where k0 lies past Ncb, and with k0 equal to Ncb
 irq_coalesce          the count restarting at the interrupt rather than at the clear,
                       records of every status counting, count 0, timer 0, the timer's
-                      lower and upper bound and its start, enable and disable while a
-                      bit is set, and separate counts per queue
+                      lower and upper bound and its start, also after an interrupt by
+                      count, enable and disable while a bit is set, and separate counts
+                      per queue
 irq_coalesce_wide     a count of 200 and a timer of 0x1001 units, and every field bit
 irq_after_b           irq rising only after a record's B response, behind a memory
                       latency of 300 cycles
@@ -297,6 +298,11 @@ flush_cmd             Q_CMD with both bits set as a flush, the queue staying pau
 harq_chain_queues     HARQ-in reads of one queue waiting for HARQ-out writes of an
                       earlier job of another queue
 abort_harq_wait       abort of a combine job accepted behind another queue's HARQ store
+queue_order_kinds     records of every kind in acceptance order behind a K = 6,144
+                      decode of their own queue, while INVALID records of another
+                      queue go ahead
+abort_paused          abort of a paused queue's running decode or encode job, with the
+                      held head and the descriptors behind it run after resume
 ====================  ===============================================================
 
 Every test also compares the per-queue statistics with the records it saw

@@ -21,6 +21,7 @@ submit q=0 k=40 f1=4 f2=10 e=132 expect=invalid:3
 inject desc resp=slverr
 submit q=0 k=40 f1=3 f2=10 e=132 expect=fetch_error
 wait idle
+inject clear
 wait 300
 read IRQ_STATUS value=0 mask=0x1
 inject llr resp=slverr
@@ -67,6 +68,20 @@ wait 1000
 submit q=0 k=40 f1=3 f2=10 e=132 it_max=2
 wait idle
 poll IRQ_STATUS mask=0x1 value=0x1 timeout=700
+write IRQ_STATUS 0x1
+
+# An interrupt by count restarts the timer, which then runs from the next record
+queue 0 coalesce count=3 timer=100
+submit q=0 count=3 k=40 f1=3 f2=10 e=132 it_max=2
+wait idle
+poll IRQ_STATUS mask=0x1 value=0x1 timeout=500
+write IRQ_STATUS 0x1
+wait 800
+submit q=0 k=40 f1=3 f2=10 e=132 it_max=2
+wait idle
+wait 1000
+read IRQ_STATUS value=0 mask=0x1
+poll IRQ_STATUS mask=0x1 value=0x1 timeout=800
 write IRQ_STATUS 0x1
 
 # Enable and disable while the bit is set
