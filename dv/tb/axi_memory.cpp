@@ -326,6 +326,7 @@ void AxiMemory::accept_read(const AddressPayload& payload) {
   burst.length = payload.length;
   burst.beat = 0;
   burst.ready_at = cycle_count + latency();
+  read_beats[payload.id & (kAxiIds - 1)] += static_cast<uint64_t>(payload.length) + 1;
   burst.data = peek(payload.address, static_cast<size_t>(payload.length + 1) * kBusBytes);
   for (int beat = 0; beat <= payload.length; beat++) {
     int resp = error_for(false, payload.address + static_cast<uint64_t>(beat) * kBusBytes, beat);

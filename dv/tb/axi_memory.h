@@ -54,6 +54,7 @@ struct Region {
 class AxiMemory {
  public:
   // Configuration
+  uint64_t read_beats[kAxiIds] = {};  // beats of accepted read bursts, by ID
   int latency_mean = 100;
   int stall_percent = 25;
   bool interleave_reads = false;

@@ -234,6 +234,21 @@ void CommandRunner::run_line(const std::string& raw, TestOutcome& outcome) {
                           std::to_string(target) + " bytes");
         }
       }
+    } else if (has(args, "read_beats")) {
+      // Read beats of one AXI ID accepted from now on, within a time limit
+      unsigned id = static_cast<unsigned>(get(args, "id", 1)) & (kAxiIds - 1);
+      uint64_t target = env_.memory.read_beats[id] + get(args, "read_beats", 1);
+      uint64_t start = cycle_count;
+      while (env_.memory.read_beats[id] < target) {
+        env_.tick();
+        if (cycle_count % 16 == 0) env_.service();
+        if (cycle_count - start > get(args, "timeout", env_.watchdog_limit)) {
+          throw TestAbort("reads of ID " + std::to_string(id) + " moved " +
+                          std::to_string(env_.memory.read_beats[id] + get(args, "read_beats", 1) - target) +
+                          " beats, not " + args.at("read_beats") + ", within " +
+                          std::to_string(cycle_count - start) + " cycles");
+        }
+      }
     } else if (has(args, "completions")) {
       uint64_t target = get(args, "completions", 0);
       uint64_t last_change = cycle_count;
@@ -251,6 +266,11 @@ void CommandRunner::run_line(const std::string& raw, TestOutcome& outcome) {
     }
   } else if (command == "reset") {
     reset(args);
+  } else if (command == "memory" && words.size() > 1 && words[1] == "report") {
+    const uint64_t* beats = env_.memory.read_beats;
+    std::printf("  read beats: descriptor %llu, LLR %llu, HARQ-in %llu, encoder input %llu\n",
+                static_cast<unsigned long long>(beats[0]), static_cast<unsigned long long>(beats[1]),
+                static_cast<unsigned long long>(beats[2]), static_cast<unsigned long long>(beats[3]));
   } else if (command == "memory" && words.size() > 1 && words[1] == "free") {
     env_.free_job(static_cast<unsigned>(get(args, "q", 0)), static_cast<unsigned>(get(args, "tag", 0)));
   } else if (command == "memory") {
@@ -331,6 +351,8 @@ void CommandRunner::run_line(const std::string& raw, TestOutcome& outcome) {
     } else {
       throw TestAbort("header needs registers, records or count");
     }
+  } else if (command == "map" && words.size() > 1 && words[1] == "sweep") {
+    sweep_map();
   } else if (command == "apb") {
     env_.apb_prot = static_cast<unsigned>(get(args, "pprot", 0)) & 7;
   } else if (command == "watchdog") {
@@ -910,6 +932,59 @@ void CommandRunner::check_grant_order(const Args& args) {
   for (size_t i = 0; i < std::min<size_t>(order.size(), 60); i++) text += std::to_string(order[i]);
   checks.fail("grant order breaks the weighted round-robin rule (longest run " + std::to_string(best) + " of " +
               std::to_string(order.size()) + "): " + text);
+}
+
+// Every word address of the APB space against the register map of the build: a read of a mapped
+// address completes without PSLVERR and a write-only one reads 0, while a read of an unmapped address,
+// and a write of an unmapped address or a read-only register, gets PSLVERR
+void CommandRunner::sweep_map() {
+  enum Access { kNone, kReadOnly, kWriteOnly, kReadWrite };
+  auto access_of = [&](uint32_t address) {
+    static const std::map<uint32_t, Access> global = {
+        {reg::kId, kReadOnly},          {reg::kVersion, kReadOnly},       {reg::kBuild, kReadOnly},
+        {reg::kStatus, kReadOnly},      {reg::kError, kReadWrite},        {reg::kIrqStatus, kReadWrite},
+        {reg::kIrqEnable, kReadWrite},  {reg::kCrcPoly1, kReadWrite},     {reg::kCrcPoly2, kReadWrite},
+        {reg::kApply, kWriteOnly},      {reg::kLiveCrcPoly1, kReadOnly},  {reg::kLiveCrcPoly2, kReadOnly},
+        {reg::kFenceSet, kWriteOnly},   {reg::kFenceClear, kWriteOnly},   {reg::kFenceMask, kReadOnly},
+        {reg::kFenceAck, kReadOnly},    {reg::kPerfCtrl, kWriteOnly},     {reg::kPerfCycles, kReadOnly},
+        {reg::kPerfBusy, kReadOnly},    {reg::kPerfBlocks, kReadOnly},    {reg::kPerfIdleReady, kReadOnly},
+        {reg::kPerfIdleNotReady, kReadOnly}, {reg::kPerfIdleMax, kReadOnly}};
+    static const Access queue_access[16] = {kReadWrite, kWriteOnly, kReadOnly, kReadWrite, kReadWrite, kReadWrite,
+                                            kReadWrite, kReadOnly,  kReadWrite, kReadWrite, kReadWrite, kReadOnly,
+                                            kReadWrite, kReadWrite, kReadOnly,  kReadOnly};
+    uint32_t queues_end = reg::kQueueBase + reg::kQueueStride * env_.build.num_queues;
+    uint32_t stats_end = reg::kQStatBase + reg::kQueueStride * env_.build.num_queues;
+    if (address >= reg::kColPerm && address < reg::kColPerm + 32) return kReadWrite;
+    if (address >= reg::kLiveColPerm && address < reg::kLiveColPerm + 32) return kReadOnly;
+    if (address >= reg::kQueueBase && address < queues_end) return queue_access[(address % reg::kQueueStride) / 4];
+    if (address >= reg::kQStatBase && address < stats_end) {
+      uint32_t offset = address % reg::kQueueStride;
+      if (offset == reg::kQStatCtrl) return kWriteOnly;
+      return offset <= reg::kQStatEarlyStop ? kReadOnly : kNone;
+    }
+    auto found = global.find(address);
+    return found == global.end() ? kNone : found->second;
+  };
+
+  unsigned mapped = 0;
+  unsigned refused = 0;
+  for (uint32_t address = 0; address < 0x1000; address += 4) {
+    Access access = access_of(address);
+    ApbResult read = env_.apb_read(address);
+    if (read.error != (access == kNone)) {
+      checks.fail("read of " + hex(address) + " PSLVERR " + std::to_string(read.error) + ", expected " +
+                  std::to_string(access == kNone));
+    }
+    if (access == kWriteOnly && read.data != 0) {
+      checks.fail("write-only register at " + hex(address) + " reads " + hex(read.data));
+    }
+    if (access != kNone) mapped++;
+    if (access != kNone && access != kReadOnly) continue;
+    ApbResult write = env_.apb_write(address, 0xFFFFFFFF);
+    if (!write.error) checks.fail("write of " + hex(address) + " completed without PSLVERR");
+    refused++;
+  }
+  std::printf("  register map: %u mapped words, %u writes refused\n", mapped, refused);
 }
 
 // reset [cycles=N] [first_read=REG value=V]

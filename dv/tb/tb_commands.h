@@ -47,6 +47,7 @@ class CommandRunner {
   void check_grant_order(const Args& args);
   void stress(const Args& args, TestOutcome& outcome);
   void reset(const Args& args);
+  void sweep_map();
   uint32_t register_address(const std::string& name);
 
   Env& env_;
