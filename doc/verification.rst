@@ -303,6 +303,10 @@ queue_order_kinds     records of every kind in acceptance order behind a K = 6,1
                       queue go ahead
 abort_paused          abort of a paused queue's running decode or encode job, with the
                       held head and the descriptors behind it run after resume
+reg_map_sweep         every word address of the APB space read, and every unmapped or
+                      read-only one written, against the map of the build
+decode_large_e_start  LLR reads beginning for E = 2^20 - 32 and 2^20 - 1 within 4,000
+                      cycles, each job then aborted (fails, see below)
 ====================  ===============================================================
 
 Every test also compares the per-queue statistics with the records it saw
@@ -314,6 +318,14 @@ the clear is counted exactly once. In ``qstat_clear_race`` a record whose B
 response came two to five cycles before the clear's PREADY was counted after
 the clear, and one six cycles before it was in the clearing snapshot, in
 both builds.
+
+``decode_large_e_start`` fails in both builds and is listed in
+``dv/known_failures.txt``. A decode job with E = 1,048,575 is accepted, but
+no LLR read follows, and without an abort it never completes. The smallest
+such E is the one whose LLR beats add up to 2^20 bytes (1,048,545 in the large
+build and 1,048,561 in the small one), while one beat less completes in about
+580,000 cycles. ``decode_large_e`` in the long list runs the full jobs and
+fails at its watchdog.
 
 The memory model gives every buffer the lifetime of its job. The block may
 read a descriptor slot once it is rung, and the job's data buffers once that
@@ -375,7 +387,8 @@ seeds with K up to 6,144, run outside CI. Among them, ``encode_sizes_long``
 sends every LTE block size through the encoder twice, with rv, E, Ncb and
 filler varied, and ``encode_large_e`` runs two jobs with the largest E. ``ring_sizes_long`` fills, drains and wraps the rings of 256 to 4,096
 entries as ``ring_sizes`` does the smaller ones, about 16,000 INVALID
-descriptors in all.
+descriptors in all. ``decode_large_e`` decodes a K = 40 and a K = 6,144 block from the
+largest E.
 
 Mutants
 -------
