@@ -617,7 +617,7 @@ void CommandRunner::queue_command(const std::vector<std::string>& words, const A
     state.hold_cq = action == "hold";
   } else if (action == "setup") {
     env_.setup_queue(q, static_cast<unsigned>(get(args, "sq", 5)), static_cast<unsigned>(get(args, "cq", 5)),
-                     get(args, "enable", 1) != 0);
+                     get(args, "enable", 1) != 0, get(args, "sq_base", 0), get(args, "cq_base", 0));
   } else if (action == "coalesce") {
     uint32_t value = static_cast<uint32_t>(get(args, "count", 1) & 0xFF) |
                      static_cast<uint32_t>(get(args, "timer", 0) & 0xFFFF) << 16;

@@ -293,7 +293,8 @@ void Env::free_job(unsigned q, unsigned tag) {
   }
 }
 
-void Env::setup_queue(unsigned q, unsigned sq_log2, unsigned cq_log2, bool enable) {
+void Env::setup_queue(unsigned q, unsigned sq_log2, unsigned cq_log2, bool enable, uint64_t sq_base,
+                      uint64_t cq_base) {
   release_queue(q);
   QueueState& state = queues[q];
   QueueState kept = state;
@@ -304,8 +305,8 @@ void Env::setup_queue(unsigned q, unsigned sq_log2, unsigned cq_log2, bool enabl
   state.enabled = kept.enabled;
   state.sq_log2 = sq_log2;
   state.cq_log2 = cq_log2;
-  state.sq_base = allocate(static_cast<uint64_t>(kDescBytes) << sq_log2, 4096);
-  state.cq_base = allocate(static_cast<uint64_t>(kCplBytes) << cq_log2, 4096);
+  state.sq_base = sq_base ? sq_base : allocate(static_cast<uint64_t>(kDescBytes) << sq_log2, 4096);
+  state.cq_base = cq_base ? cq_base : allocate(static_cast<uint64_t>(kCplBytes) << cq_log2, 4096);
   state.configured = true;
   // Descriptor slots open one by one as jobs are rung
   state.cq_region = memory.add_region(state.cq_base, static_cast<uint64_t>(kCplBytes) << cq_log2, -1, true,

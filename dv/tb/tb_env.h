@@ -194,7 +194,8 @@ class Env {
   void write_ok(uint32_t address, uint32_t data);
 
   // Rings and jobs
-  void setup_queue(unsigned q, unsigned sq_log2, unsigned cq_log2, bool enable);
+  void setup_queue(unsigned q, unsigned sq_log2, unsigned cq_log2, bool enable, uint64_t sq_base = 0,
+                   uint64_t cq_base = 0);
   uint64_t allocate(uint64_t bytes, uint64_t align = 64);
   void place_buffers(uint64_t address) { next_free_ = address; }
   void submit(PendingJob job, const mct::JobImages& images, bool chained_harq);
