@@ -263,6 +263,10 @@ ring_clear_split      a submission ring write clears only SQ_HEAD and SQ_TAIL, a
                       completion ring write only CQ_HEAD and CQ_TAIL
 address_high          rings and buffers above 4 GB up to the top of the 40-bit space,
                       and rings and buffers on opposite sides of 4 GB
+address_top           LLR, HARQ-in, output, encoder input and output buffers, a
+                      submission ring and a completion ring that end exactly at 2^40
+filler_edges          F = K - 1 and F = K - 8 at K = 6,144, in decode with HARQ store
+                      and combine and in encode
 validation_order      every pair of neighbouring rules broken together, reserved bits
                       of unused addresses, encode ops under rules 8 and 13, K in the
                       13-bit field beyond 6,144, and passing edge values such as

@@ -49,7 +49,8 @@ CI_TESTS := registers regs_header reg_tables reg_doorbell reg_ring_move reg_fenc
   reg_strobes reg_unmapped reg_pprot reset_registers ring_sizes ring_clear_split address_high \
   validation_order rate_k0_wrap irq_coalesce irq_coalesce_wide irq_after_b cpl_error_queues \
   qstat_snapshot queue_status queue_weights queue_retire_kinds pause_frozen perf_counters flush_cmd \
-  harq_chain_queues abort_harq_wait queue_order_kinds abort_paused reg_map_sweep decode_large_e_start
+  harq_chain_queues abort_harq_wait queue_order_kinds abort_paused reg_map_sweep decode_large_e_start \
+  address_top filler_edges
 LONG_TESTS := decode_sizes_long validation_qpp_long queues_long throughput_long reconfig_long \
   stress_long_4 stress_long_5 stress_long_6 stress_long_7 encode_sizes_long \
   encode_large_e encode_mixed_fast ring_sizes_long decode_large_e
