@@ -36,7 +36,7 @@ RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 EXTRA_VERILATOR_FLAGS ?=
 EXTRA_RUN_FLAGS ?=
 
-# CI list, about 140 s of simulation in the large build and 80 s in the small one (make ci on this
+# CI list, about 150 to 180 s of simulation in the large build and 90 s in the small one (make ci on this
 # list); the long list runs outside CI
 CI_TESTS := registers regs_header reg_tables reg_doorbell reg_ring_move reg_fence \
   decode_k40 decode_sizes decode_rv decode_filler decode_algo decode_stop decode_harq \
