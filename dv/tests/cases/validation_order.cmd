@@ -50,3 +50,7 @@ submit q=0 k=40 f1=3 f2=10 e=132 harq=store harq_in=0x7F1008 it_max=2
 submit q=0 k=6144 f1=263 f2=480 e=18444 ncb=18528 it_max=1
 submit q=1 op=enc k=40 f1=39 f2=30 e=132 rv=1
 submit q=1 op=enc k=40 f1=1 f2=0 e=40 rv=2
+
+# Tags in all 16 bits, on a valid and an INVALID record
+submit q=0 k=40 f1=3 f2=10 e=132 it_max=2 tag=0xFFFF
+submit q=1 op=enc k=40 f1=3 f2=10 e=39 tag=0x8001 expect=invalid:7
