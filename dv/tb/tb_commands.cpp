@@ -102,6 +102,18 @@ unsigned pick(const std::map<std::string, std::string>& args, const char* key, u
   return static_cast<unsigned>(number(found->second));
 }
 
+// "0x100FF" or "large:0x100FF,small:0x1000F"
+uint64_t build_number(const std::string& text, const std::string& build) {
+  if (text.find(':') == std::string::npos) return number(text);
+  std::stringstream list(text);
+  std::string item;
+  while (std::getline(list, item, ',')) {
+    size_t colon = item.find(':');
+    if (item.substr(0, colon) == build) return number(item.substr(colon + 1));
+  }
+  throw TestAbort("no value for build " + build + " in " + text);
+}
+
 unsigned gcd(unsigned a, unsigned b) { return b == 0 ? a : gcd(b, a % b); }
 
 unsigned radical(unsigned value) {
@@ -222,6 +234,21 @@ void CommandRunner::run_line(const std::string& raw, TestOutcome& outcome) {
                           std::to_string(target) + " bytes");
         }
       }
+    } else if (has(args, "read_beats")) {
+      // Read beats of one AXI ID accepted from now on, within a time limit
+      unsigned id = static_cast<unsigned>(get(args, "id", 1)) & (kAxiIds - 1);
+      uint64_t target = env_.memory.read_beats[id] + get(args, "read_beats", 1);
+      uint64_t start = cycle_count;
+      while (env_.memory.read_beats[id] < target) {
+        env_.tick();
+        if (cycle_count % 16 == 0) env_.service();
+        if (cycle_count - start > get(args, "timeout", env_.watchdog_limit)) {
+          throw TestAbort("reads of ID " + std::to_string(id) + " moved " +
+                          std::to_string(env_.memory.read_beats[id] + get(args, "read_beats", 1) - target) +
+                          " beats, not " + args.at("read_beats") + ", within " +
+                          std::to_string(cycle_count - start) + " cycles");
+        }
+      }
     } else if (has(args, "completions")) {
       uint64_t target = get(args, "completions", 0);
       uint64_t last_change = cycle_count;
@@ -239,6 +266,11 @@ void CommandRunner::run_line(const std::string& raw, TestOutcome& outcome) {
     }
   } else if (command == "reset") {
     reset(args);
+  } else if (command == "memory" && words.size() > 1 && words[1] == "report") {
+    const uint64_t* beats = env_.memory.read_beats;
+    std::printf("  read beats: descriptor %llu, LLR %llu, HARQ-in %llu, encoder input %llu\n",
+                static_cast<unsigned long long>(beats[0]), static_cast<unsigned long long>(beats[1]),
+                static_cast<unsigned long long>(beats[2]), static_cast<unsigned long long>(beats[3]));
   } else if (command == "memory" && words.size() > 1 && words[1] == "free") {
     env_.free_job(static_cast<unsigned>(get(args, "q", 0)), static_cast<unsigned>(get(args, "tag", 0)));
   } else if (command == "memory") {
@@ -274,6 +306,8 @@ void CommandRunner::run_line(const std::string& raw, TestOutcome& outcome) {
       if (has(args, "q") && q != get(args, "q", 0)) continue;
       if (clear && has(args, "delay")) {
         env_.clear_qstat_after_record(q, static_cast<unsigned>(get(args, "delay", 0)));
+      } else if (clear && !get(args, "snapshot", 1)) {
+        env_.clear_qstat_only(q);
       } else {
         env_.check_qstat(q, clear);
       }
@@ -287,6 +321,16 @@ void CommandRunner::run_line(const std::string& raw, TestOutcome& outcome) {
     }
   } else if (command == "stress") {
     stress(args, outcome);
+  } else if (command == "irq" && words.size() > 1 && words[1] == "rise") {
+    // Wait for irq, which may rise only after the B response of a record that came in meanwhile
+    unsigned before = env_.completions_total();
+    uint64_t start = cycle_count;
+    while (!env_.irq()) {
+      env_.tick();
+      if (cycle_count % 16 == 0) env_.service();
+      if (cycle_count - start > get(args, "timeout", env_.watchdog_limit)) throw TestAbort("irq never rose");
+    }
+    if (env_.completions_total() == before) checks.fail("irq rose before the B response of any new record");
   } else if (command == "irq") {
     bool level = env_.irq();
     if (words.size() > 1 && level != (number(words[1]) != 0)) {
@@ -307,6 +351,10 @@ void CommandRunner::run_line(const std::string& raw, TestOutcome& outcome) {
     } else {
       throw TestAbort("header needs registers, records or count");
     }
+  } else if (command == "map" && words.size() > 1 && words[1] == "sweep") {
+    sweep_map();
+  } else if (command == "apb") {
+    env_.apb_prot = static_cast<unsigned>(get(args, "pprot", 0)) & 7;
   } else if (command == "watchdog") {
     env_.watchdog_limit = number(words.at(1));
   } else if (command == "print") {
@@ -529,23 +577,38 @@ void CommandRunner::queue_command(const std::vector<std::string>& words, const A
       state.paused = pause;
     }
   };
+  // With frozen=N, no acceptance after the write, so SQ_HEAD as read right after it must hold N cycles
+  auto check_frozen = [&]() {
+    if (!has(args, "frozen")) return;
+    uint32_t head_address = reg::queue(q, reg::kSqHead);
+    uint32_t head = env_.read_ok(head_address);
+    env_.wait_cycles(get(args, "frozen", 0));
+    uint32_t later = env_.read_ok(head_address);
+    if (later != head) {
+      checks.fail("queue " + words[1] + " SQ_HEAD moved from " + std::to_string(head) + " to " +
+                  std::to_string(later) + " after the Q_CTRL write");
+    }
+  };
   std::string action = words.size() > 2 ? words[2] : "";
   if (has(args, "weight")) {
     modify(0xF00, static_cast<uint32_t>(get(args, "weight", 1) & 0xF) << 8);
   } else if (action == "pause") {
     modify(0, 2);
+    check_frozen();
   } else if (action == "resume") {
     modify(2, 0);
   } else if (action == "enable") {
     modify(0, 1);
   } else if (action == "disable") {
     modify(1, 0);
+    check_frozen();
   } else if (action == "flush" || action == "abort") {
     bool flush = action == "flush";
     uint32_t head_before = env_.read_ok(reg::queue(q, reg::kSqHead));
     env_.begin_stop(q, flush, head_before);
     encode_.before_stop(q, head_before);
-    ApbResult result = env_.apb_write(reg::queue(q, reg::kQCmd), flush ? 1 : 2);
+    uint32_t command = static_cast<uint32_t>(get(args, "value", flush ? 1 : 2));
+    ApbResult result = env_.apb_write(reg::queue(q, reg::kQCmd), command);
     if (result.error != expect_error) checks.fail("Q_CMD " + action + " PSLVERR " + std::to_string(result.error));
     uint32_t head_after = flush ? head_before : env_.read_ok(reg::queue(q, reg::kSqHead));
     env_.end_stop(q, flush, head_after, result.error);
@@ -554,7 +617,7 @@ void CommandRunner::queue_command(const std::vector<std::string>& words, const A
     state.hold_cq = action == "hold";
   } else if (action == "setup") {
     env_.setup_queue(q, static_cast<unsigned>(get(args, "sq", 5)), static_cast<unsigned>(get(args, "cq", 5)),
-                     get(args, "enable", 1) != 0);
+                     get(args, "enable", 1) != 0, get(args, "sq_base", 0), get(args, "cq_base", 0));
   } else if (action == "coalesce") {
     uint32_t value = static_cast<uint32_t>(get(args, "count", 1) & 0xFF) |
                      static_cast<uint32_t>(get(args, "timer", 0) & 0xFFFF) << 16;
@@ -622,6 +685,8 @@ void CommandRunner::register_access(const std::vector<std::string>& words, const
     uint32_t expected = 0;
     if (args.at("value") == "build") {
       expected = env_.build.num_siso | env_.build.num_queues << 8 | env_.build.axi_bits << 16;
+    } else if (args.at("value").find(':') != std::string::npos) {
+      expected = static_cast<uint32_t>(build_number(args.at("value"), env_.build.name));
     } else {
       expected = static_cast<uint32_t>(number(args.at("value")));
     }
@@ -651,6 +716,7 @@ void CommandRunner::poll(const std::vector<std::string>& words, const Args& args
 }
 
 void CommandRunner::memory_config(const Args& args) {
+  if (has(args, "place")) env_.place_buffers(get(args, "place", 0));
   env_.memory.latency_mean = static_cast<int>(get(args, "latency", env_.memory.latency_mean));
   env_.memory.stall_percent = static_cast<int>(get(args, "stall", env_.memory.stall_percent));
   env_.memory.interleave_reads = get(args, "interleave", env_.memory.interleave_reads) != 0;
@@ -866,6 +932,59 @@ void CommandRunner::check_grant_order(const Args& args) {
   for (size_t i = 0; i < std::min<size_t>(order.size(), 60); i++) text += std::to_string(order[i]);
   checks.fail("grant order breaks the weighted round-robin rule (longest run " + std::to_string(best) + " of " +
               std::to_string(order.size()) + "): " + text);
+}
+
+// Every word address of the APB space against the register map of the build: a read of a mapped
+// address completes without PSLVERR and a write-only one reads 0, while a read of an unmapped address,
+// and a write of an unmapped address or a read-only register, gets PSLVERR
+void CommandRunner::sweep_map() {
+  enum Access { kNone, kReadOnly, kWriteOnly, kReadWrite };
+  auto access_of = [&](uint32_t address) {
+    static const std::map<uint32_t, Access> global = {
+        {reg::kId, kReadOnly},          {reg::kVersion, kReadOnly},       {reg::kBuild, kReadOnly},
+        {reg::kStatus, kReadOnly},      {reg::kError, kReadWrite},        {reg::kIrqStatus, kReadWrite},
+        {reg::kIrqEnable, kReadWrite},  {reg::kCrcPoly1, kReadWrite},     {reg::kCrcPoly2, kReadWrite},
+        {reg::kApply, kWriteOnly},      {reg::kLiveCrcPoly1, kReadOnly},  {reg::kLiveCrcPoly2, kReadOnly},
+        {reg::kFenceSet, kWriteOnly},   {reg::kFenceClear, kWriteOnly},   {reg::kFenceMask, kReadOnly},
+        {reg::kFenceAck, kReadOnly},    {reg::kPerfCtrl, kWriteOnly},     {reg::kPerfCycles, kReadOnly},
+        {reg::kPerfBusy, kReadOnly},    {reg::kPerfBlocks, kReadOnly},    {reg::kPerfIdleReady, kReadOnly},
+        {reg::kPerfIdleNotReady, kReadOnly}, {reg::kPerfIdleMax, kReadOnly}};
+    static const Access queue_access[16] = {kReadWrite, kWriteOnly, kReadOnly, kReadWrite, kReadWrite, kReadWrite,
+                                            kReadWrite, kReadOnly,  kReadWrite, kReadWrite, kReadWrite, kReadOnly,
+                                            kReadWrite, kReadWrite, kReadOnly,  kReadOnly};
+    uint32_t queues_end = reg::kQueueBase + reg::kQueueStride * env_.build.num_queues;
+    uint32_t stats_end = reg::kQStatBase + reg::kQueueStride * env_.build.num_queues;
+    if (address >= reg::kColPerm && address < reg::kColPerm + 32) return kReadWrite;
+    if (address >= reg::kLiveColPerm && address < reg::kLiveColPerm + 32) return kReadOnly;
+    if (address >= reg::kQueueBase && address < queues_end) return queue_access[(address % reg::kQueueStride) / 4];
+    if (address >= reg::kQStatBase && address < stats_end) {
+      uint32_t offset = address % reg::kQueueStride;
+      if (offset == reg::kQStatCtrl) return kWriteOnly;
+      return offset <= reg::kQStatEarlyStop ? kReadOnly : kNone;
+    }
+    auto found = global.find(address);
+    return found == global.end() ? kNone : found->second;
+  };
+
+  unsigned mapped = 0;
+  unsigned refused = 0;
+  for (uint32_t address = 0; address < 0x1000; address += 4) {
+    Access access = access_of(address);
+    ApbResult read = env_.apb_read(address);
+    if (read.error != (access == kNone)) {
+      checks.fail("read of " + hex(address) + " PSLVERR " + std::to_string(read.error) + ", expected " +
+                  std::to_string(access == kNone));
+    }
+    if (access == kWriteOnly && read.data != 0) {
+      checks.fail("write-only register at " + hex(address) + " reads " + hex(read.data));
+    }
+    if (access != kNone) mapped++;
+    if (access != kNone && access != kReadOnly) continue;
+    ApbResult write = env_.apb_write(address, 0xFFFFFFFF);
+    if (!write.error) checks.fail("write of " + hex(address) + " completed without PSLVERR");
+    refused++;
+  }
+  std::printf("  register map: %u mapped words, %u writes refused\n", mapped, refused);
 }
 
 // reset [cycles=N] [first_read=REG value=V]

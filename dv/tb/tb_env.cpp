@@ -180,7 +180,7 @@ ApbResult Env::apb_access(uint32_t address, bool write, uint32_t data, unsigned 
   top_->pwrite = write;
   top_->pwdata = write ? data : 0;
   top_->pstrb = write ? strobe : 0;
-  top_->pprot = 0;
+  top_->pprot = apb_prot;
   top_->psel = 1;
   top_->penable = 0;
   tick();
@@ -293,7 +293,8 @@ void Env::free_job(unsigned q, unsigned tag) {
   }
 }
 
-void Env::setup_queue(unsigned q, unsigned sq_log2, unsigned cq_log2, bool enable) {
+void Env::setup_queue(unsigned q, unsigned sq_log2, unsigned cq_log2, bool enable, uint64_t sq_base,
+                      uint64_t cq_base) {
   release_queue(q);
   QueueState& state = queues[q];
   QueueState kept = state;
@@ -304,8 +305,8 @@ void Env::setup_queue(unsigned q, unsigned sq_log2, unsigned cq_log2, bool enabl
   state.enabled = kept.enabled;
   state.sq_log2 = sq_log2;
   state.cq_log2 = cq_log2;
-  state.sq_base = allocate(static_cast<uint64_t>(kDescBytes) << sq_log2, 4096);
-  state.cq_base = allocate(static_cast<uint64_t>(kCplBytes) << cq_log2, 4096);
+  state.sq_base = sq_base ? sq_base : allocate(static_cast<uint64_t>(kDescBytes) << sq_log2, 4096);
+  state.cq_base = cq_base ? cq_base : allocate(static_cast<uint64_t>(kCplBytes) << cq_log2, 4096);
   state.configured = true;
   // Descriptor slots open one by one as jobs are rung
   state.cq_region = memory.add_region(state.cq_base, static_cast<uint64_t>(kCplBytes) << cq_log2, -1, true,
@@ -637,6 +638,7 @@ void Env::on_write_commit(uint64_t address, const std::vector<uint64_t>& strobes
           state.pending.pop_front();
           state.completed++;
           completions_total_++;
+          state.cq_written = (state.cq_written + 1) % (2 * state.cq_entries());
         } else {
           checks.fail("completion write of queue " + std::to_string(q) + " failed unexpectedly");
         }
@@ -1107,12 +1109,25 @@ void Env::clear_qstat_after_record(unsigned q, unsigned delay) {
   check_qstat(q, true);
 }
 
+// QSTAT_CTRL.clear alone, between records. The live counters restart and the snapshot registers keep
+// what the last snapshot took.
+void Env::clear_qstat_only(unsigned q) {
+  QueueState& state = queues[q];
+  if (!state.stats_history.empty() && state.stats_history.back().first + kSnapshotWindow >= cycle_count) {
+    throw TestAbort("qstat clear snapshot=0 needs the queue's records to have settled");
+  }
+  ApbResult result = apb_write(reg::qstat(q, reg::kQStatCtrl), 2);
+  if (result.error) checks.fail("queue " + std::to_string(q) + " QSTAT clear refused with PSLVERR");
+  state.stats = QueueStats{};
+  state.stats_history.clear();
+}
+
 // Ring indices and statistics read back at the end of a test
 void Env::finish_checks() {
   for (unsigned q = 0; q < build.num_queues; q++) check_qstat(q, false);
   for (unsigned q = 0; q < build.num_queues; q++) {
     QueueState& state = queues[q];
-    if (!state.configured || state.lost_completions) continue;
+    if (!state.configured) continue;
     uint32_t cq_tail = read_ok(reg::queue(q, reg::kCqTail));
     uint32_t sq_head = read_ok(reg::queue(q, reg::kSqHead));
     if (cq_tail != state.cq_written) {

@@ -194,8 +194,10 @@ class Env {
   void write_ok(uint32_t address, uint32_t data);
 
   // Rings and jobs
-  void setup_queue(unsigned q, unsigned sq_log2, unsigned cq_log2, bool enable);
+  void setup_queue(unsigned q, unsigned sq_log2, unsigned cq_log2, bool enable, uint64_t sq_base = 0,
+                   uint64_t cq_base = 0);
   uint64_t allocate(uint64_t bytes, uint64_t align = 64);
+  void place_buffers(uint64_t address) { next_free_ = address; }
   void submit(PendingJob job, const mct::JobImages& images, bool chained_harq);
   void wait_idle(uint64_t limit);
   void wait_cycles(uint64_t count);
@@ -208,6 +210,7 @@ class Env {
   bool ring_has_room(unsigned q) const;
   void check_qstat(unsigned q, bool clear);
   void clear_qstat_after_record(unsigned q, unsigned delay);
+  void clear_qstat_only(unsigned q);
   unsigned qstat_races = 0;        // clears within a few cycles of a record of their queue
   unsigned qstat_races_after = 0;  // of those, clears that the record beat into the new count
   void release_consumed(unsigned q, unsigned head);
@@ -232,6 +235,7 @@ class Env {
   unsigned stat_done[8] = {};
   unsigned stat_error[8] = {};
   uint64_t watchdog_limit = 2000000;
+  unsigned apb_prot = 0;  // PPROT driven on every access
   uint64_t next_serial = 1;
 
  private:
