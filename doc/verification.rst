@@ -310,7 +310,7 @@ abort_paused          abort of a paused queue's running decode or encode job, wi
 reg_map_sweep         every word address of the APB space read, and every unmapped or
                       read-only one written, against the map of the build
 decode_large_e_start  LLR reads beginning for E = 2^20 - 32 and 2^20 - 1 within 4,000
-                      cycles, each job then aborted (fails, see below)
+                      cycles, each job then aborted
 ====================  ===============================================================
 
 Every test also compares the per-queue statistics with the records it saw
@@ -323,13 +323,12 @@ response came two to five cycles before the clear's PREADY was counted after
 the clear, and one six cycles before it was in the clearing snapshot, in
 both builds.
 
-``decode_large_e_start`` fails in both builds and is listed in
-``dv/known_failures.txt``. A decode job with E = 1,048,575 is accepted, but
-no LLR read follows, and without an abort it never completes. The smallest
-such E is the one whose LLR beats add up to 2^20 bytes (1,048,545 in the large
-build and 1,048,561 in the small one), while one beat less completes in about
-580,000 cycles. ``decode_large_e`` in the long list runs the full jobs and
-fails at its watchdog.
+``decode_large_e_start`` found a bug when it was written. A decode job whose
+LLR beats add up to 2^20 bytes (E from 1,048,545 in the large build and from
+1,048,561 in the small one) was accepted, but rate recovery issued no LLR
+read, because the rounded byte count wrapped to 0 in E's 20 bits, and the job
+never completed. The sum now takes one bit more, and both tests pass in both
+builds (``decode_large_e`` decodes its two jobs in about 670,000 cycles).
 
 The memory model gives every buffer the lifetime of its job. The block may
 read a descriptor slot once it is rung, and the job's data buffers once that

@@ -75,6 +75,7 @@ module mct_rr_fetch
   logic llr_issuing;
   logic hin_issuing;
   logic [BeatCountW-1:0] llr_outstanding;
+  logic [BeatCountW-1:0] llr_beats;
   logic [BeatCountW-1:0] hin_outstanding;
   logic llr_prefetch_valid;
   logic llr_prefetch_empty;
@@ -101,7 +102,10 @@ module mct_rr_fetch
   assign reads_quiet = (llr_outstanding == '0) && (hin_outstanding == '0) && !llr_issuing &&
                        !hin_issuing;
 
-  // LLR requests
+  // LLR requests. E rounded up to whole beats reaches 2^20 bytes, so the sum
+  // takes one bit more than E.
+  assign llr_beats = BeatCountW'(((EW + 1)'(e) + (EW + 1)'(Lanes - 1)) >> LaneW);
+
   mct_rr_req_gen #(
       .BeatBytes  (Lanes),
       .ReqBeats   (ReqBeats),
@@ -112,7 +116,7 @@ module mct_rr_fetch
       .rst_n       (rst_n),
       .start       (llr_start),
       .first_addr  (llr_addr),
-      .first_beats (BeatCountW'((e + EW'(Lanes - 1)) >> LaneW)),
+      .first_beats (llr_beats),
       .second_addr ('0),
       .second_beats('0),
       .enable      (1'b1),

@@ -1,6 +1,5 @@
 # LLR reads begin for decode jobs with E up to 2^20 - 1, and the jobs are then aborted in rate recovery.
 # The 4,000-cycle bound is the testbench's own, for an idle block behind the 30-cycle memory.
-known_issue a decode job whose LLR beats add up to 2^20 bytes never starts its LLR read and never completes
 queue 0 setup sq=3 cq=3
 submit q=0 k=40 f1=3 f2=10 e=1048544 rv=1 it_max=2 expect=aborted
 wait read_beats=1 id=1 timeout=4000

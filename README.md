@@ -201,20 +201,10 @@ timed with extracted parasitics at each corner.
 ## Known issues
 
 Each line is a feature not yet built, a failing test that stays in the
-suites, a missed target, a check not run or a weakness found so far. The only
-failing CI test is `decode_large_e_start` in both builds (the first item), and
-every row of the design review record is closed with its covering test or run.
+suites, a missed target, a check not run or a weakness found so far. No CI
+test fails, and every row of the design review record is closed with its
+covering test or run.
 
-- A decode job whose LLR buffer, rounded up to whole bus beats, spans 2^20
-  bytes is accepted but never starts its LLR read and never completes. That
-  is E from 1,048,545 to 1,048,575 in the large build and from 1,048,561 in
-  the small one. SQ_HEAD advances, Q_STATUS counts the job in flight,
-  STATUS.quiescent stays low and an abort still completes it as ABORTED.
-  E = 1,048,544 (large) and 1,048,560 (small) complete in about 580,000
-  cycles. `decode_large_e_start` fails on it in CI and `decode_large_e` in the
-  long list, both marked as known issues, and the CI test is listed in
-  `dv/known_failures.txt` for both builds. The encoder takes the largest E
-  (`encode_large_e`).
 - Layout (`make pnr`) of the large build has finished for the SISO engine,
   the QPP address unit and the encoder's setup, trellis, staging, selection
   and output stages, and each meets setup at WC, hold at BC and has no DRC
