@@ -177,14 +177,14 @@ cores, before the last unit test was added, took 12 minutes (720 s).
 | QPP address unit worst slack, same conditions | +967 ps (every path) | not run | 0 | `make synth-qpp` |
 | whole design, worst register-to-register slack, same conditions, before placement | +726.0 ps, TNS 0 (the same counting the top's ports) | +1,353.4 ps, TNS 0 (+912.2 ps counting the top's ports) | 0 | `make synth BUILD=large`, `BUILD=small` |
 | whole design, cells and area before placement | 4,985,195 cells, 667,168 µm², 97 macros | 1,901,556 cells, 357,087 µm², 398 macros | none | `make synth BUILD=large`, `BUILD=small` |
-| QPP address unit layout (16 lanes), after detailed routing | 28,819 cells, 3,284 µm², 45.1 % utilization, setup +362.3 ps and TNS 0 (WC), hold +37.3 ps (BC), 0 DRC, 25.4 mW (WC), 17 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_qpp_agu` |
+| QPP address unit layout (16 lanes), after detailed routing | 28,819 cells, 3,284 µm², 45.1 % utilization, setup +362.3 ps and TNS 0 (WC), hold +37.3 ps (BC), 0 DRC, 25.4 mW (WC), 17 hold buffers | 4 lanes: 12,188 cells, 1,395 µm², 45.4 %, setup +465.0 ps, hold +20.6 ps, 0 DRC, 7.79 mW, 1 hold buffer | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_qpp_agu`, `BUILD=small` |
 | encoder setup stage layout, after detailed routing | 4,492 cells, 511 µm², 49.9 % utilization, setup +1,600.5 ps and TNS 0 (WC), hold +17.8 ps (BC), 0 DRC, 1.64 mW (WC), 1 hold buffer | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_setup` |
 | QPP address unit, routed netlist through the QPP unit bench (every P from 1 to 16) | 6 passed, 0 failed, reset check from X passes | not run | bit-exact | `make gls BLOCK=mct_qpp_agu` |
 | SISO engine layout, after detailed routing | 50,453 cells, 6,764 µm², 47.0 % utilization, setup +693.5 ps and TNS 0 (WC), hold +8.0 ps (BC), 0 DRC, 43.5 mW (WC), 2,264 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_siso` |
 | DMA master layout (22 macros), after detailed routing, second attempt | 46,813 cells, 9,809 µm², 38.7 % utilization, setup +1,079.9 ps and TNS 0 (WC), hold −15.4 ps (BC, missed), 0 DRC, 51.1 mW (WC), 5,024 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_axi_dma` |
 | encoder trellis stage layout, after detailed routing | 6,903 cells, 811 µm², 47.9 % utilization, setup +1,322.7 ps and TNS 0 (WC), hold +24.9 ps (BC), 0 DRC, 3.04 mW (WC), 43 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_trellis` |
 | encoder staging stage layout (4 macros), after detailed routing | 3,603 cells, 1,543 µm², 47.3 % utilization, setup +1,644.0 ps and TNS 0 (WC), hold +3.5 ps (BC), 0 DRC, 7.88 mW (WC), 263 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_staging` |
-| encoder output stage layout (7 macros), after detailed routing | 7,173 cells, 1,572 µm², 50.1 % utilization, setup +1,107.3 ps and TNS 0 (WC), hold +0.8 ps (BC), 0 DRC, 14.0 mW (WC), 908 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_output` |
+| encoder output stage layout (7 macros), after detailed routing | 7,173 cells, 1,572 µm², 50.1 % utilization, setup +1,107.3 ps and TNS 0 (WC), hold +0.8 ps (BC), 0 DRC, 14.0 mW (WC), 908 hold buffers | 4 macros: 4,099 cells, 884 µm², 49.7 %, setup +1,247.6 ps, hold +8.6 ps, 0 DRC, 7.99 mW, 416 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_output`, `BUILD=small` |
 | encoder selection stage layout, after detailed routing, second attempt | 46,105 cells, 4,726 µm², 38.9 % utilization, setup +230.2 ps and TNS 0 (WC), hold +39.4 ps (BC), 0 DRC, 30.7 mW (WC), 928 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_select` |
 | SISO engine, routed netlist through the SISO unit bench | 72 passed, 0 failed, reset check from X passes | same module | bit-exact | `make gls BLOCK=mct_siso` |
 | line and branch coverage over the CI list, after the last test and RTL change | 96.9 % lines, 98.2 % branches, all 146 checks passed (140 of them cover points) | 96.9 %, 98.2 %, 146 passed | 90 % | `make coverage BUILD=large`, `BUILD=small` |
@@ -217,7 +217,9 @@ covering test or run.
   matrices stage (83,018 Yosys generic cells) are over the limit, and rate
   recovery, the code block buffer, boundary store, extrinsic memory and
   iteration control far over it. `syn/pnr/not_laid_out.txt` lists them all
-  with their counts. The small build has not been laid out.
+  with their counts. Of the small build, the QPP address unit and the
+  encoder's output stage have been laid out and meet every target. Its
+  other blocks have a configuration but have not been laid out.
 - The block port budgets close a path that crosses two blocks only where one
   side of the boundary is a flop. Where both sides have logic (for example
   the encoder's output requests into the DMA), the two SDCs together allow
