@@ -1617,21 +1617,30 @@ the seventh none. The detailed route took 47 minutes with six threads
 took 1 hour 30 minutes on a machine shared with CI. CTS inserted the 928
 hold buffers, and global routing needed none.
 
-Two blocks of the small build were laid out the same way, by ``make pnr
+Three blocks of the small build were laid out the same way, by ``make pnr
 BUILD=small BLOCK=<block>`` with ``NUM_CORES=6`` given to make, beside a
-verification run. Both meet every target.
+verification run. The QPP unit and the output stage meet every target, and
+the DMA master misses hold.
 
 ===================  ======  ========  ======  ======  =========  ==========  =====  =====  =======
 block (small)        cells   area      util.   macros  WC WNS     BC hold     DRC    WC     hold
                              (µm²)     (%)             (ps)       (ps)               (mW)   buffers
 ===================  ======  ========  ======  ======  =========  ==========  =====  =====  =======
 ``mct_qpp_agu``      12,188  1,395     45.4    0       +465.0     +20.6       0      7.79   1
+``mct_axi_dma``      53,708  8,915     37.3    6       +1,233.0   −24.0       0      24.50  2,102
 ``mct_enc_output``   4,099   884       49.7    4       +1,247.6   +8.6        0      7.99   416
 ===================  ======  ========  ======  ======  =========  ==========  =====  =====  =======
 
 The QPP unit of the small build has 4 lanes, and its output stage writes
 beats of 128 bits into four ``fakeregfile_32x46`` macros, against seven in
-the large build. They took 15 and 7 minutes from synthesis to the end.
+the large build. They took 15 and 7 minutes from synthesis to the end. The
+DMA master took an hour, with a detailed route that peaked near 17 GB. Its
+config.mk budgets the ports against the large build's DMA tree (355 ps at
+WC, 260 ps at BC), and the small build's tree is shallower, so the
+routed tree clocks the flop behind ``dma_clients_wr_rsp_valid[0]`` at
+181.6 ps at BC and that output misses its hold budget by 24.0 ps. The same
+kind of path fails in the large build. This is its first attempt; a second
+would give the small build latencies of its own, and was not made.
 
 The runs shared the eight cores with each other, with the mutant and coverage
 runs and with the first runs of the QPP unit and setup stage that measured the
@@ -1757,7 +1766,7 @@ bench itself runs for about 7 minutes.
 Not run yet
 -----------
 
-Of the small build only the QPP unit and the output stage have been laid
-out, and the blocks of the large build listed under Not laid out stay out of
+Of the small build only the QPP unit, the DMA master and the output stage
+have been laid out, and the blocks of the large build listed under Not laid out stay out of
 layout. Placement, routing and a clock tree have not been run on the whole
 design.

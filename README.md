@@ -181,7 +181,7 @@ cores, before the last unit test was added, took 12 minutes (720 s).
 | encoder setup stage layout, after detailed routing | 4,492 cells, 511 µm², 49.9 % utilization, setup +1,600.5 ps and TNS 0 (WC), hold +17.8 ps (BC), 0 DRC, 1.64 mW (WC), 1 hold buffer | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_setup` |
 | QPP address unit, routed netlist through the QPP unit bench (every P from 1 to 16) | 6 passed, 0 failed, reset check from X passes | not run | bit-exact | `make gls BLOCK=mct_qpp_agu` |
 | SISO engine layout, after detailed routing | 50,453 cells, 6,764 µm², 47.0 % utilization, setup +693.5 ps and TNS 0 (WC), hold +8.0 ps (BC), 0 DRC, 43.5 mW (WC), 2,264 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_siso` |
-| DMA master layout (22 macros), after detailed routing, second attempt | 46,813 cells, 9,809 µm², 38.7 % utilization, setup +1,079.9 ps and TNS 0 (WC), hold −15.4 ps (BC, missed), 0 DRC, 51.1 mW (WC), 5,024 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_axi_dma` |
+| DMA master layout (22 macros), after detailed routing, second attempt | 46,813 cells, 9,809 µm², 38.7 % utilization, setup +1,079.9 ps and TNS 0 (WC), hold −15.4 ps (BC, missed), 0 DRC, 51.1 mW (WC), 5,024 hold buffers | first attempt, 6 macros: 53,708 cells, 8,915 µm², 37.3 %, setup +1,233.0 ps, hold −24.0 ps (missed), 0 DRC, 24.5 mW, 2,102 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_axi_dma`, `BUILD=small` |
 | encoder trellis stage layout, after detailed routing | 6,903 cells, 811 µm², 47.9 % utilization, setup +1,322.7 ps and TNS 0 (WC), hold +24.9 ps (BC), 0 DRC, 3.04 mW (WC), 43 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_trellis` |
 | encoder staging stage layout (4 macros), after detailed routing | 3,603 cells, 1,543 µm², 47.3 % utilization, setup +1,644.0 ps and TNS 0 (WC), hold +3.5 ps (BC), 0 DRC, 7.88 mW (WC), 263 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_staging` |
 | encoder output stage layout (7 macros), after detailed routing | 7,173 cells, 1,572 µm², 50.1 % utilization, setup +1,107.3 ps and TNS 0 (WC), hold +0.8 ps (BC), 0 DRC, 14.0 mW (WC), 908 hold buffers | 4 macros: 4,099 cells, 884 µm², 49.7 %, setup +1,247.6 ps, hold +8.6 ps, 0 DRC, 7.99 mW, 416 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_output`, `BUILD=small` |
@@ -218,7 +218,11 @@ covering test or run.
   recovery, the code block buffer, boundary store, extrinsic memory and
   iteration control far over it. `syn/pnr/not_laid_out.txt` lists them all
   with their counts. Of the small build, the QPP address unit and the
-  encoder's output stage have been laid out and meet every target. Its
+  encoder's output stage have been laid out and meet every target. Its DMA
+  master routed with no DRC violation but misses hold at BC by 24.0 ps after
+  one attempt, on `dma_clients_wr_rsp_valid[0]`, an output driven from a
+  flop that the routed tree clocks at 181.6 ps, earlier than the 260 ps
+  budget taken from the large build's tree. No second attempt was made. Its
   other blocks have a configuration but have not been laid out.
 - The block port budgets close a path that crosses two blocks only where one
   side of the boundary is a flop. Where both sides have logic (for example
