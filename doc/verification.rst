@@ -875,38 +875,38 @@ every other branch had been merged, and every test passed. The two builds ran
 side by side on this machine while it was shared with other jobs (load
 average near 18 on eight cores). The large build took 5.7 minutes to build
 and its tests 3.5, and the small build took 4.1 minutes to build and its
-tests 2.2. The table below comes from a later run over the present CI list of
-56 tests, described after it.
+tests 2.2. The table below comes from the latest run, over the present CI
+list of 84 tests, described after it.
 
 =======================  ===================  ===================  ===================  ===================
 unit                     large line           large branch         small line           small branch
 =======================  ===================  ===================  ===================  ===================
-``mct_regs_queues``      98.7 % (149/151)     98.9 % (172/174)     98.7 % (149/151)     98.9 % (172/174)
-``mct_desc_ctx``         97.7 % (167/171)     99.1 % (313/316)     97.1 % (166/171)     99.4 % (314/316)
+``mct_regs_queues``      98.7 % (149/151)     99.4 % (173/174)     98.7 % (149/151)     99.4 % (173/174)
+``mct_desc_ctx``         97.7 % (167/171)     99.4 % (314/316)     97.1 % (166/171)     99.7 % (315/316)
 ``mct_axi_dma``          90.0 % (63/70)       100 % (200/200)      90.0 % (63/70)       100 % (200/200)
 ``mct_rate_recovery``    98.1 % (206/210)     99.1 % (331/334)     98.1 % (206/210)     99.1 % (331/334)
 ``mct_cb_buffer``        100 % (6/6)          100 % (18/18)        100 % (6/6)          100 % (18/18)
 ``mct_decoder``          97.4 % (305/313)     97.9 % (460/470)     97.8 % (306/313)     97.9 % (460/470)
-``mct_encoder``          94.9 % (188/198)     95.8 % (293/306)     94.9 % (188/198)     95.1 % (291/306)
+``mct_encoder``          94.9 % (188/198)     95.8 % (293/306)     94.9 % (188/198)     95.8 % (293/306)
 ``mct_reset_sync``       100 % (1/1)          100 % (2/2)          100 % (1/1)          100 % (2/2)
 package functions        100 % (5/5)          75.0 % (3/4)         100 % (5/5)          75.0 % (3/4)
-total                    96.9 % (1090/1125)   98.2 % (1792/1824)   96.9 % (1090/1125)   98.2 % (1791/1824)
+total                    96.9 % (1090/1125)   98.4 % (1794/1824)   96.9 % (1090/1125)   98.4 % (1795/1824)
 =======================  ===================  ===================  ===================  ===================
 
-Both builds were run again after the last test change (the buffer lifetime
-checks, ``qstat_clear_race``, ``memory_lifetime``, the second sequence of
-``reconfig`` and the held-head section of ``reg_doorbell``) and after bit
-selection moved to the generated row table of its low ports, and the table
-gives that run (6 and 4 minutes with the tests on four cores). All 146 cover
-point checks passed in each. A later run of both builds on a fresh clone of
-this release gave the same totals and again passed all 146 (402 s for the
-large build and 249 s for the small one). The four encoder lines added by that change, and
-never reached, are the body of ``reach_masks`` in ``mct_enc_select``, a
-function that only runs during elaboration, so the line figure fell from
-97.2 %. Both builds count the same lines and branches, because the
-instances of a generate loop share their points. Most lines never reached are the flush
-branch of ``mct_fifo`` in instances whose flush input is tied low. Block
-coverage says nothing about toggles or expressions, which were not measured.
+Both builds were run again on a fresh clone after the last RTL change (the LLR
+beat count of rate recovery) and the last tests added (the register map, ring,
+interrupt, queue and large-E tests), and the table gives that run (464 s for
+the large build and 263 s for the small one, the tests three at a time). All
+146 cover point checks passed in each. The new tests raised the branch figures
+of the register file, the context unit and, in the small build, the encoder
+over the run before, which had passed all 146 as well. Four encoder lines are
+never reached. They are the body of ``reach_masks`` in ``mct_enc_select``, a
+function that only runs during elaboration, and they lowered the line figure
+from 97.2 % when bit selection moved to its generated row table. Both builds
+count the same lines and branches, because the instances of a generate loop
+share their points. Most lines never reached are the flush branch of
+``mct_fifo`` in instances whose flush input is tied low. Block coverage says
+nothing about toggles or expressions, which were not measured.
 
 Cover points
 ~~~~~~~~~~~~

@@ -105,7 +105,7 @@ needs Icarus Verilog as well. These run outside CI, each on its own:
 | `make -C dv/tb long BUILD=large` (or `small`) | longer top-level tests | 8 minutes for the large build, 80 s for the small one, after `make test` has built the testbench |
 | `make mutants-long` | every row of the mutant table, with the eqy proofs of the two waivers and the miters of the listed survivors | 17 minutes with `MUTANT_JOBS=3` on eight cores shared with layouts, miters included (the last run, all 67 rows) |
 | `make formal JOBS=4` | SymbiYosys proofs of `formal/` and the same properties in Verilator | 7.6 minutes on a quiet machine for the 24 proofs and 24 simulations before the two encoder proofs, all passed; 16.3 minutes with `JOBS=2` on two cores of a loaded machine for all 26 and 26, and 9.5 minutes with `JOBS=3` on four cores of a fresh clone, all passed |
-| `make coverage BUILD=large` (or `small`) | line, branch and named cover point coverage over the CI list | 7 minutes for the large build and 4 for the small one, on a fresh clone beside a layout |
+| `make coverage BUILD=large` (or `small`) | line, branch and named cover point coverage over the CI list | 8 minutes for the large build and 4 for the small one, on a fresh clone beside a layout |
 | `make accuracy` | frame error rates of the C++ models and the FER 1e-2 crossings, one thread a core (`ACCURACY_ARGS="--threads N"` limits it) | 20 minutes with `--threads 4` on a fresh clone, beside a detailed route |
 | `make synth BUILD=small` (or `large`) | whole-design synthesis, each distinct module mapped once, and timing unit by unit | 19 to 23 minutes for the large build with `SYNTH_JOBS=2` beside layouts, about 3 hours for the small build on a heavily loaded machine |
 | `make pnr BUILD=large BLOCK=mct_qpp_agu` | layout of one block (or of several, named in `BLOCK`) with the stock OpenROAD flow; without `BLOCK` every block of the build | 10 to 30 minutes for the small encoder stages, about 50 minutes for the QPP unit, 1 hour 30 minutes for the encoder's selection stage and 1 hour 40 minutes for the SISO engine on a shared machine; one detailed route of the register file and queue manager needs over 20 GB |
@@ -187,7 +187,7 @@ cores, before the last unit test was added, took 12 minutes (720 s).
 | encoder output stage layout (7 macros), after detailed routing | 7,173 cells, 1,572 µm², 50.1 % utilization, setup +1,107.3 ps and TNS 0 (WC), hold +0.8 ps (BC), 0 DRC, 14.0 mW (WC), 908 hold buffers | 4 macros: 4,099 cells, 884 µm², 49.7 %, setup +1,247.6 ps, hold +8.6 ps, 0 DRC, 7.99 mW, 416 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_output`, `BUILD=small` |
 | encoder selection stage layout, after detailed routing, second attempt | 46,105 cells, 4,726 µm², 38.9 % utilization, setup +230.2 ps and TNS 0 (WC), hold +39.4 ps (BC), 0 DRC, 30.7 mW (WC), 928 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_select` |
 | SISO engine, routed netlist through the SISO unit bench | 72 passed, 0 failed, reset check from X passes | same module | bit-exact | `make gls BLOCK=mct_siso` |
-| line and branch coverage over the CI list, after the last test and RTL change | 96.9 % lines, 98.2 % branches, all 146 checks passed (140 of them cover points) | 96.9 %, 98.2 %, 146 passed | 90 % | `make coverage BUILD=large`, `BUILD=small` |
+| line and branch coverage over the CI list, after the last test and RTL change | 96.9 % lines, 98.4 % branches, all 146 checks passed (140 of them cover points) | 96.9 %, 98.4 %, 146 passed | 90 % | `make coverage BUILD=large`, `BUILD=small` |
 
 The idle time with the next block not yet loaded comes from short blocks in
 the mixed sequence, which decode faster than rate recovery can load the next
