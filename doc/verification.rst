@@ -1265,8 +1265,9 @@ small build's run shared the machine with two detailed routes and CI jobs (a
 load of 28 to 57 on eight cores, and at times less than 0.5 GB of free
 memory). The large build ran with ``SYNTH_JOBS=2`` beside two detailed
 routes that held most of the memory, and took 1,112 s in all. A second run
-of the large build on a fresh clone of this release, beside a layout and CI,
-gave the same cells, area and slacks in 1,383 s.
+of the large build on a fresh clone, beside a layout and CI, gave the same
+cells, area and slacks in 1,383 s, and a third, after the one-bit change to
+rate recovery below, took 1,345 s.
 
 ============================  ==========================  ==========================
 step                          small build                 large build
@@ -1312,7 +1313,14 @@ decoder, the SISO array is the worst block at +1,379.4 ps, and the three QPP
 address units are at +2,085.9 ps. The encoder's worst path runs inside bit
 selection, from its slot register into the offset registers.
 
-``make synth BUILD=large`` on the current design gave this table:
+``make synth BUILD=large`` on the current design, after the LLR beat count
+of rate recovery took one bit more, gave this table. The small build's table
+above is from the RTL before that one-bit change. Besides rate recovery, the
+encoder and iteration control came out a few hundred cells apart from the run
+before, with the same RTL, because a module is mapped together with the
+others of its share.
+
+
 
 =============================  =========  ===========  ======  ==================
 unit                           cells      area (µm²)   macros  worst slack (ps)
@@ -1320,12 +1328,12 @@ unit                           cells      area (µm²)   macros  worst slack (ps
 ``mct_axi_dma``                38,443     9,114        22      +2,188.0
 ``mct_cb_buffer``              1,400,101  194,109      0       +2,356.2
 ``mct_desc_ctx``               75,619     10,729       0       +1,521.0
-``mct_encoder``                299,996    39,408       11      +1,407.5
-``mct_rate_recovery``          1,050,272  146,045      0       +1,428.9
+``mct_encoder``                300,080    39,416       11      +1,344.4
+``mct_rate_recovery``          1,050,614  146,056      0       +1,437.1
 ``mct_regs_queues``            69,920     9,015        0       +1,223.2
 ``mct_reset_sync``             5          1            0       +2,986.3
-``mct_decoder``                2,050,839  258,748      64      +1,355.3
-total                          4,985,195  667,168      97      +726.0
+``mct_decoder``                2,051,608  258,834      64      +1,355.3
+total                          4,986,390  667,274      97      +726.0
 =============================  =========  ===========  ======  ==================
 
 No path fails here either. Inside the units the worst slack is +1,223.2 ps

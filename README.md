@@ -175,8 +175,8 @@ cores, before the last unit test was added, took 12 minutes (720 s).
 | Max-Log-MAP, scale 0.75, gap at FER 1e-2 | 0.248 dB (95 % interval 0.227 to 0.250) | same model | 0.4 dB | `make accuracy` |
 | state metric loop slack, ASAP7 slow corner, 3,125 ps, after synthesis | +441 ps | same unit | 0 | `make synth-smu` |
 | QPP address unit worst slack, same conditions | +967 ps (every path) | not run | 0 | `make synth-qpp` |
-| whole design, worst register-to-register slack, same conditions, before placement | +726.0 ps, TNS 0 (the same counting the top's ports) | +1,353.4 ps, TNS 0 (+912.2 ps counting the top's ports) | 0 | `make synth BUILD=large`, `BUILD=small` |
-| whole design, cells and area before placement | 4,985,195 cells, 667,168 µm², 97 macros | 1,901,556 cells, 357,087 µm², 398 macros | none | `make synth BUILD=large`, `BUILD=small` |
+| whole design, worst register-to-register slack, same conditions, before placement | +726.0 ps, TNS 0 (the same counting the top's ports) | +1,353.4 ps, TNS 0 (+912.2 ps counting the top's ports), before the one-bit LLR count fix | 0 | `make synth BUILD=large`, `BUILD=small` |
+| whole design, cells and area before placement | 4,986,390 cells, 667,274 µm², 97 macros | 1,901,556 cells, 357,087 µm², 398 macros (before the one-bit LLR count fix) | none | `make synth BUILD=large`, `BUILD=small` |
 | QPP address unit layout (16 lanes), after detailed routing | 28,819 cells, 3,284 µm², 45.1 % utilization, setup +362.3 ps and TNS 0 (WC), hold +37.3 ps (BC), 0 DRC, 25.4 mW (WC), 17 hold buffers | 4 lanes: 12,188 cells, 1,395 µm², 45.4 %, setup +465.0 ps, hold +20.6 ps, 0 DRC, 7.79 mW, 1 hold buffer | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_qpp_agu`, `BUILD=small` |
 | encoder setup stage layout, after detailed routing | 4,492 cells, 511 µm², 49.9 % utilization, setup +1,600.5 ps and TNS 0 (WC), hold +17.8 ps (BC), 0 DRC, 1.64 mW (WC), 1 hold buffer | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_setup` |
 | QPP address unit, routed netlist through the QPP unit bench (every P from 1 to 16) | 6 passed, 0 failed, reset check from X passes | not run | bit-exact | `make gls BLOCK=mct_qpp_agu` |
