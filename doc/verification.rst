@@ -1639,16 +1639,18 @@ block (small)        cells   area      util.   macros  WC WNS     BC hold     DR
 ``mct_enc_output``   4,099   884       49.7    4       +1,247.6   +8.6        0      7.99   416
 ===================  ======  ========  ======  ======  =========  ==========  =====  =====  =======
 
-The QPP unit of the small build has 4 lanes, and its output stage writes
-beats of 128 bits into four ``fakeregfile_32x46`` macros, against seven in
-the large build. They took 15 and 7 minutes from synthesis to the end. The
-DMA master took an hour, with a detailed route of 35 minutes that peaked at
-18.3 GB. Its ``config.mk`` budgets the ports against the large build's DMA
-tree (355 ps at WC, 260 ps at BC), but the routed tree of the small build
-clocks the flop behind ``dma_clients_wr_rsp_valid[0]`` at 181.6 ps at BC, so
-that output misses its hold budget by 24.0 ps. The large build fails on the
-same kind of path. This was the first attempt. A second would give the small
-build latencies of its own, measured after its CTS, and was not made.
+The QPP unit of the small build has 4 lanes, and its output stage writes beats
+of 128 bits into four ``fakeregfile_32x46`` macros, against seven in the large
+build. They took 15 and 7 minutes from synthesis to the end. The DMA master
+took an hour, with a detailed route of 35 minutes that peaked at 18.3 GB. Its
+``config.mk`` budgets the ports against the large build's DMA tree (355 ps at
+WC, 260 ps at BC), but the routed tree of the small build clocks the flop
+behind ``dma_clients_wr_rsp_valid[0]`` at 181.6 ps at BC, so that output misses
+its hold budget by 24.0 ps. The large build fails on the same kind of path.
+After CTS, with placement parasitics (``insertion.tcl``), the small build's own
+tree starts at 244.8 ps at BC and 379.5 ps at WC, close to the budgets it used,
+so figures of its own would move the budget by about 15 ps. It is the routed
+tree that reaches the flop early, in both builds. No second attempt was made.
 
 The runs shared the eight cores with each other, with the mutant and coverage
 runs and with the first runs of the QPP unit and setup stage that measured the

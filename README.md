@@ -222,7 +222,9 @@ covering test or run.
   master routed with no DRC violation but misses hold at BC by 24.0 ps after
   one attempt, on `dma_clients_wr_rsp_valid[0]`, an output driven from a
   flop that the routed tree clocks at 181.6 ps, earlier than the 260 ps
-  budget taken from the large build's tree. No second attempt was made. Its
+  budget taken from the large build's tree. Its own tree after CTS starts at
+  244.8 ps at BC, so figures of its own would not close the gap, and no
+  second attempt was made. Its
   other blocks have a configuration but have not been laid out.
 - The block port budgets close a path that crosses two blocks only where one
   side of the boundary is a flop. Where both sides have logic (for example
