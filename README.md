@@ -148,14 +148,14 @@ needs Icarus Verilog as well. These run outside CI, each on its own:
 ## Test status
 
 A run of `.ci/run` on a fresh clone of this release with an empty HOME, on
-two cores (`taskset -c 6,7`) while a detailed route ran on the other six,
-passed in 37.7 minutes (2,261 s, the installation of ccache included):
-`make lint`, `make test` with 551 passed, 0 failed and no known failing
+two cores (`taskset -c 6,7`) while synthesis and coverage runs used the other
+six, passed in 35.5 minutes (2,132 s, the installation of ccache included):
+`make lint`, `make test` with 607 passed, 0 failed and no known failing
 test, `make elab` on both builds, and `make mutants` over rows M01 to M37 of
 the table. Of those 37 rows, 30 were killed, 3 are rejected by slang (not
 built), 1 is waived with an eqy proof of equivalence (M05), 2 are listed
 survivors (M20, M36) and 1 has its line gone (M15). An earlier run on eight
-cores, before the last unit test was added, took 12 minutes (720 s).
+cores, before the last tests were added, took 12 minutes (720 s).
 
 ## Measured results
 
@@ -260,9 +260,9 @@ covering test or run.
   code block buffer, boundary store and extrinsic memory banks therefore
   become flop arrays, 51 % of the small build's cells and 65 % of the
   large build's.
-- CI took 37.7 minutes on two cores when last timed there, inside the
+- CI took 35.5 minutes on two cores when last timed there, inside the
   90-minute budget but over the requirements' aim of half an hour. On eight
-  cores it took 12 minutes.
+  cores it took 12 minutes before the last tests were added.
 - `make formal`, `make coverage`, `make mutants-long`, `make accuracy`,
   `make synth`, `make pnr` and `make gls` are not part of CI because of their
   run time. On a heavily loaded machine a proof of `make formal` can hit its
