@@ -631,7 +631,6 @@ void Env::on_write_commit(uint64_t address, const std::vector<uint64_t>& strobes
                     std::to_string(slot) + " instead of " + std::to_string(expected_slot));
       }
       if (resp != kOkay) {
-        state.lost_completions++;
         if (!state.pending.empty() && state.pending.front().kind == Expect::kLost) {
           // A lost record can never be consumed, so its job lets go of its buffers here
           memory.release_owner(state.pending.front().serial, "its completion write failed");

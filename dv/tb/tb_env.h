@@ -149,7 +149,6 @@ struct QueueState {
   unsigned sq_tail_base = 0;
   unsigned completed = 0;
   unsigned submitted = 0;
-  unsigned lost_completions = 0;
   bool paused = false;
   bool enabled = false;
   bool flushing = false;
