@@ -388,10 +388,11 @@ the long list rather than in CI.
 The longer variants (``make -C dv/tb long``), including four longer stress
 seeds with K up to 6,144, run outside CI. Among them, ``encode_sizes_long``
 sends every LTE block size through the encoder twice, with rv, E, Ncb and
-filler varied, and ``encode_large_e`` runs two jobs with the largest E. ``ring_sizes_long`` fills, drains and wraps the rings of 256 to 4,096
-entries as ``ring_sizes`` does the smaller ones, about 16,000 INVALID
-descriptors in all. ``decode_large_e`` decodes a K = 40 and a K = 6,144 block from the
-largest E.
+filler varied, and ``encode_large_e`` runs two jobs with the largest E.
+``ring_sizes_long`` fills, drains and wraps the rings of 256 to 4,096 entries
+as ``ring_sizes`` does the smaller ones, about 16,000 INVALID descriptors in
+all. ``decode_large_e`` decodes a K = 40 and a K = 6,144 block from the largest
+E.
 
 Mutants
 -------
