@@ -224,13 +224,14 @@ covering test or run.
   flop that the routed tree clocks at 181.6 ps, earlier than the 260 ps
   budget taken from the large build's tree. Its own tree after CTS starts at
   244.8 ps at BC, so figures of its own would not close the gap, and no
-  second attempt was made. Its
-  other blocks have a configuration but have not been laid out.
+  second attempt was made. Its other blocks have a configuration but have
+  not been laid out.
 - The block port budgets close a path that crosses two blocks only where one
   side of the boundary is a flop. Where both sides have logic (for example
   the encoder's output requests into the DMA), the two SDCs together allow
   more than one period, so such paths rest on the whole-design timing, which
-  both builds meet on this RTL but only before placement.
+  both builds meet, but only before placement (the small build on the RTL
+  before the one-bit LLR count fix).
 - The block SDCs budget every port against one neighbour clock insertion
   delay per corner (160 ps at WC, 105 ps at BC, the QPP unit's smallest
   latencies after CTS). The flow reads one SDC for both corners, so the hold
