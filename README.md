@@ -195,7 +195,10 @@ one behind a 100-cycle memory. The specification reports it separately from
 the reconfiguration figure. The accuracy figures come from one run of
 `make accuracy` with at least 100 frame errors at every point that brackets
 a crossing, and the verification plan gives every point. The synthesis
-figures are before placement. The layout figures are after detailed routing,
+figures are before placement. The small build's synthesis ran before the last
+RTL change (the one-bit LLR count fix), which widened rate recovery's count
+of LLR beats by one bit so that a decode job with E close to 2^20 is read in
+full. That run takes about three hours and was not repeated. The layout figures are after detailed routing,
 timed with extracted parasitics at each corner.
 
 ## Known issues
