@@ -225,29 +225,21 @@ void CommandRunner::run_line(const std::string& raw, TestOutcome& outcome) {
       int watch = has(args, "harq_out_bytes") ? 0 : 1;
       uint64_t target = get(args, watch ? "out_bytes" : "harq_out_bytes", 0);
       if (get(args, "beats", 0)) target *= kBusBytes;
-      uint64_t start = cycle_count;
-      while (env_.watch_bytes[watch] < target) {
-        env_.tick();
-        if (cycle_count % 16 == 0) env_.service();
-        if (cycle_count - start > env_.watchdog_limit) {
-          throw TestAbort(std::string(watch ? "output" : "HARQ-out") + " writes never reached " +
-                          std::to_string(target) + " bytes");
-        }
+      if (!env_.wait_until([&] { return env_.watch_bytes[watch] >= target; }, env_.watchdog_limit)) {
+        throw TestAbort(std::string(watch ? "output" : "HARQ-out") + " writes never reached " +
+                        std::to_string(target) + " bytes");
       }
     } else if (has(args, "read_beats")) {
       // Read beats of one AXI ID accepted from now on, within a time limit
       unsigned id = static_cast<unsigned>(get(args, "id", 1)) & (kAxiIds - 1);
-      uint64_t target = env_.memory.read_beats[id] + get(args, "read_beats", 1);
+      uint64_t before = env_.memory.read_beats[id];
+      uint64_t target = before + get(args, "read_beats", 1);
       uint64_t start = cycle_count;
-      while (env_.memory.read_beats[id] < target) {
-        env_.tick();
-        if (cycle_count % 16 == 0) env_.service();
-        if (cycle_count - start > get(args, "timeout", env_.watchdog_limit)) {
-          throw TestAbort("reads of ID " + std::to_string(id) + " moved " +
-                          std::to_string(env_.memory.read_beats[id] + get(args, "read_beats", 1) - target) +
-                          " beats, not " + args.at("read_beats") + ", within " +
-                          std::to_string(cycle_count - start) + " cycles");
-        }
+      if (!env_.wait_until([&] { return env_.memory.read_beats[id] >= target; },
+                           get(args, "timeout", env_.watchdog_limit))) {
+        throw TestAbort("reads of ID " + std::to_string(id) + " moved " +
+                        std::to_string(env_.memory.read_beats[id] - before) + " beats, not " +
+                        args.at("read_beats") + ", within " + std::to_string(cycle_count - start) + " cycles");
       }
     } else if (has(args, "completions")) {
       uint64_t target = get(args, "completions", 0);
@@ -324,11 +316,8 @@ void CommandRunner::run_line(const std::string& raw, TestOutcome& outcome) {
   } else if (command == "irq" && words.size() > 1 && words[1] == "rise") {
     // Wait for irq, which may rise only after the B response of a record that came in meanwhile
     unsigned before = env_.completions_total();
-    uint64_t start = cycle_count;
-    while (!env_.irq()) {
-      env_.tick();
-      if (cycle_count % 16 == 0) env_.service();
-      if (cycle_count - start > get(args, "timeout", env_.watchdog_limit)) throw TestAbort("irq never rose");
+    if (!env_.wait_until([&] { return env_.irq(); }, get(args, "timeout", env_.watchdog_limit))) {
+      throw TestAbort("irq never rose");
     }
     if (env_.completions_total() == before) checks.fail("irq rose before the B response of any new record");
   } else if (command == "irq") {
@@ -685,10 +674,8 @@ void CommandRunner::register_access(const std::vector<std::string>& words, const
     uint32_t expected = 0;
     if (args.at("value") == "build") {
       expected = env_.build.num_siso | env_.build.num_queues << 8 | env_.build.axi_bits << 16;
-    } else if (args.at("value").find(':') != std::string::npos) {
-      expected = static_cast<uint32_t>(build_number(args.at("value"), env_.build.name));
     } else {
-      expected = static_cast<uint32_t>(number(args.at("value")));
+      expected = static_cast<uint32_t>(build_number(args.at("value"), env_.build.name));
     }
     uint32_t mask = static_cast<uint32_t>(get(args, "mask", 0xFFFFFFFF));
     if ((result.data & mask) != (expected & mask)) {

@@ -457,6 +457,16 @@ void Env::wait_cycles(uint64_t count) {
   }
 }
 
+bool Env::wait_until(const std::function<bool()>& done, uint64_t limit) {
+  uint64_t start = cycle_count;
+  while (!done()) {
+    tick();
+    if (cycle_count % 16 == 0) service();
+    if (cycle_count - start > limit) return false;
+  }
+  return true;
+}
+
 void Env::wait_idle(uint64_t limit) {
   uint64_t start = cycle_count;
   unsigned last_total = completions_total_;

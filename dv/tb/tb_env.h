@@ -200,6 +200,8 @@ class Env {
   void submit(PendingJob job, const mct::JobImages& images, bool chained_harq);
   void wait_idle(uint64_t limit);
   void wait_cycles(uint64_t count);
+  // Ticks and services until done() holds, or returns false once limit cycles have passed
+  bool wait_until(const std::function<bool()>& done, uint64_t limit);
   void service();
   void begin_stop(unsigned q, bool flush, unsigned head_before);
   void end_stop(unsigned q, bool flush, unsigned head_after, bool refused);
