@@ -11,8 +11,8 @@ mct_input_delay $flop_launch_max [get_ports rst_n]
 
 # Job configuration and the half select are flops of iteration control and of
 # the decoder's write side. The encoder seeds are tied off in the decoder.
-set from_flops [get_ports {cfg_k* cfg_p* cfg_m* cfg_seed* cfg_interleave enc_pos0*
-  enc_step0* enc_grow*}]
+set from_flops [get_ports {cfg_k* cfg_p* cfg_m* cfg_seed* cfg_interleave cfg_code
+  cfg_arp* enc_pos0* enc_step0* enc_grow*}]
 mct_input_delay $flop_launch_max $from_flops
 
 # Init and forward come from the sequencer's pass logic, which adds the

@@ -12,7 +12,7 @@ mct_input_delay $flop_launch_max [get_ports rst_n]
 # Job settings, step flags, channel values and a priori values come from the
 # decoder's configuration, issue and permutation network flops (a priori
 # values pass one AND gate on the way)
-set from_flops [get_ports {cfg_algo cfg_scale* in_first in_last in_lane_first
+set from_flops [get_ports {cfg_algo cfg_scale* cfg_code in_first in_last in_lane_first
   in_lane_last in_sys* in_apr* in_par*}]
 mct_input_delay $flop_launch_max $from_flops
 
