@@ -9,8 +9,9 @@ source $::env(MCT_ROOT)/syn/pnr/budgets.tcl
 # Reset comes from the synchronizer flops in mct_top
 mct_input_delay $flop_launch_max [get_ports rst_n]
 
-# Completions come from the context unit's retire flops
-mct_input_delay $flop_launch_max [get_ports {ctx_regs_cpl_valid ctx_regs_cpl_queue* ctx_regs_cpl[*]}]
+# Completions and their code come from the context unit's retire flops
+mct_input_delay $flop_launch_max [get_ports {ctx_regs_cpl_valid ctx_regs_cpl_queue* ctx_regs_cpl[*]
+  ctx_regs_cpl_code}]
 
 # Ring base, size and write index are flops of the ring unit
 mct_input_delay $flop_launch_max [get_ports {cq_base* cq_size_log2* cq_write_index*}]

@@ -10,9 +10,9 @@ source $::env(MCT_ROOT)/syn/pnr/budgets.tcl
 mct_input_delay $flop_launch_max [get_ports rst_n]
 
 # The written record's valid gates two flops of the completion writer, and
-# its queue and record are flops there
+# its queue, record and code are flops there
 mct_input_delay $light_share [get_ports done_valid]
-mct_input_delay $flop_launch_max [get_ports {done_queue* done_record*}]
+mct_input_delay $flop_launch_max [get_ports {done_queue* done_record* done_code}]
 
 # Snapshot and clear come from a QSTAT_CTRL write, an APB access decoded by
 # the register file. The read queue and word are the address decode.
