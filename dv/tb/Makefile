@@ -62,7 +62,8 @@ LONG_TESTS := decode_sizes_long validation_qpp_long queues_long throughput_long 
 # Duo-binary top-level tests, run with the mode's expectations (+duo_binary); not in CI, and they fail
 # until the top level wires the mode
 DB_TESTS := db_decode_sizes db_decode_rates db_decode_stop db_validation db_validation_order db_reconfig \
-  db_abort db_flush db_fence db_encode db_encode_every_n db_encode_loopback db_throughput_864 db_throughput_2400
+  db_abort db_flush db_fence db_encode db_encode_every_n db_encode_loopback db_qstat db_dma_errors \
+  db_throughput_864 db_throughput_2400
 TESTS ?= $(CI_TESTS)
 
 SIM := $(BUILD_DIR)/Vmct_top

@@ -773,6 +773,7 @@ void CommandRunner::inject(const std::vector<std::string>& words, const Args& ar
 }
 
 // perf clear / perf report name=N k=K [target=T] [idle_target=I] [idle_max=M] [not_ready_max=R]
+// Bits per clock are printed whenever k is given, and checked only against a target
 
 void CommandRunner::perf(const std::vector<std::string>& words, const Args& args, TestOutcome& outcome) {
   if (words.size() > 1 && words[1] == "clear") {
@@ -803,6 +804,9 @@ void CommandRunner::perf(const std::vector<std::string>& words, const Args& args
       checks.fail(name + ": " + std::to_string(bits_per_clock) + " bits/clock, below the target " +
                   std::to_string(target));
     }
+  } else if (k > 0 && cycles) {
+    std::snprintf(text, sizeof text, ", %.3f bits/clock", k * blocks / cycles);
+    note += text;
   }
   if (has(args, "idle_target") && blocks > 1) {
     double per_boundary = static_cast<double>(idle_ready) / (blocks - 1);

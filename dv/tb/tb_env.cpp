@@ -676,6 +676,7 @@ void Env::check_completion(unsigned q, const uint32_t record[4]) {
     return;
   }
   PendingJob job = state.pending.front();
+  cover_duo_binary(job.job, job.words, record, build.num_siso);
   state.pending.pop_front();
   state.completed++;
   state.retired.emplace_back(state.cq_written, job.serial);

@@ -55,3 +55,20 @@ submit q=2 code=db n=2400 p0=53 p1=66 p2=24 p3=2 rate=1/3 it_max=2 expect=retire
 wait out_bytes=1
 queue 2 abort
 submit q=2 code=db n=48 p0=13 p1=24 p2=0 p3=24 rate=1/3 it_max=2
+wait idle
+
+# Encode jobs: aborted right after acceptance, with the output complete, and in mid output
+submit q=3 op=enc code=db n=2400 p0=53 p1=66 p2=24 p3=2 rate=1/3 tag=100
+poll SQ_HEAD(3) value=1
+enc expect_abort tags=100
+queue 3 abort
+submit q=3 op=enc code=db n=752 p0=19 p1=376 p2=224 p3=600 rate=2/5 tag=101
+submit q=3 op=enc code=db n=24 p0=5 p1=0 p2=0 p3=0 rate=1/2 tag=102
+enc wait_output tag=102
+queue 3 abort
+wait idle
+submit q=3 op=enc code=db n=2400 p0=53 p1=66 p2=24 p3=2 rate=1/3 tag=103
+submit q=0 code=db n=864 p0=19 p1=2 p2=16 p3=6 rate=1/3 it_max=2
+enc wait_output tag=103 bytes=300
+queue 3 abort
+submit q=3 op=enc code=db n=212 p0=13 p1=106 p2=108 p3=2 rate=6/7 tag=104

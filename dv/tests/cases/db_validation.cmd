@@ -21,6 +21,8 @@ submit q=0 code=db n=48 p0=13 p1=24 p2=0 p3=48 expect=invalid:15
 # gcd(P0, N/4) = 1 and the four class values distinct
 submit q=0 code=db n=48 p0=2 p1=24 p2=0 p3=24 expect=invalid:16
 submit q=0 code=db n=36 p0=3 p1=1 p2=2 p3=3 expect=invalid:16
+submit q=0 code=db n=36 p0=2 p1=0 p2=0 p3=0 expect=invalid:16
+submit q=0 code=db n=36 p0=2 p1=1 p2=2 p3=2 expect=invalid:16
 submit q=0 code=db n=48 p0=13 p1=24 p2=1 p3=24 expect=invalid:16
 
 # Pattern bits at or above their period
