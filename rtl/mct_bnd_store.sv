@@ -6,7 +6,9 @@
 // alphas are lane-boundary values: we hold them in pending registers until the
 // last window of the half-iteration has given its beta, so every lane reads the
 // previous iteration's values in whatever pass it runs. Start values come out
-// three cycles after the window start is announced, with the engine inputs.
+// three cycles after the window start is announced, with the engine inputs. A
+// duo-binary block is tail-biting, so lane 0 starts from lane P-1's end alpha and
+// lane P-1 ends on lane 0's first beta, both kept from the commit in wrap registers.
 module mct_bnd_store
   import mct_pkg::*;
   import mct_iter_pkg::*;
@@ -16,6 +18,7 @@ module mct_bnd_store
     input logic clk,
     input logic rst_n,
 
+    input code_e cfg_code,
     input logic [LaneCountW-1:0] cfg_p,
     input logic [NumSiso-1:0] fence_mask,
     input logic [NumSiso-1:0][LaneCountW-1:0] engine_rank,
@@ -175,25 +178,36 @@ module mct_bnd_store
       .out_data  (alpha_gather_data)
   );
 
-  // Start values: known state for lane 0, tails at the trellis end, zero in a first iteration
+  // Start values. The LTE code starts lane 0 in the known state and ends the trellis on the
+  // tails, the duo-binary code wraps. Every value of a previous iteration is zero in a first one.
+  metrics_t [1:0] wrap_alpha_q;
+  metrics_t [1:0] wrap_beta_q;
+  logic tail_biting;
+
+  assign tail_biting = (cfg_code == CODE_DB);
+
   for (genvar engine = 0; engine < NumSiso; engine++) begin : g_init
     logic [LaneCountW-1:0] lane_s4;
 
     assign lane_s4 = issue_s4.pass_base + engine_rank[engine];
 
     always_comb begin
-      if (issue_s4.lane_last && (lane_s4 == cfg_p - 1'b1)) begin
+      if (issue_s4.lane_last && (lane_s4 == cfg_p - 1'b1) && !tail_biting) begin
         init_beta[engine] = tail_beta[issue_s4.half];
       end else if (issue_s4.zero_bnd) begin
         init_beta[engine] = '0;
+      end else if (issue_s4.lane_last && (lane_s4 == cfg_p - 1'b1)) begin
+        init_beta[engine] = wrap_beta_q[issue_s4.half];
       end else begin
         init_beta[engine] = beta_gather_data[engine];
       end
 
-      if (lane_s4 == '0) begin
+      if ((lane_s4 == '0) && !tail_biting) begin
         init_alpha[engine] = known_state();
       end else if (issue_s4.zero_bnd) begin
         init_alpha[engine] = '0;
+      end else if (lane_s4 == '0) begin
+        init_alpha[engine] = wrap_alpha_q[issue_s4.half];
       end else begin
         init_alpha[engine] = alpha_gather_data[engine];
       end
@@ -334,6 +348,14 @@ module mct_bnd_store
     end
     if (commit) begin
       alpha_q[commit_half] <= alpha_pending_q;
+    end
+  end
+
+  // Lane P-1 leaves its end alpha in bank P mod S, and lane 0 its first beta in bank 0
+  always_ff @(posedge clk) begin
+    if (commit && tail_biting) begin
+      wrap_alpha_q[commit_half] <= alpha_pending_q[bank_t'(cfg_p)];
+      wrap_beta_q[commit_half]  <= beta_pending_q[0];
     end
   end
 

@@ -5,6 +5,9 @@
 // and one replays each window backwards to address the engine outputs. All
 // lanes share a row per cycle, so bank j of a half serves sub-block
 // (j - row) mod S, and the networks take each engine to the bank of its lane.
+// A duo-binary couple fills one row of both halves. In constituent 2 the
+// couples that the level-1 swap names have A and B exchanged on their way into
+// the engines and back, which is one select for all lanes of a cycle.
 module mct_decoder
   import mct_pkg::*;
   import mct_iter_pkg::*;
@@ -72,12 +75,12 @@ module mct_decoder
   end
 
   typedef struct packed {
-    logic [ExtW-1:0] ext;
-    logic [ChW-1:0]  sys;
+    logic [ExtHalfW-1:0] ext;
+    logic [ChW-1:0] sys;
   } sys_ext_t;
 
   typedef struct packed {
-    logic [ExtW-1:0] ext;
+    logic [ExtHalfW-1:0] ext;
     logic hd;
   } ext_hd_t;
 
@@ -96,6 +99,13 @@ module mct_decoder
   function automatic logic [CbAddrW:0] bank_word(logic [RowW-1:0] row, bank_t sub,
                                                  logic [LaneCountW-1:0] lanes);
     return (CbAddrW + 1)'((row >> BankBits) * RowW'(lanes)) + (CbAddrW + 1)'(sub);
+  endfunction
+
+  // Level-1 swap of a couple: A and B, and the values of symbols 01 and 10
+  function automatic logic [1:0][ExtHalfW-1:0] swap_symbols(logic [1:0][ExtHalfW-1:0] values);
+    logic [DbAprValues-1:0][ExtW-1:0] symbols;
+    symbols = values;
+    return {symbols[2], symbols[0], symbols[1]};
   endfunction
 
   // Iteration control
@@ -213,10 +223,12 @@ module mct_decoder
   logic [NumSiso-1:0][SisoIdW-1:0] write_sub_even;
   logic [NumSiso-1:0][SisoIdW-1:0] write_sub_odd;
 
-  // The duo-binary code is not decoded yet, so every unit runs the LTE code
-  // and its couple parities (read, parity, write) go unused.
+  // Only the read and write units need the couple parity, for the swap
   logic [2:0] agu_couple_odd;
   logic [2:0][3:0] agu_enc_couple_odd;
+  logic db_mode;
+
+  assign db_mode = (cfg.code == CODE_DB);
 
   mct_qpp_agu #(
       .Lanes(NumSiso)
@@ -228,8 +240,8 @@ module mct_decoder
       .cfg_m         (cfg.m),
       .cfg_seed      (cfg.qpp),
       .cfg_interleave(half),
-      .cfg_code      (CODE_LTE),
-      .cfg_arp       ('0),
+      .cfg_code      (cfg.code),
+      .cfg_arp       (cfg.arp),
       .cmd_init      (agu_init),
       .cmd_load      (1'b0),
       .load_state    ('0),
@@ -254,8 +266,8 @@ module mct_decoder
       .cfg_m         (cfg.m),
       .cfg_seed      (cfg.qpp),
       .cfg_interleave(1'b0),
-      .cfg_code      (CODE_LTE),
-      .cfg_arp       ('0),
+      .cfg_code      (cfg.code),
+      .cfg_arp       (cfg.arp),
       .cmd_init      (agu_init),
       .cmd_load      (1'b0),
       .load_state    ('0),
@@ -280,8 +292,8 @@ module mct_decoder
       .cfg_m         (cfg.m),
       .cfg_seed      (cfg.qpp),
       .cfg_interleave(write_half_q),
-      .cfg_code      (CODE_LTE),
-      .cfg_arp       ('0),
+      .cfg_code      (cfg.code),
+      .cfg_arp       (cfg.arp),
       .cmd_init      (1'b0),
       .cmd_load      (write_load),
       .load_state    (write_window.state),
@@ -302,6 +314,7 @@ module mct_decoder
   logic [1:0][RowW-1:0] row_s1;
   logic [1:0][NumSiso-1:0][SisoIdW-1:0] sub_s1;
   logic [RowW-1:0] par_row_s1;
+  logic swap_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_s1 <= 1'b0;
@@ -314,6 +327,7 @@ module mct_decoder
       row_s1 <= {read_row_odd, read_row_even};
       sub_s1 <= {read_sub_odd, read_sub_even};
       par_row_s1 <= par_row;
+      swap_s1 <= db_mode && issue.half && agu_couple_odd[0];
     end
   end
 
@@ -356,6 +370,7 @@ module mct_decoder
 
   logic valid_s2;
   issue_t issue_s2;
+  logic swap_s2;
   logic [NumSiso-1:0] active_s2;
   logic [1:0][NumSiso-1:0][BankBits-1:0] sys_sel_s2;
   logic [NumSiso-1:0][BankBits-1:0] par_sel_s2;
@@ -379,6 +394,7 @@ module mct_decoder
   always_ff @(posedge clk) begin
     if (valid_s1) begin
       issue_s2 <= issue_s1;
+      swap_s2 <= swap_s1;
       active_s2 <= active_s1;
       sys_sel_s2 <= sys_sel_s1;
       par_sel_s2 <= par_sel_s1;
@@ -390,7 +406,7 @@ module mct_decoder
   // Code block buffer and extrinsic reads
   logic [1:0][NumSiso-1:0] ext_rd_en;
   logic [1:0][NumSiso-1:0][ExtAddrW-1:0] ext_rd_addr;
-  logic [1:0][NumSiso-1:0][ExtW-1:0] ext_rd_data;
+  logic [1:0][NumSiso-1:0][ExtHalfW-1:0] ext_rd_data;
 
   always_comb begin
     for (int h = 0; h < Halves; h++) begin
@@ -410,6 +426,7 @@ module mct_decoder
   // s3: bank data into the read networks
   logic valid_s3;
   issue_t issue_s3;
+  logic swap_s3;
   logic [NumSiso-1:0] active_s3;
   logic [1:0][NumSiso-1:0][BankBits-1:0] sys_sel_s3;
   logic [NumSiso-1:0][BankBits-1:0] par_sel_s3;
@@ -424,6 +441,7 @@ module mct_decoder
   always_ff @(posedge clk) begin
     if (valid_s2) begin
       issue_s3   <= issue_s2;
+      swap_s3    <= swap_s2;
       active_s3  <= active_s2;
       sys_sel_s3 <= sys_sel_s2;
       par_sel_s3 <= par_sel_s2;
@@ -479,6 +497,7 @@ module mct_decoder
   // s4: engine inputs
   logic valid_s4;
   issue_t issue_s4;
+  logic swap_s4;
   logic [NumSiso-1:0][1:0][ChW-1:0] engine_sys;
   logic [NumSiso-1:0][1:0][ExtHalfW-1:0] engine_apr;
   logic [NumSiso-1:0][1:0][ChW-1:0] engine_par;
@@ -491,27 +510,29 @@ module mct_decoder
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s3) issue_s4 <= issue_s3;
+    if (valid_s3) begin
+      issue_s4 <= issue_s3;
+      swap_s4  <= swap_s3;
+    end
   end
 
   // The first half-iteration of a block has no a-priori input
   always_comb begin
     for (int engine = 0; engine < NumSiso; engine++) begin
+      logic [1:0][ExtHalfW-1:0] apr;
       for (int h = 0; h < Halves; h++) begin
-        engine_sys[engine][h] = sys_ext_out[h][engine].sys;
-        engine_apr[engine][h] = issue_s4.no_apr ? '0 : ExtHalfW'(sys_ext_out[h][engine].ext);
+        engine_sys[engine][h] = sys_ext_out[swap_s4?Halves-1-h : h][engine].sys;
+        apr[h] = issue_s4.no_apr ? '0 : sys_ext_out[h][engine].ext;
         engine_par[engine][h] = par_out[h][engine];
       end
+      engine_apr[engine] = swap_s4 ? swap_symbols(apr) : apr;
     end
   end
 
   // Engines
   logic [NumSiso-1:0] out_valid;
   logic [NumSiso-1:0] out_last;
-  // The engines run the LTE code only, so the upper bits of each extrinsic half stay unused
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NumSiso-1:0][1:0][ExtHalfW-1:0] out_ext;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NumSiso-1:0][1:0] out_hd;
   logic [NumSiso-1:0] out_beta_valid;
   metrics_t [NumSiso-1:0] out_beta;
@@ -525,7 +546,7 @@ module mct_decoder
       .rst_n          (rst_n),
       .cfg_algo       (cfg.algo),
       .cfg_scale      (cfg.scale),
-      .cfg_code       (CODE_LTE),
+      .cfg_code       (cfg.code),
       .cfg_p          (cfg.p),
       .fence_mask     (fence_mask),
       .pass_base      (issue_s4.pass_base),
@@ -561,6 +582,7 @@ module mct_decoder
   ) u_bnd_store (
       .clk            (clk),
       .rst_n          (rst_n),
+      .cfg_code       (cfg.code),
       .cfg_p          (cfg.p),
       .fence_mask     (fence_mask),
       .engine_rank    (engine_rank),
@@ -635,6 +657,7 @@ module mct_decoder
   // w1: replayed addresses, one cycle ahead of the selects
   logic valid_w1;
   logic half_w1;
+  logic swap_w1;
   logic [LaneCountW-1:0] pass_base_w1;
   logic [1:0][RowW-1:0] row_w1;
   logic [1:0][NumSiso-1:0][SisoIdW-1:0] sub_w1;
@@ -647,6 +670,7 @@ module mct_decoder
   always_ff @(posedge clk) begin
     if (replay_q != '0) begin
       half_w1 <= write_half_q;
+      swap_w1 <= db_mode && write_half_q && agu_couple_odd[2];
       pass_base_w1 <= write_pass_base_q;
       row_w1 <= {write_row_odd, write_row_even};
       sub_w1 <= {write_sub_odd, write_sub_even};
@@ -683,6 +707,7 @@ module mct_decoder
 
   logic valid_w2;
   logic half_w2;
+  logic swap_w2;
   logic [1:0][NumSiso-1:0][BankBits-1:0] wr_sel_w2;
   logic [1:0][NumSiso-1:0][ExtAddrW-1:0] ext_addr_w2;
   logic [1:0][NumSiso-1:0][HdWordW-1:0] hd_word_w2;
@@ -696,6 +721,7 @@ module mct_decoder
   always_ff @(posedge clk) begin
     if (valid_w1) begin
       half_w2 <= half_w1;
+      swap_w2 <= swap_w1;
       wr_sel_w2 <= wr_sel_w1;
       ext_addr_w2 <= ext_addr_w1;
       hd_word_w2 <= hd_word_w1;
@@ -709,9 +735,11 @@ module mct_decoder
   ext_hd_t [1:0][NumSiso-1:0] wr_out;
 
   always_comb begin
-    for (int h = 0; h < Halves; h++) begin
-      for (int engine = 0; engine < NumSiso; engine++) begin
-        wr_in[h][engine] = '{ext: out_ext[engine][h][ExtW-1:0], hd: out_hd[engine][h]};
+    for (int engine = 0; engine < NumSiso; engine++) begin
+      logic [1:0][ExtHalfW-1:0] ext;
+      ext = swap_w2 ? swap_symbols(out_ext[engine]) : out_ext[engine];
+      for (int h = 0; h < Halves; h++) begin
+        wr_in[h][engine] = '{ext: ext[h], hd: out_hd[engine][swap_w2?Halves-1-h : h]};
       end
     end
   end
@@ -754,7 +782,7 @@ module mct_decoder
   end
 
   // Extrinsic memory and hard decisions
-  logic [1:0][NumSiso-1:0][ExtW-1:0] ext_wr_data;
+  logic [1:0][NumSiso-1:0][ExtHalfW-1:0] ext_wr_data;
 
   always_comb begin
     for (int h = 0; h < Halves; h++) begin

@@ -1,4 +1,5 @@
-// Extrinsic banks, an even and an odd half of NumSiso banks each
+// Extrinsic banks, an even and an odd half of NumSiso banks each, 12 bits a word
+// (a duo-binary couple spans both halves, and the LTE code uses bits 7:0)
 module mct_ext_mem
   import mct_pkg::*;
 #(
@@ -8,10 +9,10 @@ module mct_ext_mem
     input  logic                                  clk,
     input  logic [1:0][NumSiso-1:0]               rd_en,
     input  logic [1:0][NumSiso-1:0][ExtAddrW-1:0] rd_addr,
-    output logic [1:0][NumSiso-1:0][    ExtW-1:0] rd_data,
+    output logic [1:0][NumSiso-1:0][ExtHalfW-1:0] rd_data,
     input  logic [1:0][NumSiso-1:0]               wr_en,
     input  logic [1:0][NumSiso-1:0][ExtAddrW-1:0] wr_addr,
-    input  logic [1:0][NumSiso-1:0][    ExtW-1:0] wr_data
+    input  logic [1:0][NumSiso-1:0][ExtHalfW-1:0] wr_data
 );
 
   localparam int unsigned RamAddrW = (BankWords > 1) ? $clog2(BankWords) : 1;
@@ -24,7 +25,7 @@ module mct_ext_mem
     for (genvar bank = 0; bank < NumSiso; bank++) begin : g_bank
       mct_ram_1r1w #(
           .Words(BankWords),
-          .Width(ExtW)
+          .Width(ExtHalfW)
       ) u_ram (
           .clk    (clk),
           .wr_en  (wr_en[half][bank]),

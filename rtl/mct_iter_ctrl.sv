@@ -9,7 +9,9 @@
 // is posted with its context, so its output overlaps the next block. An
 // aborted block stops at its next window end, drains, and is reported without
 // output, and a shadow config committed with its abort bit set is reported at
-// once like a skipped block.
+// once like a skipped block. A duo-binary block runs in couples, one a
+// radix-4 step, and its 2N decisions go to the CRC and output unit as the
+// decisions of a block of 2N steps with sub-blocks of 2M.
 module mct_iter_ctrl
   import mct_pkg::*;
   import mct_iter_pkg::*;
@@ -108,9 +110,18 @@ module mct_iter_ctrl
   logic release_q;
   post_job_t retire_job_q;
 
-  // Region size (floor((M/2 - 1)/S) + 1)·P of a block
-  function automatic logic [CbAddrW-1:0] region_words(logic [KW-1:0] m, logic [LaneCountW-1:0] p);
-    return CbAddrW'(((((m >> 1) - 1'b1) >> BankBits) + 1'b1) * KW'(p));
+  // Region size (floor((rows - 1)/S) + 1)·P of a block, with M/2 rows a sub-block or M for
+  // the duo-binary code
+  function automatic logic [CbAddrW-1:0] region_words(code_e code, logic [KW-1:0] m,
+                                                      logic [LaneCountW-1:0] p);
+    logic [KW-1:0] rows;
+    rows = (code == CODE_DB) ? m : (m >> 1);
+    return CbAddrW'((((rows - 1'b1) >> BankBits) + 1'b1) * KW'(p));
+  endfunction
+
+  // Decisions of the block and of a sub-block
+  function automatic logic [KW-1:0] decisions(code_e code, logic [KW-1:0] steps);
+    return (code == CODE_DB) ? (steps << 1) : steps;
   endfunction
 
   // Sequencer
@@ -372,7 +383,7 @@ module mct_iter_ctrl
       region_words_q <= '0;
     end else if (commit) begin
       cfg_q <= ctx_dec_cfg;
-      region_words_q <= region_words(ctx_dec_cfg.m, ctx_dec_cfg.p);
+      region_words_q <= region_words(ctx_dec_cfg.code, ctx_dec_cfg.m, ctx_dec_cfg.p);
     end
   end
 
@@ -383,9 +394,9 @@ module mct_iter_ctrl
           kind: POST_FINAL,
           aborted: 1'b0,
           buffer: hd_buffer_q,
-          k: cfg_q.k,
+          k: decisions(cfg_q.code, cfg_q.k),
           p: cfg_q.p,
-          m: cfg_q.m,
+          m: decisions(cfg_q.code, cfg_q.m),
           poly: cfg_q.crc_poly,
           crc_checked: crc_usable,
           need_crc: crc_usable,
@@ -400,9 +411,9 @@ module mct_iter_ctrl
           kind: POST_FINAL,
           aborted: 1'b0,
           buffer: hd_buffer_q,
-          k: cfg_q.k,
+          k: decisions(cfg_q.code, cfg_q.k),
           p: cfg_q.p,
-          m: cfg_q.m,
+          m: decisions(cfg_q.code, cfg_q.m),
           poly: cfg_q.crc_poly,
           crc_checked: crc_usable,
           need_crc: 1'b0,
@@ -417,9 +428,9 @@ module mct_iter_ctrl
           kind: POST_REPORT,
           aborted: 1'b1,
           buffer: hd_buffer_q,
-          k: cfg_q.k,
+          k: decisions(cfg_q.code, cfg_q.k),
           p: cfg_q.p,
-          m: cfg_q.m,
+          m: decisions(cfg_q.code, cfg_q.m),
           poly: cfg_q.crc_poly,
           crc_checked: 1'b0,
           need_crc: 1'b0,
@@ -442,9 +453,9 @@ module mct_iter_ctrl
           kind: POST_REPORT,
           aborted: shadow_abort,
           buffer: 1'b0,
-          k: ctx_dec_cfg.k,
+          k: decisions(ctx_dec_cfg.code, ctx_dec_cfg.k),
           p: ctx_dec_cfg.p,
-          m: ctx_dec_cfg.m,
+          m: decisions(ctx_dec_cfg.code, ctx_dec_cfg.m),
           poly: ctx_dec_cfg.crc_poly,
           crc_checked: 1'b0,
           need_crc: 1'b0,
@@ -460,9 +471,9 @@ module mct_iter_ctrl
           kind: POST_CHECK,
           aborted: 1'b0,
           buffer: hd_buffer_q,
-          k: cfg_q.k,
+          k: decisions(cfg_q.code, cfg_q.k),
           p: cfg_q.p,
-          m: cfg_q.m,
+          m: decisions(cfg_q.code, cfg_q.m),
           poly: cfg_q.crc_poly,
           crc_checked: crc_usable,
           need_crc: crc_usable,
@@ -490,7 +501,7 @@ module mct_iter_ctrl
     if (!rst_n) begin
       dec_cb_release_words <= '0;
     end else if (report_now) begin
-      dec_cb_release_words <= region_words(ctx_dec_cfg.m, ctx_dec_cfg.p);
+      dec_cb_release_words <= region_words(ctx_dec_cfg.code, ctx_dec_cfg.m, ctx_dec_cfg.p);
     end else if (state_q == ST_RETIRE) begin
       dec_cb_release_words <= region_words_q;
     end

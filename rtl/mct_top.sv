@@ -249,13 +249,11 @@ module mct_top
   );
 
   // Descriptor and context unit
-  // Held back until iteration control, the boundary store, the extrinsic memory and the
-  // encoder run the duo-binary code
   mct_desc_ctx #(
       .NumSiso        (NumSiso),
       .NumQueues      (NumQueues),
       .AxiDataW       (AxiDataW),
-      .DuoBinaryEnable(1'b0)
+      .DuoBinaryEnable(1'b1)
   ) u_desc_ctx (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),

@@ -7,7 +7,7 @@ module mct_ext_mem_monitor
     input logic                                  clk,
     input logic [1:0][NumSiso-1:0]               wr_en,
     input logic [1:0][NumSiso-1:0][ExtAddrW-1:0] wr_addr,
-    input logic [1:0][NumSiso-1:0][    ExtW-1:0] wr_data
+    input logic [1:0][NumSiso-1:0][ExtHalfW-1:0] wr_data
 );
 
   import "DPI-C" function void ext_write(
@@ -21,7 +21,8 @@ module mct_ext_mem_monitor
     for (int half = 0; half < 2; half++) begin
       for (int bank = 0; bank < NumSiso; bank++) begin
         if (wr_en[half][bank]) begin
-          ext_write(half, bank, int'(wr_addr[half][bank]), int'($signed(wr_data[half][bank])));
+          ext_write(half, bank, int'(wr_addr[half][bank]), int'($signed(
+                    wr_data[half][bank][ExtW-1:0])));
         end
       end
     end
