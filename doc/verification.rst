@@ -533,14 +533,15 @@ test                   purpose
 db_decode_sizes        N = 24, 48 (P0 = 13, P1 = 24, P2 = 0, P3 = 24), 212, 752,
                        864, 2,368, 2,384 and 2,400, each in Log-MAP and in Max-Log-MAP
                        with scale 0.75, the seven standard rates taken in turn
-db_decode_rates        every standard rate at N = 752 in both algorithms and at
+db_decode_rates        every standard rate in both algorithms at N = 752 and at
                        N = 212 on one lane, and patterns of period 16, 3, 5 and 7
 db_decode_stop         CRC stops with each polynomial over the 2N decisions, the
                        stability and either rules, it_min, and a CRC that never passes
 db_validation          every rule of the mode with its reason (N = 28, 56, 2,380 and
                        2,404 among them), the reserved bits the mode leaves, and
                        accepted edge cases such as N = 36 with P0 = 2 and
-                       (P1, P2, P3) = (1, 2, 3)
+                       (P1, P2, P3) = (1, 2, 3), while (1, 2, 2) and (0, 0, 0) with
+                       the same P0 are rejected by rule 16
 db_validation_order    neighbouring rules of the mode's order broken together, N and
                        P0 across the 13-bit field, and the decode fields that an
                        encode job ignores
@@ -551,10 +552,12 @@ db_reconfig            LTE and duo-binary blocks alternating, changing code, siz
                        cycles spent waiting for a load
 db_abort               abort of a duo-binary job active in mid half-iteration, in a
                        shadow slot, active with a duo-binary block of another queue
-                       in shadow, in rate recovery and while retiring
+                       in shadow, in rate recovery and while retiring, and of
+                       duo-binary encode jobs right after acceptance, with their
+                       output complete and in mid output
 db_flush               flush of nine duo-binary descriptors into a two-slot completion
                        ring while another queue runs both codes, and flush of the
-                       queue that owns the array
+                       queue that owns the array in mid half-iteration
 db_fence               one N = 2,400 block unfenced, fenced in mid half-iteration and
                        on one engine, and a fence lifted in mid half-iteration, with
                        blocks of another queue beside
@@ -567,8 +570,14 @@ db_encode_every_n      one encode job for every N from 24 to 2,400 that rule 14
                        shows in the coded bits
 db_encode_loopback     encode output through an AWGN channel into decode jobs of the
                        same block, which must pass their CRC with the same bits
+db_qstat               QSTAT_BITS read against 2N summed by hand for OK decode
+                       records (a CRC failure among them), with encode, INVALID and
+                       ABORTED records of the mode adding nothing, and after a clear
+db_dma_errors          SLVERR and DECERR on the LLR read, output write, encoder
+                       input read and encoder output write of duo-binary jobs, with
+                       the decode results of a failed output write from the model
 db_throughput_864      back-to-back N = 864 blocks at six iterations, bits per clock
-                       reported, and the half-iteration against M + L + 14
+                       printed, and the half-iteration against M + L + 14
 db_throughput_2400     the same for N = 2,400
 =====================  ===============================================================
 

@@ -89,7 +89,6 @@ long: TESTS = $(LONG_TESTS)
 long: run
 
 db: TESTS = $(DB_TESTS)
-db: EXTRA_RUN_FLAGS += +duo_binary
 db: run
 
 clean:

@@ -44,7 +44,6 @@ int run_test(int argc, char** argv, const std::string& cases, const std::string&
   env.memory.stall_percent = kDefaultStall;
   env.memory.seed(name_seed(name));
   env.watchdog_limit = 100000;
-  env.duo_binary_built = std::strlen(context->commandArgsPlusMatch("duo_binary")) != 0;
   try {
     env.reset(kResetCycles);
     runner.run_file(cases + "/" + name + ".cmd", outcome);

@@ -14,7 +14,8 @@ submit q=0 k=40 f1=5 f2=10 e=132 expect=invalid:6
 submit q=0 k=40 f1=3 f2=10 e=39 expect=invalid:7
 submit q=0 k=40 f1=3 f2=10 e=132 crc=3 expect=invalid:8
 submit q=0 k=40 f1=3 f2=10 e=132 harq=3 expect=invalid:8
-submit q=0 k=40 f1=3 f2=10 e=132 rsvd=0:13 expect=invalid:8
+submit q=0 k=40 f1=3 f2=10 e=132 rsvd=0:14 expect=invalid:8
+submit q=0 k=40 f1=3 f2=10 e=132 rsvd=0:15 expect=invalid:8
 submit q=0 k=40 f1=3 f2=10 e=132 rsvd=1:13 expect=invalid:8
 submit q=0 k=40 f1=3 f2=10 e=132 rsvd=3:20 expect=invalid:8
 submit q=0 k=40 f1=3 f2=10 e=132 rsvd=4:15 expect=invalid:8
