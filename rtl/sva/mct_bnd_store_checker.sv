@@ -9,6 +9,7 @@ module mct_bnd_store_checker
     input logic rst_n,
 
     /* verilator lint_off UNUSEDSIGNAL */
+    input code_e cfg_code,
     input logic [LaneCountW-1:0] cfg_p,
     input logic [NumSiso-1:0] fence_mask,
     input logic [NumSiso-1:0][LaneCountW-1:0] engine_rank,
@@ -59,6 +60,18 @@ module mct_bnd_store_checker
       alpha_scatter_valid
   ))
   else $error("two alphas meet in the scatter");
+
+  // Tail-biting wraps in a later iteration of a duo-binary block
+  duo_binary_wrap_alpha :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      valid_s4 && issue_s4.first && (cfg_code == CODE_DB) && !issue_s4.zero_bnd &&
+      (issue_s4.pass_base == '0) &&
+      issue_s4.lane_first);
+  duo_binary_wrap_beta :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      valid_s4 && issue_s4.first && (cfg_code == CODE_DB) && !issue_s4.zero_bnd &&
+      issue_s4.lane_last &&
+      issue_s4.final_window);
 
 endmodule
 

@@ -29,7 +29,9 @@ module mct_decoder_checker
     input logic [1:0][NumSiso-1:0][BankBits-1:0] wr_sel_w2,
 
     input logic   valid_s4,
-    input issue_t issue_s4
+    input issue_t issue_s4,
+    input logic   swap_s4,
+    input logic   swap_w2
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -132,6 +134,20 @@ module mct_decoder_checker
       (valid_s4 && issue_s4.first && seen_q[1]) |->
       (cycle_q >= end_q[1] + CycleW'(steps_q[1]) + 1'b1))
   else $error("window starts before the engine has room");
+
+  // The level-1 swap belongs to constituent 2 of a duo-binary block
+  assert property (@(posedge clk) disable iff (!checks_on)
+      (valid_s4 && swap_s4) |-> (cfg.code == CODE_DB) && issue_s4.half)
+  else $error("level-1 swap outside constituent 2 of a duo-binary block");
+
+  assert property (@(posedge clk) disable iff (!checks_on)
+      ((|out_valid) && swap_w2) |-> (cfg.code == CODE_DB))
+  else $error("level-1 swap of a write outside a duo-binary block");
+
+  duo_binary_read_swap :
+  cover property (@(posedge clk) disable iff (!checks_on) valid_s4 && swap_s4);
+  duo_binary_write_swap :
+  cover property (@(posedge clk) disable iff (!checks_on) (|out_valid) && swap_w2);
 
 endmodule
 

@@ -297,13 +297,27 @@ module mct_iter_ctrl_checker
       block_commit && (ctx_dec_cfg.p == LaneCountW'(16)));
   decode_k40 :
   cover property (@(posedge clk) disable iff (!checks_on)
-      block_commit && (ctx_dec_cfg.k == KW'(40)));
+      block_commit && (ctx_dec_cfg.code == CODE_LTE) && (ctx_dec_cfg.k == KW'(40)));
   decode_k6104 :
   cover property (@(posedge clk) disable iff (!checks_on)
-      block_commit && (ctx_dec_cfg.k == KW'(6104)));
+      block_commit && (ctx_dec_cfg.code == CODE_LTE) && (ctx_dec_cfg.k == KW'(6104)));
   decode_k6144 :
   cover property (@(posedge clk) disable iff (!checks_on)
-      block_commit && (ctx_dec_cfg.k == KW'(6144)));
+      block_commit && (ctx_dec_cfg.code == CODE_LTE) && (ctx_dec_cfg.k == KW'(6144)));
+
+  duo_binary_block :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      block_commit && (ctx_dec_cfg.code == CODE_DB));
+  duo_binary_one_lane :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      block_commit && (ctx_dec_cfg.code == CODE_DB) && (ctx_dec_cfg.p == LaneCountW'(1)));
+  duo_binary_n2400 :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      block_commit && (ctx_dec_cfg.code == CODE_DB) && (ctx_dec_cfg.k == KW'(2400)));
+  duo_binary_early_stop :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      block_active && !stop_q && verdict_valid && (stale_verdicts_q == '0) &&
+      (cfg_q.code == CODE_DB) && verdict_stable);
 
 endmodule
 
