@@ -1034,6 +1034,13 @@ of a clear is therefore the first one counted after it, and a snapshot taken
 in that cycle does not hold it. This is the cycle behaviour of the earlier
 design with one set of adders per queue, so software sees no difference.
 
+A decode record with status OK adds its K to the bit sum, or 2N for a
+duo-binary job, whose record holds N in the k field. The record has no room
+for the code, so the context unit gives it beside the record
+(``ctx_regs_cpl_code``), and the completion writer keeps it with the counted
+fields in its list of outstanding writes until the B response. The fetch
+stage doubles k for a duo-binary record.
+
 Each adder runs from the update flops to the live counters, with only the
 clear gating in front and the write select behind, so no path holds two adds
 in a row. The queue multiplexer of the fetch stage ends in flops. A generic
@@ -1043,9 +1050,10 @@ of the rest is the 5,376 flops of the live counters and snapshots and the two
 read multiplexers.
 
 The bound checker ``mct_regs_stats_checker`` asserts that the operand of
-every update equals the live counters of its queue, and that every record of
-a defined status raises the sum of its queue's status counters by exactly
-one.
+every update equals the live counters of its queue, that every record of a
+defined status raises the sum of its queue's status counters by exactly one,
+and that the bit sum rises by K or 2N exactly when a decode record with
+status OK is counted.
 
 Unit interfaces
 ---------------
@@ -1079,6 +1087,9 @@ regs_ctx_accept_queue           to ctx     queue index (QueueIdW bits)
 ctx_regs_cpl_valid/ready        to regs    completion handshake
 ctx_regs_cpl_queue              to regs    queue of the completion
 ctx_regs_cpl                    to regs    ``cpl_t`` record
+ctx_regs_cpl_code               to regs    ``code_e`` of the record's job, CODE_LTE for a refused,
+                                           unreadable or flushed head. It is not part of the
+                                           record and is not written to memory
 ctx_regs_idle                   to regs    no job in the context unit, rate recovery, decoder or
                                            encoder
 ==============================  =========  ============================================================

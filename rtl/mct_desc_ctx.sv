@@ -40,6 +40,7 @@ module mct_desc_ctx
     input  logic                                         ctx_regs_cpl_ready,
     output logic        [    QueueIdW-1:0]               ctx_regs_cpl_queue,
     output cpl_t                                         ctx_regs_cpl,
+    output code_e                                        ctx_regs_cpl_code,
     output logic                                         ctx_regs_idle,
     input  logic        [        CrcW-1:0]               regs_ctx_crc_poly1,
     input  logic        [        CrcW-1:0]               regs_ctx_crc_poly2,
@@ -316,6 +317,7 @@ module mct_desc_ctx
   logic       [JobSlots-1:0]           decode_ready;
   logic       [JobSlotW-1:0]           decode_read_slot;
   cpl_t                                decode_read_cpl;
+  code_e                               decode_read_code;
   logic                                decode_taken;
 
   mct_desc_ctx_setup #(
@@ -383,17 +385,19 @@ module mct_desc_ctx
       .cpl_ready           (decode_ready),
       .cpl_read_slot       (decode_read_slot),
       .cpl_read            (decode_read_cpl),
+      .cpl_read_code       (decode_read_code),
       .cpl_taken           (decode_taken)
   );
 
   // Encoder table
-  logic                enc_room;
-  logic                enc_empty;
-  logic [EncSlotW-1:0] enc_accept_slot;
-  logic [EncSlots-1:0] encode_ready;
-  logic [EncSlotW-1:0] encode_read_slot;
-  cpl_t                encode_read_cpl;
-  logic                encode_taken;
+  logic                 enc_room;
+  logic                 enc_empty;
+  logic  [EncSlotW-1:0] enc_accept_slot;
+  logic  [EncSlots-1:0] encode_ready;
+  logic  [EncSlotW-1:0] encode_read_slot;
+  cpl_t                 encode_read_cpl;
+  code_e                encode_read_code;
+  logic                 encode_taken;
 
   mct_desc_ctx_enc #(
       .NumQueues(NumQueues)
@@ -418,6 +422,7 @@ module mct_desc_ctx
       .cpl_ready         (encode_ready),
       .cpl_read_slot     (encode_read_slot),
       .cpl_read          (encode_read_cpl),
+      .cpl_read_code     (encode_read_code),
       .cpl_taken         (encode_taken)
   );
 
@@ -467,15 +472,18 @@ module mct_desc_ctx
       .decode_ready         (decode_ready),
       .decode_read_slot     (decode_read_slot),
       .decode_read_cpl      (decode_read_cpl),
+      .decode_read_code     (decode_read_code),
       .decode_taken         (decode_taken),
       .encode_ready         (encode_ready),
       .encode_read_slot     (encode_read_slot),
       .encode_read_cpl      (encode_read_cpl),
+      .encode_read_code     (encode_read_code),
       .encode_taken         (encode_taken),
       .ctx_regs_cpl_valid   (ctx_regs_cpl_valid),
       .ctx_regs_cpl_ready   (ctx_regs_cpl_ready),
       .ctx_regs_cpl_queue   (ctx_regs_cpl_queue),
-      .ctx_regs_cpl         (ctx_regs_cpl)
+      .ctx_regs_cpl         (ctx_regs_cpl),
+      .ctx_regs_cpl_code    (ctx_regs_cpl_code)
   );
 
   assign ctx_regs_idle = retire_empty && jobs_empty && enc_empty;

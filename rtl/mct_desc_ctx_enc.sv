@@ -29,10 +29,11 @@ module mct_desc_ctx_enc
     input  logic                       enc_ctx_done_valid,
     input  enc_result_t                enc_ctx_done,
 
-    output logic [EncSlots-1:0] cpl_ready,
-    input  logic [EncSlotW-1:0] cpl_read_slot,
-    output cpl_t                cpl_read,
-    input  logic                cpl_taken
+    output logic  [EncSlots-1:0] cpl_ready,
+    input  logic  [EncSlotW-1:0] cpl_read_slot,
+    output cpl_t                 cpl_read,
+    output code_e                cpl_read_code,
+    input  logic                 cpl_taken
 );
 
   localparam int unsigned PtrW = EncSlotW + 1;
@@ -235,5 +236,7 @@ module mct_desc_ctx_enc
     cpl_read.sq_index = 16'(job_sq_index_q[cpl_read_slot]);
     cpl_read.k = job_desc_q[cpl_read_slot].k;
   end
+
+  assign cpl_read_code = job_desc_q[cpl_read_slot].code;
 
 endmodule

@@ -57,10 +57,11 @@ module mct_desc_ctx_jobs
     input  dec_result_t                dec_ctx_result,
     output logic        [JobSlots-1:0] ctx_dec_abort,
 
-    output logic [JobSlots-1:0] cpl_ready,
-    input  logic [JobSlotW-1:0] cpl_read_slot,
-    output cpl_t                cpl_read,
-    input  logic                cpl_taken
+    output logic  [JobSlots-1:0] cpl_ready,
+    input  logic  [JobSlotW-1:0] cpl_read_slot,
+    output cpl_t                 cpl_read,
+    output code_e                cpl_read_code,
+    input  logic                 cpl_taken
 );
 
   localparam int unsigned PtrW = JobSlotW + 1;
@@ -492,5 +493,7 @@ module mct_desc_ctx_jobs
     cpl_read.sq_index = 16'(job_sq_index_q[cpl_read_slot]);
     cpl_read.k = job_desc_q[cpl_read_slot].k;
   end
+
+  assign cpl_read_code = job_desc_q[cpl_read_slot].code;
 
 endmodule

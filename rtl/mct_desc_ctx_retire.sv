@@ -23,19 +23,22 @@ module mct_desc_ctx_retire
     output logic         [NumQueues-1:0]      error_room,
     output logic                              retire_empty,
 
-    input  logic [JobSlots-1:0] decode_ready,
-    output logic [JobSlotW-1:0] decode_read_slot,
-    input  cpl_t                decode_read_cpl,
-    output logic                decode_taken,
-    input  logic [EncSlots-1:0] encode_ready,
-    output logic [EncSlotW-1:0] encode_read_slot,
-    input  cpl_t                encode_read_cpl,
-    output logic                encode_taken,
+    input  logic  [JobSlots-1:0] decode_ready,
+    output logic  [JobSlotW-1:0] decode_read_slot,
+    input  cpl_t                 decode_read_cpl,
+    input  code_e                decode_read_code,
+    output logic                 decode_taken,
+    input  logic  [EncSlots-1:0] encode_ready,
+    output logic  [EncSlotW-1:0] encode_read_slot,
+    input  cpl_t                 encode_read_cpl,
+    input  code_e                encode_read_code,
+    output logic                 encode_taken,
 
-    output logic                ctx_regs_cpl_valid,
-    input  logic                ctx_regs_cpl_ready,
-    output logic [QueueIdW-1:0] ctx_regs_cpl_queue,
-    output cpl_t                ctx_regs_cpl
+    output logic                 ctx_regs_cpl_valid,
+    input  logic                 ctx_regs_cpl_ready,
+    output logic  [QueueIdW-1:0] ctx_regs_cpl_queue,
+    output cpl_t                 ctx_regs_cpl,
+    output code_e                ctx_regs_cpl_code
 );
 
   localparam int unsigned OrderCountW = $clog2(OrderDepth + 1);
@@ -217,18 +220,27 @@ module mct_desc_ctx_retire
   assign decode_taken = cpl_load && !pick_flushed && (pick_entry.kind == ENTRY_DECODE);
   assign encode_taken = cpl_load && !pick_flushed && (pick_entry.kind == ENTRY_ENCODE);
 
-  // Completion register
-  cpl_t pick_cpl;
+  // Completion register. The code travels beside the record, whose memory
+  // image has no field for it, and stays LTE for records without a job.
+  cpl_t  pick_cpl;
+  code_e pick_code;
 
   always_comb begin
-    pick_cpl = '0;
+    pick_cpl  = '0;
+    pick_code = CODE_LTE;
     if (pick_flushed) begin
       pick_cpl.status   = CPL_FLUSHED;
       pick_cpl.sq_index = 16'(pick_flush_index);
     end else begin
       case (pick_entry.kind)
-        ENTRY_DECODE: pick_cpl = decode_read_cpl;
-        ENTRY_ENCODE: pick_cpl = encode_read_cpl;
+        ENTRY_DECODE: begin
+          pick_cpl  = decode_read_cpl;
+          pick_code = decode_read_code;
+        end
+        ENTRY_ENCODE: begin
+          pick_cpl  = encode_read_cpl;
+          pick_code = encode_read_code;
+        end
         default: begin
           pick_cpl.status = pick_error.fetch_error ? CPL_FETCH_ERR : CPL_INVALID;
           pick_cpl.reason = pick_error.reason;
@@ -255,6 +267,7 @@ module mct_desc_ctx_retire
     if (cpl_load) begin
       ctx_regs_cpl_queue <= pick_queue;
       ctx_regs_cpl <= pick_cpl;
+      ctx_regs_cpl_code <= pick_code;
     end
   end
 

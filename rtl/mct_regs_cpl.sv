@@ -1,7 +1,8 @@
 // Completion writer. A record from the context unit goes to the next slot of
 // its queue's completion ring as one bus beat, and its B response is matched
 // in order through a short list of outstanding writes. The list keeps the
-// record fields that the statistics count, so they come out with the response.
+// record fields that the statistics count and the job's code, so they come
+// out with the response.
 module mct_regs_cpl
   import mct_pkg::*;
 #(
@@ -11,10 +12,11 @@ module mct_regs_cpl
     input logic clk,
     input logic rst_n,
 
-    input  logic                ctx_regs_cpl_valid,
-    output logic                ctx_regs_cpl_ready,
-    input  logic [QueueIdW-1:0] ctx_regs_cpl_queue,
-    input  cpl_t                ctx_regs_cpl,
+    input  logic                 ctx_regs_cpl_valid,
+    output logic                 ctx_regs_cpl_ready,
+    input  logic  [QueueIdW-1:0] ctx_regs_cpl_queue,
+    input  cpl_t                 ctx_regs_cpl,
+    input  code_e                ctx_regs_cpl_code,
 
     input  logic [NumQueues-1:0][   AddrW-1:0] cq_base,
     input  logic [NumQueues-1:0][         3:0] cq_size_log2,
@@ -34,12 +36,13 @@ module mct_regs_cpl
     input  logic                  dma_regs_cpl_rsp_valid,
     input  logic [           1:0] dma_regs_cpl_rsp_resp,
 
-    output logic                done_valid,
-    output logic [QueueIdW-1:0] done_queue,
-    output logic                done_ok,
-    output logic                done_bad_status,
-    output cpl_t                done_record,
-    output logic                idle
+    output logic                 done_valid,
+    output logic  [QueueIdW-1:0] done_queue,
+    output logic                 done_ok,
+    output logic                 done_bad_status,
+    output cpl_t                 done_record,
+    output code_e                done_code,
+    output logic                 idle
 );
 
   localparam int unsigned StrbW = AxiDataW / 8;
@@ -58,6 +61,7 @@ module mct_regs_cpl
     logic                early_stop;
     logic                encode;
     logic [KW-1:0]       k;
+    code_e               code;
   } pending_t;
 
   localparam int unsigned PendingW = $bits(pending_t);
@@ -92,6 +96,7 @@ module mct_regs_cpl
   logic                                   done_ok_q;
   logic                                   done_bad_status_q;
   cpl_t                                   done_record_q;
+  code_e                                  done_code_q;
 
   assign ctx_regs_cpl_ready = (state_q == WR_IDLE) && !pending_full;
   assign take = ctx_regs_cpl_valid && ctx_regs_cpl_ready;
@@ -168,6 +173,7 @@ module mct_regs_cpl
     pending_push.early_stop  = ctx_regs_cpl.early_stop;
     pending_push.encode      = ctx_regs_cpl.encode;
     pending_push.k           = ctx_regs_cpl.k;
+    pending_push.code        = ctx_regs_cpl_code;
   end
 
   mct_fifo #(
@@ -193,6 +199,7 @@ module mct_regs_cpl
       done_ok_q         <= 1'b0;
       done_bad_status_q <= 1'b0;
       done_record_q     <= '0;
+      done_code_q       <= CODE_LTE;
     end else begin
       done_valid_q <= dma_regs_cpl_rsp_valid;
       if (dma_regs_cpl_rsp_valid) begin
@@ -206,6 +213,7 @@ module mct_regs_cpl
         done_record_q.early_stop  <= pending_head.early_stop;
         done_record_q.encode      <= pending_head.encode;
         done_record_q.k           <= pending_head.k;
+        done_code_q               <= pending_head.code;
       end
     end
   end
@@ -215,6 +223,7 @@ module mct_regs_cpl
   assign done_ok         = done_ok_q;
   assign done_bad_status = done_bad_status_q;
   assign done_record     = done_record_q;
+  assign done_code       = done_code_q;
   assign idle            = (state_q == WR_IDLE) && pending_empty && !done_valid_q;
 
   /* verilator lint_off UNUSEDSIGNAL */

@@ -47,6 +47,7 @@ module mct_regs_queues
     output logic                                         ctx_regs_cpl_ready,
     input  logic        [    QueueIdW-1:0]               ctx_regs_cpl_queue,
     input  cpl_t                                         ctx_regs_cpl,
+    input  code_e                                        ctx_regs_cpl_code,
     input  logic                                         ctx_regs_idle,
     output logic        [        CrcW-1:0]               regs_ctx_crc_poly1,
     output logic        [        CrcW-1:0]               regs_ctx_crc_poly2,
@@ -195,6 +196,7 @@ module mct_regs_queues
   logic                                      done_ok;
   logic                                      done_bad_status;
   cpl_t                                      done_record;
+  code_e                                     done_code;
   logic                                      cpl_idle;
   logic        [NumQueues-1:0]               coalesce_raise;
   logic                                      cpl_error;
@@ -545,6 +547,7 @@ module mct_regs_queues
       .done_valid (done_valid && done_ok),
       .done_queue (done_queue),
       .done_record(done_record),
+      .done_code  (done_code),
       .snapshot   (stats_onehot & {NumQueues{stats_ctrl_write && write_bits[0]}}),
       .clear      (stats_onehot & {NumQueues{stats_ctrl_write && write_bits[1]}}),
       .read_queue (QueueIdW'(stats_sel)),
@@ -563,6 +566,7 @@ module mct_regs_queues
       .ctx_regs_cpl_ready    (ctx_regs_cpl_ready),
       .ctx_regs_cpl_queue    (ctx_regs_cpl_queue),
       .ctx_regs_cpl          (ctx_regs_cpl),
+      .ctx_regs_cpl_code     (ctx_regs_cpl_code),
       .cq_base               (cq_base),
       .cq_size_log2          (cq_size),
       .cq_write_index        (cq_write),
@@ -584,6 +588,7 @@ module mct_regs_queues
       .done_ok               (done_ok),
       .done_bad_status       (done_bad_status),
       .done_record           (done_record),
+      .done_code             (done_code),
       .idle                  (cpl_idle)
   );
 

@@ -12,9 +12,10 @@ module mct_regs_stats
     input logic clk,
     input logic rst_n,
 
-    input logic                done_valid,
-    input logic [QueueIdW-1:0] done_queue,
-    input cpl_t                done_record,
+    input logic                 done_valid,
+    input logic  [QueueIdW-1:0] done_queue,
+    input cpl_t                 done_record,
+    input code_e                done_code,
 
     input logic [NumQueues-1:0] snapshot,
     input logic [NumQueues-1:0] clear,
@@ -40,36 +41,41 @@ module mct_regs_stats
   localparam logic [3:0] WordEarlyStop = 4'd11;
 
   localparam int unsigned QueueSelW = (NumQueues > 1) ? $clog2(NumQueues) : 1;
+  localparam int unsigned DecodedBitsW = KW + 1;
 
-  logic          [NumCounts-1:0] count_select;
-  logic                          decode;
-  logic                          status_ok;
+  logic          [   NumCounts-1:0] count_select;
+  logic                             decode;
+  logic                             status_ok;
+  logic          [DecodedBitsW-1:0] decoded_bits;
 
   // Fetch stage
-  logic          [QueueSelW-1:0] fetch_queue;
-  qstat_t                        fetch_live;
-  logic          [         31:0] fetch_count;
-  logic                          fetch_clear;
-  logic                          fetch_follows;
-  qstat_update_t                 fetch_base;
+  logic          [   QueueSelW-1:0] fetch_queue;
+  qstat_t                           fetch_live;
+  logic          [            31:0] fetch_count;
+  logic                             fetch_clear;
+  logic                             fetch_follows;
+  qstat_update_t                    fetch_base;
 
   // Update stage
-  logic                          update_valid_q;
-  logic          [QueueSelW-1:0] update_queue_q;
-  logic          [NumCounts-1:0] update_count_q;
-  logic          [       KW-1:0] update_bits_q;
-  logic          [    IterW-1:0] update_iterations_q;
-  logic                          update_early_stop_q;
-  qstat_update_t                 update_base_q;
-  qstat_update_t                 update_operand;
-  qstat_update_t                 update_sum;
+  logic                             update_valid_q;
+  logic          [   QueueSelW-1:0] update_queue_q;
+  logic          [   NumCounts-1:0] update_count_q;
+  logic          [DecodedBitsW-1:0] update_bits_q;
+  logic          [       IterW-1:0] update_iterations_q;
+  logic                             update_early_stop_q;
+  qstat_update_t                    update_base_q;
+  qstat_update_t                    update_operand;
+  qstat_update_t                    update_sum;
 
-  qstat_t                        live_q              [NumQueues];
-  qstat_t                        snap_q              [NumQueues];
+  qstat_t                           live_q              [NumQueues];
+  qstat_t                           snap_q              [NumQueues];
 
   // Sort the record
   assign decode = !done_record.encode;
   assign status_ok = (done_record.status == CPL_OK);
+
+  // A duo-binary record holds N couples in its k field
+  assign decoded_bits = (done_code == CODE_DB) ? {done_record.k, 1'b0} : {1'b0, done_record.k};
 
   always_comb begin
     count_select = '0;
@@ -141,7 +147,7 @@ module mct_regs_stats
       if (done_valid) begin
         update_queue_q      <= fetch_queue;
         update_count_q      <= count_select;
-        update_bits_q       <= (decode && status_ok) ? done_record.k : '0;
+        update_bits_q       <= (decode && status_ok) ? decoded_bits : '0;
         update_iterations_q <= decode ? done_record.iterations : '0;
         update_early_stop_q <= decode && done_record.early_stop;
         update_base_q       <= fetch_base;

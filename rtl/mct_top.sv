@@ -98,6 +98,7 @@ module mct_top
   logic ctx_regs_cpl_ready;
   logic [QueueIdW-1:0] ctx_regs_cpl_queue;
   cpl_t ctx_regs_cpl;
+  code_e ctx_regs_cpl_code;
   logic ctx_regs_idle;
   logic [CrcW-1:0] regs_ctx_crc_poly1;
   logic [CrcW-1:0] regs_ctx_crc_poly2;
@@ -223,6 +224,7 @@ module mct_top
       .ctx_regs_cpl_ready          (ctx_regs_cpl_ready),
       .ctx_regs_cpl_queue          (ctx_regs_cpl_queue),
       .ctx_regs_cpl                (ctx_regs_cpl),
+      .ctx_regs_cpl_code           (ctx_regs_cpl_code),
       .ctx_regs_idle               (ctx_regs_idle),
       .regs_ctx_crc_poly1          (regs_ctx_crc_poly1),
       .regs_ctx_crc_poly2          (regs_ctx_crc_poly2),
@@ -279,6 +281,7 @@ module mct_top
       .ctx_regs_cpl_ready    (ctx_regs_cpl_ready),
       .ctx_regs_cpl_queue    (ctx_regs_cpl_queue),
       .ctx_regs_cpl          (ctx_regs_cpl),
+      .ctx_regs_cpl_code     (ctx_regs_cpl_code),
       .ctx_regs_idle         (ctx_regs_idle),
       .regs_ctx_crc_poly1    (regs_ctx_crc_poly1),
       .regs_ctx_crc_poly2    (regs_ctx_crc_poly2),

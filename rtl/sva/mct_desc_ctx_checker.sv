@@ -23,6 +23,7 @@ module mct_desc_ctx_checker
     input logic                        ctx_regs_cpl_ready,
     input logic        [ QueueIdW-1:0] ctx_regs_cpl_queue,
     input cpl_t                        ctx_regs_cpl,
+    input code_e                       ctx_regs_cpl_code,
     input logic                        ctx_regs_idle,
 
     input logic             ctx_dma_desc_req_valid,
@@ -180,6 +181,8 @@ module mct_desc_ctx_checker
       ctx_regs_cpl
   ) && $stable(
       ctx_regs_cpl_queue
+  ) && $stable(
+      ctx_regs_cpl_code
   ));
 
   desc_request_held :
@@ -382,6 +385,7 @@ module mct_desc_ctx_checker
   typedef struct packed {
     logic                 flushed;
     logic [RingSlotW-1:0] sq_index;
+    code_e                code;
   } expected_t;
 
   expected_t                 order_q      [NumQueues] [ModelDepth];
@@ -417,7 +421,8 @@ module mct_desc_ctx_checker
         if (regs_ctx_accept_valid && regs_ctx_accept_queue == QueueIdW'(queue_index)) begin
           order_q[queue_index][order_tail_q[queue_index]] <= '{
               flushed: regs_ctx_accept_flush,
-              sq_index: accept_sq_index
+              sq_index: accept_sq_index,
+              code: (accept_decode || accept_encode) ? accept_desc.code : CODE_LTE
           };
           order_tail_q[queue_index] <= order_tail_q[queue_index] + 1'b1;
         end
@@ -435,6 +440,11 @@ module mct_desc_ctx_checker
   assert property (@(posedge clk) disable iff (!checks_on)
       cpl_take |-> ctx_regs_cpl.sq_index == 16'(cpl_model.sq_index) &&
       (ctx_regs_cpl.status == CPL_FLUSHED) == cpl_model.flushed);
+
+  // The code beside a record is its job's, and LTE for a head that never ran
+  completion_code_of_job :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      cpl_take |-> ctx_regs_cpl_code == cpl_model.code);
 
   // Record fields that a status rules out
   aborted_record_fields :

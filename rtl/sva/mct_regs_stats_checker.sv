@@ -9,6 +9,7 @@ module mct_regs_stats_checker
     input logic                            rst_n,
     input logic                            done_valid,
     input cpl_t                            done_record,
+    input code_e                           done_code,
     input logic          [   QueueIdW-1:0] done_queue,
     input logic          [  NumQueues-1:0] clear,
     input logic                            update_valid_q,
@@ -26,17 +27,24 @@ module mct_regs_stats_checker
   logic   [           31:0] total          [NumQueues];
   logic   [           31:0] total_expect_q [NumQueues];
   qstat_t                   update_live;
+  logic   [ QstatBitsW-1:0] record_bits_q;
+  logic   [ QstatBitsW-1:0] bits_expect_q  [NumQueues];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       checks_on_q    <= 1'b0;
       record_valid_q <= 1'b0;
       record_queue_q <= '0;
+      record_bits_q  <= '0;
     end else begin
       checks_on_q <= 1'b1;
       record_valid_q <= done_valid && (done_record.status inside {CPL_OK, CPL_INVALID,
           CPL_FETCH_ERR, CPL_DMA_ERROR, CPL_ABORTED, CPL_FLUSHED});
       record_queue_q <= done_queue[QueueSelW-1:0];
+      record_bits_q <= '0;
+      if (done_valid && (done_record.status == CPL_OK) && !done_record.encode) begin
+        record_bits_q <= QstatBitsW'(done_record.k) * ((done_code == CODE_DB) ? 2 : 1);
+      end
     end
   end
 
@@ -99,6 +107,18 @@ module mct_regs_stats_checker
 
     a_no_record_lost :
     assert property (@(posedge clk) disable iff (!checks_on_q) total[q] == total_expect_q[q]);
+
+    // K of an LTE decode, or 2N of a duo-binary one, lands with the record's count
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bits_expect_q[q] <= '0;
+      end else begin
+        bits_expect_q[q] <= (clear[q] ? '0 : live_q[q].bits) + (record_hit[q] ? record_bits_q : '0);
+      end
+    end
+
+    a_bits_of_record :
+    assert property (@(posedge clk) disable iff (!checks_on_q) live_q[q].bits == bits_expect_q[q]);
   end
 
   /* verilator lint_off UNUSEDSIGNAL */

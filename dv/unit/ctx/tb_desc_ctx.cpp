@@ -319,6 +319,7 @@ class Bench {
   unsigned early_stops() const { return early_stops_; }
   unsigned full_runs() const { return full_runs_; }
   unsigned status_count(unsigned status) const { return status_count_[status & 7]; }
+  unsigned db_decode_ok() const { return db_decode_ok_; }
 
   // Runs until every submitted job completed or the watchdog fires
   bool run_until_drained(uint64_t limit) {
@@ -995,6 +996,10 @@ class Bench {
     }
     status_count_[status & 7]++;
     if (status == 0 && job.cls == kDecodeJob) (early_stop ? early_stops_ : full_runs_)++;
+    // The code beside the record is the job's, and LTE for a head that never ran
+    const bool ran = job.cls == kDecodeJob || job.cls == kEncodeJob;
+    if (status == 0 && job.cls == kDecodeJob && job.db) db_decode_ok_++;
+    expect_field("cpl code", dut_->ctx_regs_cpl_code, ran && job.db, job);
     expect_field("cpl status", get_bits(v, 0, 8), status, job);
     expect_field("cpl reason", get_bits(v, 8, 8), reason, job);
     expect_field("cpl tag", get_bits(v, 16, 16), tag, job);
@@ -1041,6 +1046,7 @@ class Bench {
   unsigned stage_count_[kStages] = {};
   unsigned status_count_[8] = {};
   unsigned early_stops_ = 0, full_runs_ = 0;
+  unsigned db_decode_ok_ = 0;
   unsigned ring_log2_[8] = {4, 4, 4, 4, 4, 4, 4, 4};
   unsigned tail_[8] = {}, head_seen_[8] = {};
   unsigned rr_queue_ = 0;
@@ -1931,6 +1937,9 @@ void test_db_mixed(Bench& bench, std::mt19937_64& rng) {
     bench.step();
   }
   bench.run_until_drained(400000);
+  if (kDuoBinary && bench.db_decode_ok() == 0) {
+    bench.fail("no duo-binary decode completed with status OK");
+  }
 }
 
 }  // namespace

@@ -96,6 +96,8 @@ struct Job {
   bool flushed;
   uint32_t word[4];
   uint64_t ready_cycle;
+  // Job of the duo-binary code, given beside the record
+  bool duo_binary = false;
 };
 
 class Bench {
@@ -214,6 +216,7 @@ void Bench::drive() {
   }
   t.ctx_regs_cpl_valid = cpl_valid_;
   t.ctx_regs_cpl_queue = cpl_job_.queue;
+  t.ctx_regs_cpl_code = cpl_job_.duo_binary;
   for (int word = 0; word < 4; word++) {
     set_field(t.ctx_regs_cpl, 32 * word, 32, cpl_job_.word[word]);
   }
@@ -973,13 +976,14 @@ uint32_t record_status(Bench& b, uint64_t cq_base, uint32_t slot) {
   return it == b.memory.end() ? 0xFFu : it->second;
 }
 
-// Statistics expected from the records, by the rules of the register table
+// Statistics expected from the records, by the rules of the register table.
+// A duo-binary record carries N in its k field and decodes 2N bits.
 struct Stats {
   uint32_t word[12] = {};
-  void count(const uint32_t record[4]) {
+  void count(const uint32_t record[4], bool duo_binary = false) {
     uint32_t status = record[0] & 0xFF;
     bool decode = !(record[1] & kEncode);
-    uint32_t k = record[2] & 0x1FFF;
+    uint32_t k = (record[2] & 0x1FFF) * (duo_binary ? 2 : 1);
     uint32_t iterations = (record[1] >> 16) & 0xF;
     bool crc_fail = (record[1] & kCrcChecked) && !(record[1] & kCrcPass);
     switch (status) {
@@ -1090,6 +1094,62 @@ void test_stats(Bench& b) {
   check_stats(b, 0, second, "snapshot taken with a clear");
   b.expect(b.write(stat_reg(0, kQStatCtrl), 1), "QSTAT_CTRL snapshot");
   check_stats(b, 0, Stats{}, "live counters after snapshot and clear");
+  b.record_for = nullptr;
+}
+
+// Duo-binary records beside LTE ones. Only a decode with status OK adds to
+// QSTAT_BITS, and it adds 2N.
+void test_stats_duo_binary(Bench& b) {
+  uint64_t base = 0x61'0000'0000ull;
+  struct DuoRecord {
+    uint32_t word0, word1, k;
+    bool duo_binary;
+  };
+  const DuoRecord records[] = {
+      {kCplOk, kCrcChecked | kCrcPass | 4u << 16, 2400, true},
+      {kCplOk, kEncode, 2400, true},
+      {kCplInvalid | 14u << 8, 0, 48, true},
+      {kCplInvalid | 8u << 8, kEncode, 752, true},
+      {kCplDmaError | 4u << 8, kCrcChecked | kCrcPass | 3u << 16, 752, true},
+      {kCplAborted, 0, 1000, true},
+      {kCplOk, kCrcChecked | 8u << 16, 24, true},
+      {kCplOk, 5u << 16, 6144, false},
+      {kCplOk, kEarlyStop | 1u << 16, 24, true},
+      {kCplOk, kEncode, 6144, false},
+  };
+  const size_t count = sizeof records / sizeof records[0];
+  size_t next = 0;
+  b.record_for = [&](Job& job) {
+    const DuoRecord& record = records[next % count];
+    job.word[0] = (job.word[0] & 0xFFFF0000u) | record.word0;
+    job.word[1] = (job.word[1] & 0xFFFFu) | record.word1;
+    job.word[2] = record.k;
+    job.duo_binary = record.duo_binary;
+    next++;
+  };
+
+  const int q = kQueues - 1;
+  configure_queue(b, q, 4, 4, base);
+  b.expect(b.write(queue_reg(q, kQCtrl), 0x101), "enable");
+  b.expect(b.write(queue_reg(q, kSqTail), count), "doorbell");
+  b.run_until([&] { return b.read(queue_reg(q, kCqTail)) == count; }, 4000);
+  b.run_until([&] { return false; }, 10);
+  b.expect(b.read(queue_reg(q, kCqTail)) == count, "duo-binary records not all written");
+  b.expect(b.write(stat_reg(q, kQStatCtrl), 1), "QSTAT_CTRL snapshot");
+
+  Stats expected;
+  for (const DuoRecord& record : records) {
+    uint32_t words[4] = {record.word0, record.word1, record.k, 0};
+    expected.count(words, record.duo_binary);
+  }
+  check_stats(b, q, expected, "duo-binary records");
+  // 2 x 2400 and 2 x 24 twice from the duo-binary decodes with status OK, 6144 from the LTE one
+  b.expect(b.read(stat_reg(q, kQStatBitsLo)) == 2 * 2400 + 2 * 24 + 2 * 24 + 6144,
+           "QSTAT_BITS of the duo-binary records");
+  b.expect(b.read(stat_reg(q, kQStatBitsHi)) == 0, "QSTAT_BITS_HI of the duo-binary records");
+
+  // The code stays out of the record's memory image
+  check_ring(b, q, base, 4, static_cast<int>(count));
   b.record_for = nullptr;
 }
 
@@ -1294,6 +1354,7 @@ int main(int argc, char** argv) {
       {"flush_idle", test_flush_idle},
       {"abort", test_abort},
       {"stats", test_stats},
+      {"stats_duo_binary", test_stats_duo_binary},
       {"stats_access", test_stats_access},
   };
   int passed = 0;

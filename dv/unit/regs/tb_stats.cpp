@@ -1,4 +1,4 @@
-// Random records, snapshots and clears on mct_regs_stats against a model
+// Random records of both codes, snapshots and clears on mct_regs_stats against a model
 #include <cstdint>
 #include <cstdio>
 #include <memory>
@@ -26,6 +26,7 @@ struct Record {
   bool crc_checked = false;
   bool early_stop = false;
   bool encode = false;
+  bool duo_binary = false;
   uint32_t k = 0;
 };
 
@@ -62,7 +63,9 @@ struct Counters {
     }
     if (index >= 0) count[index]++;
     if (!record.encode) {
-      if (record.status == kCplOk) bits = (bits + record.k) & kBitsMask;
+      // k holds N for the duo-binary code, which decodes 2N bits
+      uint64_t decoded = record.duo_binary ? 2 * uint64_t{record.k} : record.k;
+      if (record.status == kCplOk) bits = (bits + decoded) & kBitsMask;
       iterations += record.iterations;
       if (record.early_stop) early_stop++;
     }
@@ -115,6 +118,7 @@ class Bench {
     top_->clk = 0;
     top_->rst_n = 0;
     top_->done_valid = 0;
+    top_->done_code = 0;
     top_->snapshot = 0;
     top_->clear = 0;
     top_->eval();
@@ -199,6 +203,7 @@ class Bench {
     record.crc_checked = random_() & 1;
     record.early_stop = random_() & 1;
     record.encode = percent(20);
+    record.duo_binary = percent(40);
     record.k = random_() % 8192;
     return record;
   }
@@ -212,6 +217,7 @@ class Bench {
     top_->done_record[1] = word1;
     top_->done_record[2] = record.k;
     top_->done_record[3] = static_cast<uint32_t>(random_());
+    top_->done_code = record.duo_binary;
   }
 
   std::mt19937 random_;
