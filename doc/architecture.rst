@@ -704,6 +704,11 @@ slot, cb_base  as for an LTE job
 llr_addr       the descriptor's in address
 =============  ============================================================
 
+Nothing in rate recovery derives n_Y again, and the Y and W sections are split
+by ``y_kept`` alone. The bound checker ``mct_rate_recovery_checker`` therefore
+compares it with the Y pairs that the rows have consumed when the last row is
+read, leaving out the couples of that row at or past N.
+
 **Throughput.** The rate recovery bench runs eight jobs back to back behind
 the 100-cycle memory with 25 % stalls on the read data, and checks each size
 against three iterations of the array at the half-iteration target of

@@ -2,9 +2,10 @@
 module mct_rate_recovery_checker
   import mct_pkg::*;
 #(
-    parameter int unsigned NumSiso  = 16,
+    parameter int unsigned NumSiso = 16,
     parameter int unsigned AxiDataW = 256,
-    parameter int unsigned BufAddrW = 8
+    parameter int unsigned BufAddrW = 8,
+    localparam int unsigned RowCouples = SubblockCols / 2
 ) (
     input logic                                                        clk,
     input logic                                                        rst_n,
@@ -63,7 +64,14 @@ module mct_rate_recovery_checker
     input logic       [AxiDataW/8-1:0]                                 walk_group,
     input logic       [AxiDataW/8-1:0]                                 walk_consume,
     input logic       [           2:0][SubblockCols-1:0]               walk_bank_wr,
-    input logic       [           2:0][SubblockCols-1:0]               walk_bank_rd
+    input logic       [           2:0][SubblockCols-1:0]               walk_bank_rd,
+    input logic                                                        deint_db,
+    input logic       [     RowsW-1:0]                                 deint_rows,
+    input logic                                                        deint_read_fire,
+    input logic       [     RowsW-1:0]                                 deint_read_row,
+    input logic       [RowCouples-1:0]                                 deint_y_mask,
+    input logic       [        KW-1:0]                                 deint_y_pos,
+    input logic       [           4:0]                                 deint_y_offset
 );
 
   localparam int unsigned ByteShift = $clog2(AxiDataW / 8);
@@ -249,6 +257,42 @@ module mct_rate_recovery_checker
       (rr_dma_hout_req_valid |-> rr_dma_hout_req_beats != '0 &&
           rr_dma_hout_req_addr[ByteShift-1:0] == '0));
 
+  // Kept Y couples. Validation counts them for setup, and the stream store splits
+  // the Y and W sections by that count alone, so we check it against the Y pairs
+  // the deinterleave has consumed when it reads the last row. Couples of that row
+  // past N are not part of the block.
+  localparam int unsigned RowCouplesW = $clog2(RowCouples);
+
+  logic [  JobSlots-1:0][DbNW-1:0] y_kept_q;
+  logic [  JobSlots-1:0][  KW-1:0] couples_q;
+  logic [        KW-1:0]           row_first;
+  logic [RowCouples-1:0]           row_in_block;
+  logic [        KW-1:0]           y_last_row;
+  logic [        KW-1:0]           y_consumed;
+
+  always_ff @(posedge clk) begin
+    if (job_accept) begin
+      y_kept_q[ctx_rr_job.slot]  <= ctx_rr_job.y_kept;
+      couples_q[ctx_rr_job.slot] <= ctx_rr_job.k;
+    end
+  end
+
+  assign row_first = KW'(deint_read_row) << RowCouplesW;
+
+  always_comb begin
+    for (int couple = 0; couple < RowCouples; couple++) begin
+      row_in_block[couple] = (row_first + KW'(couple)) < couples_q[back_slot];
+    end
+  end
+
+  assign y_last_row = KW'($countones(deint_y_mask & row_in_block));
+  assign y_consumed = deint_y_pos - KW'(deint_y_offset) + (y_last_row << 1);
+
+  a_y_kept_consumed :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+      deint_read_fire && deint_db && (deint_read_row + 1'b1 == deint_rows) |->
+      y_consumed == KW'(y_kept_q[back_slot]) << 1);
+
   // Every lane of a group found its own bank; later passes touch only the lanes they add to
   logic [AxiDataW/8-1:0] walk_lanes;
 
@@ -315,5 +359,12 @@ bind mct_rate_recovery mct_rate_recovery_checker #(
     .walk_group      (u_walk.u_banks.s5_group_q),
     .walk_consume    (u_walk.u_banks.s5_consume_q),
     .walk_bank_wr    (u_walk.u_banks.bank_wr),
-    .walk_bank_rd    (u_walk.u_banks.bank_rd)
+    .walk_bank_rd    (u_walk.u_banks.bank_rd),
+    .deint_db        (back_cfg_q.db),
+    .deint_rows      (back_cfg_q.rows),
+    .deint_read_fire (u_deint.read_fire),
+    .deint_read_row  (u_deint.read_row_q),
+    .deint_y_mask    (u_deint.u_db_rows.mask[0]),
+    .deint_y_pos     (u_deint.u_db_rows.pos_q[0]),
+    .deint_y_offset  (back_cfg_q.db_offset[0])
 );
