@@ -1050,7 +1050,7 @@ Each adder runs from the update flops to the live counters, with only the
 clear gating in front and the write select behind, so no path holds two adds
 in a row. The queue multiplexer of the fetch stage ends in flops. A generic
 Yosys synthesis of the module with eight queues, run outside the make
-targets, gives 15,710 cells, against 20,010 with an adder set per queue. Most
+targets, gives 15,726 cells, against 20,010 with an adder set per queue. Most
 of the rest is the 5,376 flops of the live counters and snapshots and the two
 read multiplexers.
 

@@ -169,12 +169,13 @@ rr                     ``mct_rate_recovery``                       code block wr
 dma                    ``mct_axi_dma``                             data integrity, order per client, burst rules,
                                                                    error mapping under random latency
 regs                   ``mct_regs_queues``                         directed register, doorbell and arbitration
-                                                                   tests, and W1C clears of IRQ_STATUS and
-                                                                   ERROR swept across a new error's cycle
+                                                                   tests, W1C clears of IRQ_STATUS and ERROR
+                                                                   swept across a new error's cycle, and QSTAT
+                                                                   of duo-binary records beside LTE ones
 regs (stats)           ``mct_regs_stats``                          every snapshot word, every cycle, against a
-                                                                   cycle model under random records, snapshots
-                                                                   and clears, with runs of back-to-back records
-                                                                   of one queue
+                                                                   cycle model under random records of both
+                                                                   codes, snapshots and clears, with runs of
+                                                                   back-to-back records of one queue
 ctx                    ``mct_desc_ctx``                            every validation reason, QPP pairs, derived
                                                                    values for every K, error paths, table capture,
                                                                    per-queue completion order, abort in every
@@ -832,7 +833,8 @@ module                    properties                                      size  
                           carry only their slot, a job table or
                           encoder slot is read only while its
                           completion is owed, empty exactly when
-                          nothing is owed, record held while not ready
+                          nothing is owed, record held while not ready,
+                          a record without a job carries CODE_LTE
 ``mct_desc_ctx_retire``   the same                                        3 queues        k-induction, depth 5  pass    42 s
 ``mct_enc_setup``         the walk start is k0 = R·(2·ceil(Ncb/8R)·rv +   every legal     k-induction, depth 3  pass    26 s
                           2) wrapped once below Ncb, split into region,   job

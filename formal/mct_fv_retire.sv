@@ -32,15 +32,18 @@ module mct_fv_retire
   logic         [ JobSlots-1:0]          decode_ready;
   logic         [ JobSlotW-1:0]          decode_read_slot;
   cpl_t                                  decode_read_cpl;
+  code_e                                 decode_read_code;
   logic                                  decode_taken;
   logic         [ EncSlots-1:0]          encode_ready;
   logic         [ EncSlotW-1:0]          encode_read_slot;
   cpl_t                                  encode_read_cpl;
+  code_e                                 encode_read_code;
   logic                                  encode_taken;
   logic                                  cpl_valid;
   logic                                  cpl_ready;
   logic         [ QueueIdW-1:0]          cpl_queue;
   cpl_t                                  cpl;
+  code_e                                 cpl_code;
 
   mct_desc_ctx_retire #(
       .NumQueues(NumQueues)
@@ -59,15 +62,18 @@ module mct_fv_retire
       .decode_ready         (decode_ready),
       .decode_read_slot     (decode_read_slot),
       .decode_read_cpl      (decode_read_cpl),
+      .decode_read_code     (decode_read_code),
       .decode_taken         (decode_taken),
       .encode_ready         (encode_ready),
       .encode_read_slot     (encode_read_slot),
       .encode_read_cpl      (encode_read_cpl),
+      .encode_read_code     (encode_read_code),
       .encode_taken         (encode_taken),
       .ctx_regs_cpl_valid   (cpl_valid),
       .ctx_regs_cpl_ready   (cpl_ready),
       .ctx_regs_cpl_queue   (cpl_queue),
-      .ctx_regs_cpl         (cpl)
+      .ctx_regs_cpl         (cpl),
+      .ctx_regs_cpl_code    (cpl_code)
   );
 
   // Per-queue ring and completion bookkeeping
@@ -170,6 +176,9 @@ module mct_fv_retire
     encode_read_cpl.tag = 16'(encode_seq_q[encode_read_slot]);
     encode_read_cpl.sq_index = 16'(encode_sq_q[encode_read_slot]);
   end
+
+  assign decode_read_code = code_e'(stim[34]);
+  assign encode_read_code = code_e'(stim[35]);
 
   // A ring is resized only while its queue owes nothing, and restarts at slot 0
   logic [QueueSelW-1:0] resize_pick;
@@ -434,6 +443,9 @@ module mct_fv_retire
   assert property (@(posedge clk) !rst_n || !cpl_valid || order_ok);
   a_flushed_fields :
   assert property (@(posedge clk) !rst_n || !cpl_valid || flushed_ok);
+  a_code_without_job :
+  assert property (@(posedge clk) !rst_n || !cpl_valid || cpl_code == CODE_LTE ||
+      !(cpl.status inside {CPL_FLUSHED, CPL_INVALID, CPL_FETCH_ERR}));
   a_taken :
   assert property (@(posedge clk) !rst_n || taken_ok);
   a_empty :
@@ -446,6 +458,10 @@ module mct_fv_retire
   assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> order_ok);
   a_flushed_fields :
   assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> flushed_ok);
+  a_code_without_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && (cpl.status inside {CPL_FLUSHED, CPL_INVALID, CPL_FETCH_ERR}) |->
+      cpl_code == CODE_LTE);
   a_taken :
   assert property (@(posedge clk) disable iff (!rst_n) taken_ok);
   a_empty :
