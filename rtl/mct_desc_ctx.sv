@@ -9,12 +9,9 @@ module mct_desc_ctx
   import mct_pkg::*;
   import mct_desc_ctx_pkg::*;
 #(
-    parameter int unsigned NumSiso = 16,
+    parameter int unsigned NumSiso   = 16,
     parameter int unsigned NumQueues = 8,
-    parameter int unsigned AxiDataW = 256,
-    // Duo-binary descriptors are validated as LTE ones (code bit reserved) until the
-    // decoder and encoder paths of the mode are built. The unit bench sets it.
-    parameter bit DuoBinaryEnable = 1'b0
+    parameter int unsigned AxiDataW  = 256
 ) (
     input logic clk,
     input logic rst_n,
@@ -160,9 +157,7 @@ module mct_desc_ctx
   logic        [         7:0] check_done_reason;
   ctx_db_t                    check_done_db;
 
-  mct_desc_ctx_check #(
-      .DuoBinaryEnable(DuoBinaryEnable)
-  ) u_check (
+  mct_desc_ctx_check u_check (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .fetched_valid         (fetched_valid),

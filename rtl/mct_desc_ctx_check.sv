@@ -8,9 +8,7 @@
 module mct_desc_ctx_check
   import mct_pkg::*;
   import mct_desc_ctx_pkg::*;
-#(
-    parameter bit DuoBinaryEnable = 1'b0
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -67,8 +65,7 @@ module mct_desc_ctx_check
   logic         take;
   logic         is_db;
 
-  // The code bit is read only where the mode is built, and is reserved otherwise
-  assign is_db = DuoBinaryEnable && (fetched_desc.code == CODE_DB);
+  assign is_db = (fetched_desc.code == CODE_DB);
 
   assign fetched_ready = (state_q == CHECK_IDLE);
   assign take = fetched_valid && fetched_ready;

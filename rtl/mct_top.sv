@@ -250,10 +250,9 @@ module mct_top
 
   // Descriptor and context unit
   mct_desc_ctx #(
-      .NumSiso        (NumSiso),
-      .NumQueues      (NumQueues),
-      .AxiDataW       (AxiDataW),
-      .DuoBinaryEnable(1'b1)
+      .NumSiso  (NumSiso),
+      .NumQueues(NumQueues),
+      .AxiDataW (AxiDataW)
   ) u_desc_ctx (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),

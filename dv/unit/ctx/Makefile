@@ -24,25 +24,17 @@ TB_DEPS := $(TB_SOURCES) $(BENCH)/ctx_reference.h $(MODEL)/mct_model.h
 .PHONY: all run lint clean
 all: run
 
-# Both builds run with the duo-binary mode enabled. The held build is the small one as the
-# top level has it, and runs only the duo-binary tests against the release 1.0 verdicts.
 $(BUILD)/large/Vmct_desc_ctx: $(CTX_RTL) $(TB_DEPS)
 	mkdir -p $(BUILD)/large
-	verilator $(VERILATOR_FLAGS) $(LARGE) -GDuoBinaryEnable=1 \
-		-CFLAGS "-DNUM_SISO=16 -DNUM_QUEUES=8 -DAXI_DATA_W=256 -DDUO_BINARY=1" \
+	verilator $(VERILATOR_FLAGS) $(LARGE) \
+		-CFLAGS "-DNUM_SISO=16 -DNUM_QUEUES=8 -DAXI_DATA_W=256" \
 		--Mdir $(BUILD)/large --top-module mct_desc_ctx $(CTX_RTL) $(TB_SOURCES)
 
 $(BUILD)/small/Vmct_desc_ctx: $(CTX_RTL) $(TB_DEPS)
 	mkdir -p $(BUILD)/small
-	verilator $(VERILATOR_FLAGS) $(SMALL) -GDuoBinaryEnable=1 \
-		-CFLAGS "-DNUM_SISO=4 -DNUM_QUEUES=4 -DAXI_DATA_W=128 -DDUO_BINARY=1" \
+	verilator $(VERILATOR_FLAGS) $(SMALL) \
+		-CFLAGS "-DNUM_SISO=4 -DNUM_QUEUES=4 -DAXI_DATA_W=128" \
 		--Mdir $(BUILD)/small --top-module mct_desc_ctx $(CTX_RTL) $(TB_SOURCES)
-
-$(BUILD)/held/Vmct_desc_ctx: $(CTX_RTL) $(TB_DEPS)
-	mkdir -p $(BUILD)/held
-	verilator $(VERILATOR_FLAGS) $(SMALL) -GDuoBinaryEnable=0 \
-		-CFLAGS "-DNUM_SISO=4 -DNUM_QUEUES=4 -DAXI_DATA_W=128 -DDUO_BINARY=0" \
-		--Mdir $(BUILD)/held --top-module mct_desc_ctx $(CTX_RTL) $(TB_SOURCES)
 
 # Each model is compiled just before it runs, so a failure stops the suite before the next
 # model is compiled. The mutant runner stops a suite at its first failure and saves that build.
@@ -51,14 +43,11 @@ run:
 	$(BUILD)/large/Vmct_desc_ctx +verilator+rand+reset+2 | sed 's/^\(PASS\|FAIL\) /\1 large_/' | tee $(BUILD)/large.log
 	$(MAKE) --no-print-directory -s $(BUILD)/small/Vmct_desc_ctx
 	$(BUILD)/small/Vmct_desc_ctx +verilator+rand+reset+2 | sed 's/^\(PASS\|FAIL\) /\1 small_/' | tee $(BUILD)/small.log
-	$(MAKE) --no-print-directory -s $(BUILD)/held/Vmct_desc_ctx
-	$(BUILD)/held/Vmct_desc_ctx +verilator+rand+reset+2 'db_*' | sed 's/^\(PASS\|FAIL\) /\1 held_/' | tee $(BUILD)/held.log
-	@tail -q -n 1 $(BUILD)/large.log $(BUILD)/small.log $(BUILD)/held.log | \
+	@tail -q -n 1 $(BUILD)/large.log $(BUILD)/small.log | \
 		awk '{ pass += $$1; fail += $$3 } END { printf "%d passed, %d failed\n", pass, fail; exit fail != 0 }'
 
 lint:
-	verilator --lint-only -Wall -Wno-UNUSEDPARAM $(LARGE) -GDuoBinaryEnable=1 --top-module mct_desc_ctx $(CTX_RTL)
-	verilator --lint-only -Wall -Wno-UNUSEDPARAM $(SMALL) -GDuoBinaryEnable=1 --top-module mct_desc_ctx $(CTX_RTL)
+	verilator --lint-only -Wall -Wno-UNUSEDPARAM $(LARGE) --top-module mct_desc_ctx $(CTX_RTL)
 	verilator --lint-only -Wall -Wno-UNUSEDPARAM $(SMALL) --top-module mct_desc_ctx $(CTX_RTL)
 	slang -q --top mct_desc_ctx $(CTX_RTL)
 

@@ -20,8 +20,8 @@
 #include "mct_model.h"
 #include "verilated.h"
 
-#if !defined(NUM_SISO) || !defined(DUO_BINARY)
-#error "NUM_SISO, NUM_QUEUES, AXI_DATA_W and DUO_BINARY come from the build parameters"
+#if !defined(NUM_SISO)
+#error "NUM_SISO, NUM_QUEUES and AXI_DATA_W come from the build parameters"
 #endif
 
 namespace {
@@ -31,8 +31,6 @@ constexpr unsigned kQueues = NUM_QUEUES;
 constexpr unsigned kDataW = AXI_DATA_W;
 constexpr unsigned kBeats = 512 / kDataW;
 constexpr unsigned kJobSlots = 8;
-// The build's DuoBinaryEnable: without it a duo-binary descriptor is checked as in release 1.0
-constexpr bool kDuoBinary = DUO_BINARY != 0;
 constexpr uint32_t kPoly1 = 0x864CFB, kPoly2 = 0x800063;
 
 // Code block pool of the build: two of the largest regions plus an eighth of one
@@ -275,11 +273,11 @@ class Bench {
     job->desc = desc;
     job->fetch_error = fetch_error;
     const auto words = desc.pack();
-    job->db = kDuoBinary && code_bit(desc);
+    job->db = code_bit(desc);
     if (fetch_error) {
       job->reason = 0;
     } else if (code_bit(desc)) {
-      job->reason = mct::validate_descriptor(model_words(words), kDuoBinary);
+      job->reason = mct::validate_descriptor(model_words(words), true);
     } else {
       job->reason = ctx_ref::validate(words);
     }
