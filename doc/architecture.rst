@@ -1,8 +1,9 @@
 Microcline-TDEC microarchitecture
 =================================
 
-Microcline-TDEC decodes and encodes LTE turbo code blocks for jobs that
-software posts in descriptor rings. Everything runs in one clock domain
+Microcline-TDEC decodes and encodes LTE turbo code blocks, and the
+duo-binary tail-biting blocks of DVB-RCS, for jobs that software posts in
+descriptor rings. Everything runs in one clock domain
 (``clk``, 320 MHz on ASAP7) with one active-low asynchronous reset (``rst_n``)
 that is released through a synchronizer wrapper. This document describes the
 design as built and fixes every width, rounding and saturation once. The C++
@@ -71,16 +72,10 @@ the large build, so each lane has 13 windows and the last one has 52 steps.
 Duo-binary jobs in the context unit
 -----------------------------------
 
-The context unit validates and prepares duo-binary descriptors (code = 1)
-fully, but the rest of the data path does not run the mode yet. The parameter
-``DuoBinaryEnable`` of ``mct_desc_ctx`` is the one place where the mode is held
-back. ``mct_top`` sets it to 0, and then validation reads the code bit as a
-reserved bit, so a code = 1 descriptor completes exactly as in release 1.0
-(INVALID with RESERVED, or an earlier LTE reason that its words break). Once
-iteration control, the boundary store, the extrinsic memory and the encoder
-run the code, the top sets it to 1 and nothing else in the unit changes. The
-context unit bench builds both engine counts with it set, and the small build
-once more without it.
+The context unit validates and prepares duo-binary descriptors (code = 1),
+and a job that passes goes on to rate recovery and the decoder, or to the
+encoder, as an LTE job does. Jobs of the two codes share the job table, the
+shadow slots and the completion order.
 
 **Validation.** A duo-binary descriptor goes through the rules in the order of
 the interface specification (1, 14 to 18, 8, 19, 11, 12, 13). Most of them are
@@ -335,6 +330,31 @@ decision of bit π(k). The last half-iteration of a block only needs the hard
 decisions, and the first reads no extrinsic, so the extrinsic memory is never
 cleared.
 
+A duo-binary block runs the same schedule over its N couples, one couple a
+radix-4 step, in windows of 16 couples, with π the ARP interleaver of the QPP
+address unit section. La is then the three values of the couple.
+
+=============  ============================  ============================  ================
+constituent    LA, LB                        La(01), La(10), La(11)        LY, LW
+=============  ============================  ============================  ================
+1              couple j                      Le2(j), 0 in iter 1           Y1(j), W1(j)
+2              couple π(j), exchanged when   Le1(π(j)), 01 and 10          Y2(j), W2(j)
+               π(j) is odd                   exchanged when π(j) is odd
+=============  ============================  ============================  ================
+
+Constituent 2 exchanges Le(01) and Le(10) and the decisions A and B back
+before it writes them for couple π(j). This is the level-1 interleave of the
+standard. It is applied between the networks and the engines. On the read
+side a swap bit is taken from the read address unit's ``couple_odd`` in stage
+1 of the read pipeline and travels with the step to stage 4, where it
+exchanges LA with LB and La(01) with La(10) on their way into the engines. On
+the write side the address unit that replays each window backwards gives its
+``couple_odd`` one stage before the write selects, and the bit then exchanges
+Le(01) with Le(10) and A with B before the write networks. One bit a cycle
+serves every lane, because all lanes share the row R(j) and the parity of
+π(bM + j) is the low bit of R(j). The parities are never exchanged, because
+they belong to position j.
+
 **Boundaries.** Alpha runs forward through a whole lane. Beta runs backward
 through each window from its end value. The start and end values are:
 
@@ -355,6 +375,21 @@ the unknown state (all zero). Lane-boundary alphas and betas are latched at
 the start of every half-iteration, so each lane sees previous-iteration values
 whatever its pass and window order. Grouping lanes into passes therefore
 changes timing and never results.
+
+A duo-binary block is tail-biting, with no known state and no tail, so the
+two ends of the trellis take each other's values instead:
+
+==========================================  ==========================================
+value                                       source
+==========================================  ==========================================
+alpha at couple 0 (lane 0)                  alpha that lane P-1 reached at couple N in
+                                            the previous iteration of this constituent
+beta at couple N (end of lane P-1)          beta that lane 0 reached at couple 0 in
+                                            the previous iteration of this constituent
+==========================================  ==========================================
+
+Both are zero in the first iteration, as the other boundary values are. With
+P = 1 the single lane wraps onto itself.
 
 **Stopping.** After half-iteration 2 of iteration i the hard decisions h(i)
 are complete. The CRC passes when the selected polynomial divides h(i) (see
@@ -404,7 +439,9 @@ only with the array drained, or at once when it is idle. A constituent-2
 half-iteration writes the hard-decision buffer that the previous one did not,
 and waits while a check or output job still reads it. The code block region is
 released when the block retires, or at commit for a skipped block, whose
-result still follows the results of earlier blocks. The completion reports i,
+result still follows the results of earlier blocks. Iteration control sizes
+the region as the context unit does, from M/2 rows a sub-block for the LTE
+code and M rows for the duo-binary code. The completion reports i,
 whether a CRC was selected, whether it passed for h(i), and the output is
 h(i).
 
@@ -416,6 +453,13 @@ LTE code block with its CRC24B attached (poly 0x800063).
 
 **Output.** The K decisions are written as K/8 bytes, decision 8j + t in
 bit t of byte j.
+
+For a duo-binary block iteration control hands the check and output jobs
+2N decisions in sub-blocks of 2M. Decisions A_j and B_j sit at offsets 2r and
+2r + 1 of their sub-block in the hard-decision store (the even and odd
+halves), which is where steps 2j and 2j + 1 of a block of 2N steps would be.
+The CRC, the stability compare and the output therefore run unchanged over
+A_0, B_0, A_1 and so on, and the output is N/4 bytes.
 
 Memory layout
 -------------
@@ -472,6 +516,11 @@ steps would get 16. For example, N = 752 has P = 4 and M = 188 in both builds,
 and couple 400 is row 24 of sub-block 2. It sits in bank 10 at word 6 in the
 large build and in bank 2 at word 26 in the small one.
 
+The extrinsic banks are 12 bits wide, so the three 8-bit extrinsics of a
+couple fit in its row. Le(01), Le(10) and Le(11) are packed from bit 0 of the
+even half up, so Le(10) takes bits 11:8 of the even half and 3:0 of the odd
+one. The LTE code uses bits 7:0 of each half.
+
 Boundary store
 --------------
 
@@ -484,6 +533,15 @@ reach the engines in stage 4 with the other engine inputs. Results are
 scattered and written in the cycle the engines give them. Window-0 betas and
 lane-end alphas wait in pending registers until the commit two cycles after
 the last beta of the half-iteration.
+
+For a duo-binary block the store keeps two wrap registers a constituent,
+which take the place of the known state and the tail betas. At the commit
+they copy lane P-1's end alpha from pending bank P mod S and lane 0's first
+beta from pending bank 0. The alpha scatter puts the end alpha of lane b in
+bank (b + 1) mod S, where lane b + 1 starts, which is why the alpha comes
+from bank P mod S. In the next iteration of that constituent lane 0 starts
+from the first register and lane P-1's last window ends on the second. A
+first iteration still takes zero, as for every other boundary value.
 
 Engine e works on lane pass_base + rank(e), so all four networks between
 banks and engines (beta and alpha, gather and scatter) are a compaction over
@@ -1163,9 +1221,7 @@ and not yet retired.
 
 A duo-binary encode job carries N in ``k``, P0 and P1 in ``f1`` and ``f2``,
 and the fields below at the top of ``enc_job_t``, so a zero value is an LTE
-job. The encoder reads all of them except ``y_kept``. Until validation admits
-the mode, the context unit drives them to zero and the top ties ``code`` to
-the LTE code.
+job. The encoder reads all of them except ``y_kept``.
 
 ==============================  ==============================================
 field                           value
@@ -1327,8 +1383,7 @@ hold still, and ``state`` carries the couple index in ``step``, R(j) in
 ``rem`` and the lane quotients in ``lane_q``, with the δ fields 0, so the
 window reload works as for the LTE code. ``couple_odd`` is the parity of the
 natural couple index and ``enc_couple_odd[4]`` that of the four encoder
-positions. The decoder and the encoder tie ``cfg_code`` to the LTE code until
-the context unit prepares ARP seeds.
+positions. The decoder and the encoder take both from their job.
 
 **Networks and RAM wrappers.** ``mct_perm_net`` is a registered N-by-N
 crossbar with a select width parameter ``SelW``. In gather mode output i takes
@@ -1364,8 +1419,8 @@ The flop estimate is 0.76 µm² a bit. It is the flop that the synthesis picks
 writes (0.0875 µm²) and 0.31 µm² of read multiplexer and address decode, which
 is what the NAND2x1, NOR2x1, OA21x2, OAI21x1 and AOI21x1 cells of a 196 × 8
 flop bank come to per bit. Buffers are left out, and that bank measures
-0.79 µm² a bit with them. For example an extrinsic bank of 196 × 8 bits takes
-two fakeregfile_128x64 (561.8 µm²) against 1,192 µm² in flops and is tiled,
+0.79 µm² a bit with them. For example an extrinsic bank of 196 × 12 bits takes
+two fakeregfile_128x64 (561.8 µm²) against 1,788 µm² in flops and is tiled,
 while a code block bank of 416 × 6 bits would take four of them (1,123.6 µm²)
 against 1,897 µm² and stays flops.
 
@@ -1380,7 +1435,7 @@ build  module                 instance in the module           arrays  words × 
 =====  =====================  ===============================  ======  ============  ==================  =====
 large  ``mct_siso``           ``u_input_buffer``               16      64 × 40       fakeregfile_32x46   32
 large  ``mct_bnd_store``      ``g_bank[*].u_ram``              16      24 × 80       fakeregfile_32x46   32
-large  ``mct_ext_mem``        ``g_half[*].g_bank[*].u_ram``    32      196 × 8       fakeregfile_128x64  64
+large  ``mct_ext_mem``        ``g_half[*].g_bank[*].u_ram``    32      196 × 12      fakeregfile_128x64  64
 large  ``mct_rr_buffer``      ``g_array[*].g_bank[*].u_ram``   96      193 × 8       fakeregfile_128x64  192
 small  ``mct_dma_rd_buffer``  ``u_ram`` (clients 0 and 3)      2       16 × 131      fakeregfile_32x46   6
 small  ``mct_siso``           ``u_input_buffer``               4       64 × 40       fakeregfile_32x46   8
@@ -1397,7 +1452,9 @@ Each module that holds such an array was synthesized alone with the script of
 ``make synth`` (``syn/mct_top/synth.tcl``, ASAP7, macros as black boxes at
 their Liberty area), before and after the rule change. ``mct_bnd_store`` also
 contains the changes described under Boundary store, so its figures before
-are of the old store. Counts include the macros, and areas take them at their Liberty
+are of the old store. The ``mct_ext_mem`` figures are of its 8-bit banks,
+before the duo-binary code widened them to 12 bits, and have not been taken
+again. Counts include the macros, and areas take them at their Liberty
 area (82.4 µm² for fakeregfile_32x46 and 275.2 µm² for fakeregfile_128x64),
 which is a little below the LEF footprint that the rule compares.
 

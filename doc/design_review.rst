@@ -77,7 +77,10 @@ that is open is also a known issue in the README.
        divide f2.
      - top ``validation`` (K=6,136, f1=1, f2=2) and ``validation_qpp``;
        ``ctx`` bench ``reasons`` (the same case) and ``qpp_pairs``
-     - covered, passes
+     - covered, passes, except that top ``validation`` now fails on a later
+       line: its descriptor with bit 13 set is a duo-binary one, and the
+       block gives rule 16 where the test expects RESERVED. The K=6,136
+       completion before it matches the model
    * - R6
      - A reset in mid-burst with an unreset memory side would let stale beats
        complete old bursts.
@@ -241,15 +244,14 @@ that is open is also a known issue in the README.
      - serious
      - Validation rejects N a multiple of 7 (rule 14), and the circulation
        state table has six rows, for N mod 7 = 1 to 6.
-     - top-level error completions at N = 28 and N = 2,380, and a model check
-       that every accepted N, encoded from its circulation state, ends in that
-       state
-     - open: the model self-test encodes every accepted N from its
-       circulation state and checks that it ends there, the ``encoder``
-       bench asserts the same for every duo-binary job of the RTL, and the
-       ``ctx`` bench rejects N = 28 and N = 2,380 with rule 14, all passing.
-       The top-level completions (``db_validation``, ``db_encode_every_n``)
-       are written and fail until the mode is wired at the top.
+     - top-level error completions at N = 28 and N = 2,380 (``db_validation``),
+       and a check that every accepted N, encoded from its circulation state,
+       ends in that state (model self-test, ``encoder`` bench,
+       ``db_encode_every_n``)
+     - open: ``db_validation`` gets both INVALID completions with rule 14 as
+       the model does, but fails at its end because QSTAT_BITS counts N
+       instead of 2N for each OK duo-binary decode record. The model
+       self-test, the ``encoder`` bench and ``db_encode_every_n`` pass.
    * - D2
      - N = 3,036 would need 198 words a bank, more than the stores of the LTE
        layout hold.
@@ -261,11 +263,11 @@ that is open is also a known issue in the README.
      - decoder bench cases at the deepest sizes, N = 2,368 (P = 16) in the
        large build and N = 2,384 in the small one, and a top-level error
        completion at N = 2,404
-     - open: the ``ctx`` bench sets up N = 2,368 and N = 2,384 and rejects
-       N = 2,404, and the ``rr`` bench writes both sizes into the code block
-       buffer, all passing. The decoder cases are not written, and the
-       top-level cases (``db_validation``, ``db_decode_sizes``) are written
-       and fail until the mode is wired at the top.
+     - open: the decoder bench cases are not written. At the top
+       ``db_decode_sizes`` decodes both sizes as the model does and
+       ``db_validation`` rejects N = 2,404 with rule 14, but both tests fail
+       on QSTAT_BITS as under D1. The ``ctx`` bench sets up both sizes and
+       rejects N = 2,404, and passes.
    * - D3
      - N = 48 with P0 = 13, P1 = 24, P2 = 0 and P3 = 24 gives π(0..3) = 1, 14,
        27, 40. An exchange keyed on odd j exchanges natural couples 14 and 40
@@ -274,19 +276,17 @@ that is open is also a known issue in the README.
      - The exchange belongs to the natural couple: position j carries couple
        π(j) with A and B exchanged when π(j) is odd. In constituent 2 it
        applies to the systematic A and B LLRs, the a-priori read (symbols 01
-       and 10 exchanged), the extrinsic write and the hard decisions.
-     - model check of the encoder output against positions worked by hand
-       for one small N, the mode's accuracy run, and a decoder test at N = 48
-       with these parameters
-     - partly covered: the ``encoder`` bench cases ``db_n48_d3`` and
-       ``db_n48_hand`` run these parameters against the model's encoder and
-       against ten output bits worked by hand, and ``db_n48_d3`` fails with
-       the swap keyed on j. The model self-test checks the encoder output of
-       one small block against hand-worked positions, and ``make accuracy``
-       gives the mode's fixed-point gaps within their
-       limits (0.106 dB Log-MAP, 0.195 dB Max-Log-MAP). The top-level decode
-       at N = 48 (``db_decode_sizes``) is written and fails until the mode is
-       wired at the top.
+       and 10 exchanged), the extrinsic write and the hard decisions. The
+       decoder takes the parity of π(j) from the address units, one bit a
+       cycle for all lanes.
+     - encoder output against positions worked by hand for one small N, the
+       mode's accuracy run, and a decode at N = 48 with these parameters
+     - open: the ``encoder`` bench cases ``db_n48_d3`` and ``db_n48_hand``
+       (ten output bits worked by hand) and the model self-test pass, and
+       ``db_n48_d3`` fails with the exchange keyed on j. ``make accuracy``
+       gives the mode's gaps within their limits (0.106 dB Log-MAP and
+       0.195 dB Max-Log-MAP). The decode at N = 48 is in ``db_decode_sizes``,
+       which matches the model but fails on QSTAT_BITS as under D1.
    * - D4
      - N = 864 in the large build has P = 12 and M = 72, so a sub-block splits
        into windows of 16, 16, 16 and 24 couples, and a target stated for
@@ -295,11 +295,10 @@ that is open is also a known issue in the README.
      - Windows are 16 couples and the last window of a sub-block takes the
        remainder (16 to 31 couples). A half-iteration takes at most M + L + 14
        cycles, with L the last window's length, so 110 cycles for this block.
-     - decoder bench half-iteration count at N = 864 in the large build,
-       failing above 110 cycles
-     - open: the top-level ``db_throughput_864`` reports the half-iteration
-       against M + L + 14 and fails until the mode is wired at the top. The
-       decoder bench case is not written.
+     - ``db_throughput_864``, which reports the half-iteration against
+       M + L + 14 and fails above it
+     - open: ``db_throughput_864`` and ``db_throughput_2400`` report a
+       half-iteration above M + L + 14 in the small build and fail.
    * - D5
      - N = 36 with P0 = 2 and (P1, P2, P3) = (1, 2, 3) is a permutation, but a
        check of gcd(P0, N) = 1 would reject it, because gcd(2, 36) = 2.
@@ -307,16 +306,15 @@ that is open is also a known issue in the README.
      - Rule 16 checks gcd(P0, N/4) = 1, iteratively as the QPP check does,
        and that the four class values (P0·c + Q(c) + 1) mod 4 differ, which
        together are the exact condition.
-     - ``ctx`` bench and top-level validation cases that accept this
-       descriptor and reject it with the gcd or the class values broken
-     - open: the ``ctx`` bench and the model self-test accept this
-       descriptor and reject it with the gcd or the class values broken, both
-       passing. The top-level cases (``db_validation``) are written and fail
-       until the mode is wired at the top.
+     - ``ctx`` bench case ``db_sizes``, which accepts this descriptor and
+       rejects it with P0 = 3 (gcd 3) and with P2 = 0 (two equal class
+       values)
+     - covered, passes in both builds. ``db_validation`` has the same cases
+       at the top and fails only on QSTAT_BITS, as under D1.
    * - D6
      - A duo-binary step holds two systematic, two parity and three a-priori
        values, 48 bits, and the window buffers hold 40 bits a step.
-     - serious
+     - minor
      - The window buffers widen by 8 bits.
      - ``siso`` bench with duo-binary windows of 16 to 31 couples
      - covered, passes (``siso`` bench, duo-binary windows of 16 to 31
@@ -325,7 +323,7 @@ that is open is also a known issue in the README.
      - Clipping each duo-binary gamma symmetrically as for the LTE code (about
        ±53) clips the channel-only metric of symbol 11, which reaches 62 for
        LA = LB = 31.
-     - serious
+     - minor
      - The spread of the 16 gammas of a step is clipped instead, keeping three
        times the spread below 2^9 for the modulo compare.
      - the mode's accuracy run (``make accuracy``) and the ``siso`` bench at

@@ -224,11 +224,6 @@ bits. Both constituent codes are tail-biting and there are no tail bits. Jobs
 of either code mix freely in every queue, and fence, abort, flush, the defined
 points and the completion order apply to duo-binary jobs unchanged.
 
-This release does not yet build the decoder and encoder paths of the mode. It
-still reads bit 13 of word 0 as a reserved bit, so a descriptor with code = 1
-completes with status INVALID and reason RESERVED, or with the reason of an
-earlier LTE rule (1 to 7) that its words break when read as an LTE job.
-
 Buffers
 ~~~~~~~
 

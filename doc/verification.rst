@@ -184,9 +184,7 @@ ctx                    ``mct_desc_ctx``                            every validat
                                                                    every standard rate against the model, and
                                                                    P, M, windows, region size and ARP seeds of
                                                                    the decode and encode jobs against the model's
-                                                                   geometry and interleaver, and a small build
-                                                                   with the mode held back against the release
-                                                                   1.0 verdicts
+                                                                   geometry and interleaver
 decoder_large          ``mct_decoder`` with ``mct_cb_buffer``      every half-iteration's extrinsics, output
                                                                    bytes, iteration counts and CRC flags against
                                                                    the model, P from 1 to S, fences, stops
@@ -504,10 +502,8 @@ The mode's top-level tests run with ``make -C dv/tb db BUILD=large`` (or
 ``small``), also listed as ``dv/suites/db.txt``, which ``make test`` does not
 read. The target passes ``+duo_binary``, and every test starts with
 ``mode db=on``, so the model validates code = 1 descriptors by the rules of
-the mode and computes their results. The top level of this release still
-completes every code = 1 descriptor INVALID, so these tests fail until the
-mode is wired there, and they are known failing until then. The CI list keeps
-the release's expectations and is unchanged.
+the mode and computes their results. The tests are not in CI, and the README
+lists those that fail.
 
 The ARP parameters are those of the standard where it has the size (N = 48,
 212, 752 and 864), of IEEE 802.16 for N = 24 and 2,400, and chosen to pass
@@ -1104,7 +1100,8 @@ unit, address unit, SISO engine, rate recovery and encoder was added, gave
 94.1 % of lines (1260/1339) and 95.1 % of branches (1960/2060) in the large
 build and 94.0 % (1259/1339) and 95.1 % (1959/2060) in the small one, with
 all 149 checks passed. The new lines are mostly the mode's paths, which the
-CI list cannot reach while the context unit holds the mode back at the top.
+CI list did not reach, because the context unit held the mode back at the top
+in that tree and the mode's own tests are outside CI.
 The per-unit table was not regenerated for that run.
 
 =======================  ===================  ===================  ===================  ===================
@@ -1337,15 +1334,15 @@ decode_filler                    context checker         decode_filler, encode_l
                                                          validation                          validation
 encode_filler                    context checker         encode, encode_loopback,            encode, encode_loopback,
                                                          encode_tables                       encode_tables
-duo_binary_decode                context checker         none, because mct_top holds the     none, because mct_top holds the
-                                                         mode back (DuoBinaryEnable = 0)     mode back (DuoBinaryEnable = 0)
-                                                         and only the ctx bench runs it      and only the ctx bench runs it
-duo_binary_encode                context checker         none, because mct_top holds the     none, because mct_top holds the
-                                                         mode back (DuoBinaryEnable = 0)     mode back (DuoBinaryEnable = 0)
-                                                         and only the ctx bench runs it      and only the ctx bench runs it
-duo_binary_all_lanes             context checker         none, because mct_top holds the     none, because mct_top holds the
-                                                         mode back (DuoBinaryEnable = 0)     mode back (DuoBinaryEnable = 0)
-                                                         and only the ctx bench runs it      and only the ctx bench runs it
+duo_binary_decode                context checker         none, because the CI list has no    none, because the CI list has no
+                                                         valid duo-binary job (the mode's    valid duo-binary job (the mode's
+                                                         tests run outside CI)               tests run outside CI)
+duo_binary_encode                context checker         none, because the CI list has no    none, because the CI list has no
+                                                         valid duo-binary job (the mode's    valid duo-binary job (the mode's
+                                                         tests run outside CI)               tests run outside CI)
+duo_binary_all_lanes             context checker         none, because the CI list has no    none, because the CI list has no
+                                                         valid duo-binary job (the mode's    valid duo-binary job (the mode's
+                                                         tests run outside CI)               tests run outside CI)
 abort_decode_job_table           job table checker       abort_stages, flush, stress_1 and   abort_stages, flush, stress_1 and
                                                          2 more                              2 more
 abort_decode_shadow              job table checker       abort_stages, flush,                abort_stages, flush, stress_1 and

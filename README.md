@@ -6,7 +6,7 @@ per-queue rings, rings a doorbell over APB4, and finds a completion record in
 the queue's completion ring. Decode jobs pass through rate recovery into a
 banked code block buffer and run on up to 16 radix-4 SISO engines with QPP
 interleaving. Encode jobs run on their own encoder and rate matcher beside
-them.
+them. The same units run the duo-binary tail-biting turbo code of DVB-RCS.
 
 ```
    APB4                                            AXI4 master (256 or 128 bits)
@@ -40,15 +40,15 @@ them.
 ```
 
 This is release 1.0 of the LTE block, with the duo-binary tail-biting mode
-of the interface specification under construction. Every LTE feature of the
-specification is built in both builds and passes its tests. The duo-binary
-mode is built and tested unit by unit in the context unit, the address unit,
-the SISO engine, rate recovery and the encoder, but iteration control, the
-boundary store, the extrinsic memory and the decoder's networks do not handle
-it yet, so the block still completes a duo-binary descriptor INVALID. The
-figures below are of this RTL unless a row says otherwise, and the known
-issues at the end list every missed target, every check that is not in CI or
-has not run, and every weakness found so far.
+of the interface specification built through the whole data path. Every LTE
+feature of the specification is built in both builds and passes its tests,
+apart from one case of `validation` that still reads the code bit as
+reserved. Duo-binary jobs are validated, decoded and encoded at the top, and
+the mode's top-level tests, which run outside CI, still fail on the points
+listed under known issues. The figures below are of this RTL unless a row
+says otherwise, and the known issues at the end list every missed target,
+every check that is not in CI or has not run, and every weakness found so
+far.
 
 ## Builds
 
@@ -108,7 +108,7 @@ OpenROAD-flow-scripts with its ASAP7 platform and `FLOW_HOME` set to its
 | command | what it does | time on this machine |
 |---|---|---|
 | `make -C dv/tb long BUILD=large` (or `small`) | longer top-level tests | 8 minutes for the large build, 80 s for the small one, after `make test` has built the testbench |
-| `make -C dv/tb db BUILD=small` (or `large`) | the duo-binary mode's top-level tests, with the model's duo-binary rules on; they fail until the mode is wired at the top | one run of the small build's 14 tests after `make test` |
+| `make -C dv/tb db BUILD=small` (or `large`) | the duo-binary mode's top-level tests, with the model's duo-binary rules on (see the known issues for those that fail) | one run of the small build's 14 tests after `make test` |
 | `make mutants-long` | every row of the mutant table, with the eqy proofs of the two waivers and the miters of the listed survivors | 13.5 minutes with `MUTANT_JOBS=3` on six cores of a fresh clone, miters included (the last run, all 67 rows) |
 | `make formal JOBS=4` | SymbiYosys proofs of `formal/` and the same properties in Verilator | 7.6 minutes on a quiet machine for the 24 proofs and 24 simulations before the two encoder proofs, all passed; 16.3 minutes with `JOBS=2` on two cores of a loaded machine for all 26 and 26, and 9.5 minutes with `JOBS=3` on four cores of a fresh clone, all passed |
 | `make coverage BUILD=large` (or `small`) | line, branch and named cover point coverage over the CI list | 8 minutes for the large build and 4 for the small one, on a fresh clone beside a layout |
@@ -152,16 +152,19 @@ OpenROAD-flow-scripts with its ASAP7 platform and `FLOW_HOME` set to its
   a cycle with null skipping, limited buffers and repetition. The next job
   encodes while the previous one selects.
 
-- Duo-binary tail-biting turbo code of DVB-RCS, in part. Built and tested in
+- Duo-binary tail-biting turbo code of DVB-RCS. Built and tested in
   unit benches against the model: validation of the mode's descriptors and
   the setup of every derived value (P, M, windows, ARP seeds, N mod 7, E),
   the address unit's ARP mode for the decoder lanes and the encoder, the SISO
   engine's duo-binary gammas with the spread clip, trellis select, symbol
   metrics, extrinsics and decisions, rate recovery's depuncturing into the
   decoder layout, and the encoder's two passes with circulation states, ARP
-  order, puncturing and the stream order. The context unit holds the mode
-  back at the top (parameter `DuoBinaryEnable`) until the decoder path is
-  built.
+  order, puncturing and the stream order. In the decoder the boundary store
+  wraps lane 0 and lane P-1 for the tail-biting code, the extrinsic banks
+  hold the three values of a couple in 12 bits a half, the level-1 swap is
+  applied between the networks and the engines, and the CRC and stability
+  stops run over the 2N decisions. At the top the mode's tests decode every
+  block as the model does (see the known issues).
 
 ## Test status
 
@@ -231,29 +234,30 @@ timed with extracted parasitics at each corner.
 ## Known issues
 
 Each line is a feature not yet built, a failing test that stays in the
-suites, a missed target, a check not run or a weakness found so far. No CI
-test fails. Every row of the design review record is closed with its
-covering test or run except D1 to D5 of the duo-binary mode, whose
-top-level cases wait for the mode at the top.
+suites, a missed target, a check not run or a weakness found so far. Every
+row of the design review record is closed with its covering test or run
+except D1 to D4 of the duo-binary mode, whose top-level tests fail as below
+and whose decoder bench cases are not written.
 
-- The duo-binary mode is not yet wired at the top. Iteration control has no
-  windows of couples, no tail-biting wrap of the lane-boundary values and no
-  stops over 2N decisions for it, the boundary store does not wrap lane 0 and
-  lane P-1, the extrinsic banks are 8 bits wide instead of 12, and the
-  networks do not apply the level-1 swap. A descriptor with code = 1
-  therefore completes INVALID (RESERVED, or an earlier LTE rule that its
-  words break), as the interface specification says for this release.
+- The CI test `validation` fails in both builds (`make -C dv/tb ci`). Its
+  descriptor with bit 13 of word 0 set is now a duo-binary descriptor, which
+  the block rejects by rule 16, while the test still expects RESERVED.
+- QSTAT_BITS adds N instead of 2N for an OK duo-binary decode record, against
+  the interface specification.
 - Line and branch coverage fell from 96.9 % and 98.4 % to 94.1 % and 95.1 %
   in the large build and 94.0 % and 95.1 % in the small one
   (`make coverage`), because the duo-binary paths of the context unit,
-  address unit, SISO engine, rate recovery and encoder are not reached from
-  the top while the mode is held back.
-- The mode's 14 top-level tests (`make -C dv/tb db BUILD=small` or `large`,
-  outside CI) are written against the model and fail, each on the INVALID
-  completion of its first duo-binary job. They ran once in the small build.
-  No decoder bench case of the mode exists yet, the mode has no mutant rows
-  of its own, and the SISO engine and address unit have not been laid out
-  again with the mode's logic.
+  address unit, SISO engine, rate recovery and encoder are not reached by the
+  CI list, which has no valid duo-binary job. Coverage has not been taken
+  again since the decoder runs the mode.
+- Of the mode's 14 top-level tests (`make -C dv/tb db BUILD=small` or
+  `large`, outside CI), `db_validation_order`, `db_encode` and
+  `db_encode_every_n` pass in both builds. The other eleven match the model
+  in every completion and output, and fail at their end on QSTAT_BITS. In
+  the small build `db_throughput_864` and `db_throughput_2400` also report a
+  half-iteration above M + L + 14. No decoder bench case of the mode exists
+  yet, the mode has no mutant rows of its own, and the SISO engine and
+  address unit have not been laid out again with the mode's logic.
 - Rate recovery stores the mode's LLR stream only after the previous job's
   deinterleave, so behind the 100-cycle memory with stalls a job of
   N = 2,400 at rate 1/3 takes 898 cycles in the large build and 2,271 in the
@@ -328,9 +332,8 @@ top-level cases wait for the mode at the top.
   260 ps. The small build has far more room under the limit (2,102 buffers at
   260 ps), so it takes 180 ps. Budgets per corner need one SDC per corner,
   which this flow does not take.
-- The encoder runs duo-binary jobs in its unit bench, but the context unit
-  holds the mode back at the top, so no top-level test encodes a
-  duo-binary job yet. The layouts of the encoder's trellis,
+- The encoder runs duo-binary jobs in its unit bench and in the top-level
+  tests `db_encode` and `db_encode_every_n`. The layouts of the encoder's trellis,
   matrices and selection stages predate the mode. Synthesis of the trellis
   and selection stages alone gives +428.9 ps (on the address unit's ARP
   start) and +744.0 ps, and the new row port of the matrices has not been
@@ -342,8 +345,6 @@ top-level cases wait for the mode at the top.
 - The SISO engine's layout and gate-level run predate its duo-binary
   datapath. Its ports have changed since (`cfg_code` and 12-bit extrinsic
   halves), so `make gls BLOCK=mct_siso` builds again only on a new layout.
-  The decoder ties the engines to the LTE code until iteration control and
-  the boundary store handle the duo-binary mode.
 - The QPP address unit's layout and its gate-level run are of the RTL
   before its ARP mode for the duo-binary code. The old netlist has no code select, so the ARP cases of
   `make gls BLOCK=mct_qpp_agu` need a new layout of the unit.
