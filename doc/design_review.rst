@@ -298,7 +298,8 @@ that is open is also a known issue in the README.
      - ``db_throughput_864``, which reports the half-iteration against
        M + L + 14 and fails above it
      - open: ``db_throughput_864`` and ``db_throughput_2400`` report a
-       half-iteration above M + L + 14 in the small build and fail.
+       half-iteration within M + L + 14 in the large build and above it in
+       the small one. Both fail in both builds, on QSTAT_BITS as under D1.
    * - D5
      - N = 36 with P0 = 2 and (P1, P2, P3) = (1, 2, 3) is a permutation, but a
        check of gcd(P0, N) = 1 would reject it, because gcd(2, 36) = 2.
