@@ -1935,7 +1935,7 @@ void test_db_mixed(Bench& bench, std::mt19937_64& rng) {
     bench.step();
   }
   bench.run_until_drained(400000);
-  if (kDuoBinary && bench.db_decode_ok() == 0) {
+  if (bench.db_decode_ok() == 0) {
     bench.fail("no duo-binary decode completed with status OK");
   }
 }
