@@ -499,12 +499,13 @@ E.
 Duo-binary top-level tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The mode's top-level tests run with ``make -C dv/tb db BUILD=large`` (or
-``small``), also listed as ``dv/suites/db.txt``, which ``make test`` does not
-read. The target passes ``+duo_binary``, and every test starts with
-``mode db=on``, so the model validates code = 1 descriptors by the rules of
-the mode and computes their results. The tests are not in CI, and the README
-lists those that fail.
+The mode's top-level tests are part of the CI list of both builds, and
+``make -C dv/tb db BUILD=large`` (or ``small``) runs them alone. The
+testbench expects the mode as the block builds it, so the model validates
+code = 1 descriptors by the rules of the mode and computes their results.
+Together they take about 90 s of simulation in the large build and 35 s in the
+small one, and the longest is ``db_encode_every_n`` (44 s and 12 s), so none
+of them went to the long list.
 
 The ARP parameters are those of the standard where it has the size (N = 48,
 212, 752 and 864), of IEEE 802.16 for N = 24 and 2,400, and chosen to pass
@@ -579,34 +580,42 @@ db_throughput_2400     the same for N = 2,400
 =====================  ===============================================================
 
 Every completion, output buffer and QSTAT count is compared with the model
-as in the CI list, and aborts and flushes follow the same rules, with the
-retiring allowance taken over 2N decisions. The throughput tests measure the
-half-iteration at the top from PERF_BUSY alone. They run six blocks at three
-iterations and six at six, and take the difference in busy cycles per block
-over the six extra half-iterations, so the block's fill and drain, which do
-not depend on it_max, drop out. For N = 864 the target is 110 cycles in the
-large build (72 + 24 + 14) and 254 in the small one.
+as in the rest of the CI list, and aborts and flushes follow the same rules,
+with the retiring allowance taken over 2N decisions. The throughput tests
+measure the half-iteration at the top from PERF_BUSY alone. They run three
+blocks at three iterations and three at six, each block alone and waited for,
+and take the difference in busy cycles per block over the six extra
+half-iterations, so the block's fill and drain drop out. An earlier version
+took both figures from back-to-back streams with the clear after the first
+record. Its result moved by a few cycles from run to run, because the clear
+cut a block and a block's busy cycles in a stream also depend on its
+neighbours (the retiring block ahead and the next block's load). Bits per
+clock still come from a back-to-back stream at six iterations, counted from
+its first record.
 
-The one run so far was ``make -C dv/tb db BUILD=small`` on this release.
-Every test built and ran, and all 14 failed, each first on a duo-binary
-completion that came back INVALID where the model expects the mode's result.
-The block gave reason 8 (RESERVED) or the reason of an earlier LTE rule:
-2 (K_RANGE) for N = 24 and 28, which the LTE range refuses, and 6
-(QPP_NOT_PERM) for N = 864 and 2,400 with their ARP parameters read as f1
-and f2. Every other failure in the run followed from those records (loop-back
-decodes of INVALID encode jobs, no decoded block for the PERF checks, polls
-of PERF_BUSY that timed out), and no case disagreed with the model on an
-expected reason.
+The first run on the wired mode decoded and encoded every block bit-exact in
+both builds. Its only failures were the end-of-test QSTAT checks, because the
+block added N instead of 2N to QSTAT_BITS for a duo-binary decode
+(``db_qstat`` read 3,176 where the rule gives 6,352). With that fixed, both
+builds pass all 16 tests, and the whole CI list passes (100 tests in each
+build). The figures below come from that run.
 
-=====================  ============================================================================
-test                   first failure (small build)
-=====================  ============================================================================
-db_decode_sizes        tag 1 (N = 24): completion word 0 is 00010201, model 00010000 (INVALID/OK,
-                       reason 2/0)
-db_validation          tag 3 (N = 28): completion word 0 is 00030201, model 00030e01 (reason 2/14)
-db_abort               queue 2 tag 1 (N = 2,400): expected ABORTED, got INVALID
-db_throughput_864      tag 1: completion word 0 is 00010601, model 00010000 (INVALID/OK, reason 6/0)
-=====================  ============================================================================
+=======================================================  ==========  ==========  ============
+figure                                                   large       small       target
+=======================================================  ==========  ==========  ============
+half-iteration, N = 864 (cycles)                         109.0       253.0       110 and 254
+half-iteration, N = 2,400 (cycles)                       189.0       637.0       190 and 638
+bits a clock, N = 864, six iterations, back to back      1.285       0.564       reported
+bits a clock, N = 2,400, six iterations, back to back    2.109       0.628       reported
+``db_reconfig``, idle-ready cycles per block boundary    1.1         1.1         64
+``db_reconfig``, PERF_IDLE_MAX (cycles)                  1           1           64
+``db_reconfig`` pair, idle cycles waiting for a load     0           0           64
+=======================================================  ==========  ==========  ============
+
+The targets of the half-iteration are M + L + 14 for each build, so 72 + 24
++ 14 and 216 + 24 + 14 for N = 864, and 160 + 16 + 14 and 600 + 24 + 14 for
+N = 2,400. A trial run of the small build gave the same half-iterations from
+blocks at one and two iterations as from three and six.
 
 Mutants
 -------
@@ -1169,8 +1178,23 @@ The points mean the following:
   HARQ mode. The rv points count jobs handed to rate recovery or the encoder
   whose E is below the effective Ncb, or above it so that bit selection
   wraps. The filler points count jobs with F above 0. The ``duo_binary_*``
-  points count accepted duo-binary decode and encode jobs, and duo-binary
-  setups with P = S.
+  points of the context checker count accepted duo-binary decode and encode
+  jobs, and duo-binary setups with P = S.
+* The ``duo_binary_*`` points of the iteration checker count duo-binary
+  blocks committed to the array, those on one lane, those of N = 2,400 and
+  their early stops. The decoder checker counts constituent-2 steps read and
+  written with A and B exchanged, and the boundary store checker counts the
+  tail-biting wraps of the lane-boundary alphas and betas.
+* The ``db_*`` points are counted by the testbench on the records of
+  duo-binary descriptors. Decode records with status OK are counted by
+  algorithm, by standard rate and with one lane or P = S, and CRC failures
+  and early stops among them too. Encode records with status OK are also
+  counted by N mod 7, the row of the circulation state table they use. The
+  other points count ABORTED decode and encode records, INVALID encode
+  records, FLUSHED records and DMA_ERROR records.
+  ``db_decode_after_lte`` and ``lte_decode_after_db`` count an OK decode
+  record whose code differs from that of the OK decode record before it, of
+  any queue, which follows the order of blocks on the array closely.
 * The abort points count the cycle in which the abort reaches a job, by the
   stage the job is in: waiting in the job table before rate recovery takes
   it, in rate recovery before its first HARQ-out write or while its HARQ-out
@@ -1238,6 +1262,14 @@ invalid_ncb                      testbench               encode, validation     
 invalid_iter                     testbench               validation, stress_3                validation, stress_3
 invalid_scale                    testbench               validation                          validation
 invalid_align                    testbench               encode, validation                  encode, validation
+invalid_db_n                     testbench               db_encode, db_qstat, db_validation  db_encode, db_qstat, db_validation
+                                                         and 1 more                          and 1 more
+invalid_db_p_range               testbench               db_validation, db_validation_order  db_validation, db_validation_order
+invalid_arp_not_perm             testbench               db_validation, db_validation_order  db_validation, db_validation_order
+invalid_db_pattern               testbench               db_validation, db_validation_order  db_validation, db_validation_order
+invalid_db_e                     testbench               db_encode, db_qstat, db_validation  db_encode, db_qstat, db_validation
+                                                         and 1 more                          and 1 more
+invalid_db_mode                  testbench               db_validation, db_validation_order  db_validation, db_validation_order
 dma_error_llr_slverr             testbench               dma_errors, qstat                   dma_errors, qstat
 dma_error_llr_decerr             testbench               dma_errors                          dma_errors
 dma_error_harq_in_slverr         testbench               dma_errors                          dma_errors
@@ -1250,6 +1282,54 @@ dma_error_enc_in_slverr          testbench               encode_dma             
 dma_error_enc_in_decerr          testbench               encode_dma                          encode_dma
 dma_error_enc_out_slverr         testbench               encode_dma                          encode_dma
 dma_error_enc_out_decerr         testbench               encode_dma                          encode_dma
+db_decode_ok                     testbench               db_abort, db_decode_rates,          db_abort, db_decode_rates,
+                                                         db_decode_sizes and 10 more         db_decode_sizes and 10 more
+db_decode_crc_fail               testbench               db_decode_sizes, db_decode_stop,    db_decode_sizes, db_decode_stop,
+                                                         db_qstat                            db_qstat
+db_decode_early_stop             testbench               db_decode_stop, db_dma_errors,      db_decode_stop, db_dma_errors,
+                                                         db_encode_loopback                  db_encode_loopback
+db_decode_aborted                testbench               db_abort, db_flush, db_qstat        db_abort, db_flush, db_qstat
+db_decode_logmap                 testbench               db_abort, db_decode_rates,          db_abort, db_decode_rates,
+                                                         db_decode_sizes and 10 more         db_decode_sizes and 10 more
+db_decode_maxlog                 testbench               db_decode_rates, db_decode_sizes,   db_decode_rates, db_decode_sizes,
+                                                         db_decode_stop and 2 more           db_decode_stop and 2 more
+db_decode_one_lane               testbench               db_abort, db_decode_rates,          db_abort, db_decode_rates,
+                                                         db_decode_sizes and 8 more          db_decode_sizes and 8 more
+db_decode_all_lanes              testbench               db_decode_sizes, db_reconfig        db_abort, db_decode_rates,
+                                                                                             db_decode_sizes and 10 more
+db_decode_after_lte              testbench               db_abort, db_dma_errors, db_fence   db_abort, db_dma_errors, db_fence
+                                                         and 3 more                          and 3 more
+lte_decode_after_db              testbench               db_abort, db_dma_errors, db_fence   db_abort, db_dma_errors, db_fence
+                                                         and 3 more                          and 3 more
+db_decode_rate_1_3               testbench               db_abort, db_decode_rates,          db_abort, db_decode_rates,
+                                                         db_decode_sizes and 10 more         db_decode_sizes and 10 more
+db_decode_rate_2_5               testbench               db_abort, db_decode_rates,          db_abort, db_decode_rates,
+                                                         db_decode_sizes and 4 more          db_decode_sizes and 3 more
+db_decode_rate_1_2               testbench               db_decode_rates, db_decode_sizes,   db_decode_rates, db_decode_sizes,
+                                                         db_decode_stop and 5 more           db_decode_stop and 5 more
+db_decode_rate_2_3               testbench               db_decode_rates, db_decode_sizes,   db_decode_rates, db_decode_sizes,
+                                                         db_encode_loopback and 3 more       db_encode_loopback and 3 more
+db_decode_rate_3_4               testbench               db_decode_rates, db_decode_sizes,   db_decode_rates, db_decode_sizes,
+                                                         db_qstat and 1 more                 db_qstat and 1 more
+db_decode_rate_4_5               testbench               db_decode_rates, db_decode_sizes,   db_decode_rates, db_decode_sizes,
+                                                         db_reconfig                         db_reconfig
+db_decode_rate_6_7               testbench               db_abort, db_decode_rates,          db_abort, db_decode_rates,
+                                                         db_decode_sizes and 3 more          db_decode_sizes and 3 more
+db_encode_ok                     testbench               db_abort, db_dma_errors, db_encode  db_abort, db_dma_errors, db_encode
+                                                         and 4 more                          and 4 more
+db_encode_invalid                testbench               db_encode, db_validation            db_encode, db_validation
+db_encode_aborted                testbench               db_abort                            db_abort
+db_encode_n_mod7_1               testbench               db_encode, db_encode_every_n        db_encode, db_encode_every_n
+db_encode_n_mod7_2               testbench               db_abort, db_dma_errors, db_encode  db_abort, db_dma_errors, db_encode
+                                                         and 2 more                          and 2 more
+db_encode_n_mod7_3               testbench               db_abort, db_dma_errors, db_encode  db_abort, db_dma_errors, db_encode
+                                                         and 3 more                          and 3 more
+db_encode_n_mod7_4               testbench               db_encode, db_encode_every_n        db_encode, db_encode_every_n
+db_encode_n_mod7_5               testbench               db_encode, db_encode_every_n        db_encode, db_encode_every_n
+db_encode_n_mod7_6               testbench               db_encode, db_encode_every_n,       db_encode, db_encode_every_n,
+                                                         db_encode_loopback and 1 more       db_encode_loopback and 1 more
+db_flushed                       testbench               db_flush                            db_flush
+db_dma_error                     testbench               db_dma_errors                       db_dma_errors
 desc_read_slverr                 DMA checker             fetch_error, qstat, queue_retire    fetch_error, qstat, queue_retire
 desc_read_decerr                 DMA checker             fetch_error                         fetch_error
 llr_read_slverr                  DMA checker             dma_errors, qstat                   dma_errors, qstat
@@ -1345,15 +1425,27 @@ decode_filler                    context checker         decode_filler, encode_l
                                                          validation                          validation
 encode_filler                    context checker         encode, encode_loopback,            encode, encode_loopback,
                                                          encode_tables                       encode_tables
-duo_binary_decode                context checker         none, because the CI list has no    none, because the CI list has no
-                                                         valid duo-binary job (the mode's    valid duo-binary job (the mode's
-                                                         tests run outside CI)               tests run outside CI)
-duo_binary_encode                context checker         none, because the CI list has no    none, because the CI list has no
-                                                         valid duo-binary job (the mode's    valid duo-binary job (the mode's
-                                                         tests run outside CI)               tests run outside CI)
-duo_binary_all_lanes             context checker         none, because the CI list has no    none, because the CI list has no
-                                                         valid duo-binary job (the mode's    valid duo-binary job (the mode's
-                                                         tests run outside CI)               tests run outside CI)
+duo_binary_decode                context checker         db_abort, db_decode_rates,          db_abort, db_decode_rates,
+                                                         db_decode_sizes and 10 more         db_decode_sizes and 10 more
+duo_binary_encode                context checker         db_abort, db_dma_errors, db_encode  db_abort, db_dma_errors, db_encode
+                                                         and 4 more                          and 4 more
+duo_binary_all_lanes             context checker         db_decode_sizes, db_reconfig        db_abort, db_decode_rates,
+                                                                                             db_decode_sizes and 10 more
+duo_binary_block                 iteration checker       db_abort, db_decode_rates,          db_abort, db_decode_rates,
+                                                         db_decode_sizes and 10 more         db_decode_sizes and 10 more
+duo_binary_one_lane              iteration checker       db_abort, db_decode_rates,          db_abort, db_decode_rates,
+                                                         db_decode_sizes and 8 more          db_decode_sizes and 8 more
+duo_binary_n2400                 iteration checker       db_abort, db_decode_sizes,          db_abort, db_decode_sizes,
+                                                         db_decode_stop and 7 more           db_decode_stop and 7 more
+duo_binary_early_stop            iteration checker       db_decode_stop                      db_decode_stop
+duo_binary_read_swap             decoder checker         db_abort, db_decode_rates,          db_abort, db_decode_rates,
+                                                         db_decode_sizes and 10 more         db_decode_sizes and 10 more
+duo_binary_write_swap            decoder checker         db_abort, db_decode_rates,          db_abort, db_decode_rates,
+                                                         db_decode_sizes and 10 more         db_decode_sizes and 10 more
+duo_binary_wrap_alpha            boundary store checker  db_abort, db_decode_rates,          db_abort, db_decode_rates,
+                                                         db_decode_sizes and 10 more         db_decode_sizes and 10 more
+duo_binary_wrap_beta             boundary store checker  db_abort, db_decode_rates,          db_abort, db_decode_rates,
+                                                         db_decode_sizes and 10 more         db_decode_sizes and 10 more
 abort_decode_job_table           job table checker       abort_stages, flush, stress_1 and   abort_stages, flush, stress_1 and
                                                          2 more                              2 more
 abort_decode_shadow              job table checker       abort_stages, flush,                abort_stages, flush, stress_1 and

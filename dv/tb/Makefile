@@ -41,8 +41,8 @@ RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 EXTRA_VERILATOR_FLAGS ?=
 EXTRA_RUN_FLAGS ?=
 
-# CI list, about 150 to 180 s of simulation in the large build and 90 s in the small one (make ci on this
-# list); the long list runs outside CI
+# CI list, about 4 minutes of simulation in the large build and 2 in the small one (make ci on this list);
+# the long list runs outside CI
 CI_TESTS := registers regs_header reg_tables reg_doorbell reg_ring_move reg_fence \
   decode_k40 decode_sizes decode_rv decode_filler decode_algo decode_stop decode_harq \
   decode_modes decode_lanes fence_running reg_cq_head_behind cpl_write_decerr \
@@ -55,11 +55,14 @@ CI_TESTS := registers regs_header reg_tables reg_doorbell reg_ring_move reg_fenc
   validation_order rate_k0_wrap irq_coalesce irq_coalesce_wide irq_after_b cpl_error_queues \
   qstat_snapshot queue_status queue_weights queue_retire_kinds pause_frozen perf_counters flush_cmd \
   harq_chain_queues abort_harq_wait queue_order_kinds abort_paused reg_map_sweep decode_large_e_start \
-  address_top filler_edges
+  address_top filler_edges \
+  db_decode_sizes db_decode_rates db_decode_stop db_validation db_validation_order db_reconfig \
+  db_abort db_flush db_fence db_encode db_encode_every_n db_encode_loopback db_qstat db_dma_errors \
+  db_throughput_864 db_throughput_2400
 LONG_TESTS := decode_sizes_long validation_qpp_long queues_long throughput_long reconfig_long \
   stress_long_4 stress_long_5 stress_long_6 stress_long_7 encode_sizes_long \
   encode_large_e encode_mixed_fast ring_sizes_long decode_large_e
-# Duo-binary top-level tests, run with the mode's expectations (+duo_binary); not in CI
+# The duo-binary tests of the CI list, which make db runs alone
 DB_TESTS := db_decode_sizes db_decode_rates db_decode_stop db_validation db_validation_order db_reconfig \
   db_abort db_flush db_fence db_encode db_encode_every_n db_encode_loopback db_qstat db_dma_errors \
   db_throughput_864 db_throughput_2400

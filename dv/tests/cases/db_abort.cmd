@@ -1,6 +1,5 @@
 # Abort reaching a duo-binary job at each stage, with the victim queue's next job and the other
 # queues bit-exact
-mode db=on
 queue 0 setup sq=4 cq=4
 queue 1 setup sq=4 cq=4
 queue 2 setup sq=4 cq=4

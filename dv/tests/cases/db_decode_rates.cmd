@@ -1,5 +1,4 @@
 # Every standard rate in both algorithms at N = 752, and at N = 212 on one lane
-mode db=on
 submit q=0 code=db n=752 p0=19 p1=376 p2=224 p3=600 rate=1/3 algo=logmap it_max=4 snr=1.0
 submit q=0 code=db n=752 p0=19 p1=376 p2=224 p3=600 rate=2/5 algo=logmap it_max=4 snr=1.5
 submit q=0 code=db n=752 p0=19 p1=376 p2=224 p3=600 rate=1/2 algo=logmap it_max=4 snr=2.5

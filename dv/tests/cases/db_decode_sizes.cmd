@@ -1,5 +1,4 @@
 # Every duo-binary block size in Log-MAP and Max-Log-MAP, the standard's rates taken in turn
-mode db=on
 submit q=0 code=db n=24 p0=5 p1=0 p2=0 p3=0 rate=1/3 algo=logmap crc=poly1 crc_attach=poly1 it_max=6 snr=1.5
 submit q=0 code=db n=24 p0=5 p1=0 p2=0 p3=0 rate=2/5 algo=maxlog scale=0.75 it_max=6 snr=2.0
 

@@ -1,5 +1,4 @@
 # Early stop by CRC with each polynomial, over the 2N decisions
-mode db=on
 submit q=0 code=db n=752 p0=19 p1=376 p2=224 p3=600 rate=1/3 crc=poly1 crc_attach=poly1 stop=crc it_max=8 snr=1.2
 submit q=0 code=db n=2400 p0=53 p1=66 p2=24 p3=2 rate=1/3 crc=poly2 crc_attach=poly2 stop=crc it_max=8 snr=1.2
 submit q=0 code=db n=24 p0=5 p1=0 p2=0 p3=0 rate=1/3 crc=poly1 crc_attach=poly1 stop=crc it_max=8 snr=3.0

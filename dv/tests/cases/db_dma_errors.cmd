@@ -1,5 +1,4 @@
 # SLVERR and DECERR on the buffers of duo-binary decode and encode jobs, with clean jobs of both codes beside
-mode db=on
 queue 0 setup
 queue 1 setup
 inject llr resp=slverr

@@ -1,5 +1,4 @@
 # Duo-binary encode jobs across N and every rate against the model, on four queues
-mode db=on
 queue 0 setup
 queue 1 setup
 queue 2 setup

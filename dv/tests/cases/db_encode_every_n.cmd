@@ -1,4 +1,3 @@
 # Every N that the mode accepts through the encoder, with drawn ARP parameters and the rates in turn
-mode db=on
 queue 0 setup sq=5 cq=5
 enc every_n q=0 seed=5

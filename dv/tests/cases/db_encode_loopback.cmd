@@ -1,5 +1,4 @@
 # Duo-binary encode jobs whose output goes through an AWGN channel into decode jobs of the same block
-mode db=on
 queue 0 setup
 queue 1 setup
 submit q=0 op=enc code=db n=752 p0=19 p1=376 p2=224 p3=600 rate=1/3 crc_attach=poly1 tag=20

@@ -1,6 +1,5 @@
 # One duo-binary block three times: unfenced, fenced in mid half-iteration and on one engine, with
 # blocks of another queue bit-exact beside it
-mode db=on
 submit q=0 code=db n=2400 p0=53 p1=66 p2=24 p3=2 rate=1/3 it_max=3 seed=77
 wait idle
 perf clear

@@ -1,6 +1,5 @@
 # Queue 1 with a two-slot completion ring and nine duo-binary descriptors is flushed while queue 0
 # runs blocks of both codes
-mode db=on
 queue 0 setup sq=4 cq=4
 queue 1 setup sq=4 cq=1
 submit q=0 count=3 code=db n=752 p0=19 p1=376 p2=224 p3=600 rate=1/3 it_max=3

@@ -1,6 +1,5 @@
 # QSTAT_BITS growing by 2N for each OK duo-binary decode record, CRC failures included, and by nothing for
 # encode, INVALID and ABORTED records of the mode
-mode db=on
 queue 0 setup sq=4 cq=4
 queue 1 setup sq=4 cq=4
 

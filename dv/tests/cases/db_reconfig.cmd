@@ -1,6 +1,5 @@
 # LTE and duo-binary blocks alternating back to back: code, size, interleaver, algorithm and P change
 # at every boundary
-mode db=on
 memory latency=100 stall=25
 queue 0 setup sq=5 cq=5
 queue 0 pause

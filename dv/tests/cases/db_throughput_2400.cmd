@@ -1,5 +1,4 @@
 # Back-to-back N = 2400 blocks at six iterations, and the half-iteration from single blocks at three and six
-mode db=on
 memory latency=100 stall=25
 queue 0 setup sq=4 cq=4
 

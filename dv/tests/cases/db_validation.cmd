@@ -1,5 +1,4 @@
 # One case per duo-binary rule, in the order in which the rules are checked
-mode db=on
 submit q=0 op=2 code=db n=48 p0=13 p1=24 p2=0 p3=24 expect=invalid:1
 submit q=0 op=15 code=db n=48 p0=13 p1=24 p2=0 p3=24 expect=invalid:1
 

@@ -1,5 +1,4 @@
 # Neighbouring duo-binary rules broken together: the earlier one in the order wins
-mode db=on
 submit q=0 op=2 code=db n=28 p0=3 expect=invalid:1
 submit q=0 code=db n=28 p0=28 p1=0 p2=0 p3=0 expect=invalid:14
 submit q=0 code=db n=48 p0=48 p1=24 p2=0 p3=24 y_pattern=0x3 y_period=1 expect=invalid:15
