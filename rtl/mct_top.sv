@@ -98,6 +98,7 @@ module mct_top
   logic ctx_regs_cpl_ready;
   logic [QueueIdW-1:0] ctx_regs_cpl_queue;
   cpl_t ctx_regs_cpl;
+  code_e ctx_regs_cpl_code;
   logic ctx_regs_idle;
   logic [CrcW-1:0] regs_ctx_crc_poly1;
   logic [CrcW-1:0] regs_ctx_crc_poly2;
@@ -223,6 +224,7 @@ module mct_top
       .ctx_regs_cpl_ready          (ctx_regs_cpl_ready),
       .ctx_regs_cpl_queue          (ctx_regs_cpl_queue),
       .ctx_regs_cpl                (ctx_regs_cpl),
+      .ctx_regs_cpl_code           (ctx_regs_cpl_code),
       .ctx_regs_idle               (ctx_regs_idle),
       .regs_ctx_crc_poly1          (regs_ctx_crc_poly1),
       .regs_ctx_crc_poly2          (regs_ctx_crc_poly2),
@@ -249,13 +251,10 @@ module mct_top
   );
 
   // Descriptor and context unit
-  // Held back until iteration control, the boundary store, the extrinsic memory and the
-  // encoder run the duo-binary code
   mct_desc_ctx #(
-      .NumSiso        (NumSiso),
-      .NumQueues      (NumQueues),
-      .AxiDataW       (AxiDataW),
-      .DuoBinaryEnable(1'b0)
+      .NumSiso  (NumSiso),
+      .NumQueues(NumQueues),
+      .AxiDataW (AxiDataW)
   ) u_desc_ctx (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
@@ -279,6 +278,7 @@ module mct_top
       .ctx_regs_cpl_ready    (ctx_regs_cpl_ready),
       .ctx_regs_cpl_queue    (ctx_regs_cpl_queue),
       .ctx_regs_cpl          (ctx_regs_cpl),
+      .ctx_regs_cpl_code     (ctx_regs_cpl_code),
       .ctx_regs_idle         (ctx_regs_idle),
       .regs_ctx_crc_poly1    (regs_ctx_crc_poly1),
       .regs_ctx_crc_poly2    (regs_ctx_crc_poly2),

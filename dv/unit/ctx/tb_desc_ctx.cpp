@@ -20,8 +20,8 @@
 #include "mct_model.h"
 #include "verilated.h"
 
-#if !defined(NUM_SISO) || !defined(DUO_BINARY)
-#error "NUM_SISO, NUM_QUEUES, AXI_DATA_W and DUO_BINARY come from the build parameters"
+#if !defined(NUM_SISO)
+#error "NUM_SISO, NUM_QUEUES and AXI_DATA_W come from the build parameters"
 #endif
 
 namespace {
@@ -31,8 +31,6 @@ constexpr unsigned kQueues = NUM_QUEUES;
 constexpr unsigned kDataW = AXI_DATA_W;
 constexpr unsigned kBeats = 512 / kDataW;
 constexpr unsigned kJobSlots = 8;
-// The build's DuoBinaryEnable: without it a duo-binary descriptor is checked as in release 1.0
-constexpr bool kDuoBinary = DUO_BINARY != 0;
 constexpr uint32_t kPoly1 = 0x864CFB, kPoly2 = 0x800063;
 
 // Code block pool of the build: two of the largest regions plus an eighth of one
@@ -275,11 +273,11 @@ class Bench {
     job->desc = desc;
     job->fetch_error = fetch_error;
     const auto words = desc.pack();
-    job->db = kDuoBinary && code_bit(desc);
+    job->db = code_bit(desc);
     if (fetch_error) {
       job->reason = 0;
     } else if (code_bit(desc)) {
-      job->reason = mct::validate_descriptor(model_words(words), kDuoBinary);
+      job->reason = mct::validate_descriptor(model_words(words), true);
     } else {
       job->reason = ctx_ref::validate(words);
     }
@@ -319,6 +317,7 @@ class Bench {
   unsigned early_stops() const { return early_stops_; }
   unsigned full_runs() const { return full_runs_; }
   unsigned status_count(unsigned status) const { return status_count_[status & 7]; }
+  unsigned db_decode_ok() const { return db_decode_ok_; }
 
   // Runs until every submitted job completed or the watchdog fires
   bool run_until_drained(uint64_t limit) {
@@ -995,6 +994,10 @@ class Bench {
     }
     status_count_[status & 7]++;
     if (status == 0 && job.cls == kDecodeJob) (early_stop ? early_stops_ : full_runs_)++;
+    // The code beside the record is the job's, and LTE for a head that never ran
+    const bool ran = job.cls == kDecodeJob || job.cls == kEncodeJob;
+    if (status == 0 && job.cls == kDecodeJob && job.db) db_decode_ok_++;
+    expect_field("cpl code", dut_->ctx_regs_cpl_code, ran && job.db, job);
     expect_field("cpl status", get_bits(v, 0, 8), status, job);
     expect_field("cpl reason", get_bits(v, 8, 8), reason, job);
     expect_field("cpl tag", get_bits(v, 16, 16), tag, job);
@@ -1041,6 +1044,7 @@ class Bench {
   unsigned stage_count_[kStages] = {};
   unsigned status_count_[8] = {};
   unsigned early_stops_ = 0, full_runs_ = 0;
+  unsigned db_decode_ok_ = 0;
   unsigned ring_log2_[8] = {4, 4, 4, 4, 4, 4, 4, 4};
   unsigned tail_[8] = {}, head_seen_[8] = {};
   unsigned rr_queue_ = 0;
@@ -1931,6 +1935,9 @@ void test_db_mixed(Bench& bench, std::mt19937_64& rng) {
     bench.step();
   }
   bench.run_until_drained(400000);
+  if (bench.db_decode_ok() == 0) {
+    bench.fail("no duo-binary decode completed with status OK");
+  }
 }
 
 }  // namespace
