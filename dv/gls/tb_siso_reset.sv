@@ -4,7 +4,7 @@ module tb_siso_reset;
 
   localparam int ScaleW = 5;
   localparam int ChW = 6;
-  localparam int ExtW = 8;
+  localparam int ExtW = 12;
   localparam int MetricsW = 8 * 10;
   localparam int WindowSteps = 20;
 
@@ -12,6 +12,7 @@ module tb_siso_reset;
   logic rst_n = 1'b0;
   logic cfg_algo = 1'b0;
   logic [ScaleW-1:0] cfg_scale = 5'd16;
+  logic cfg_code = 1'b0;
   logic in_valid = 1'b0;
   logic in_first = 1'b0;
   logic in_last = 1'b0;
@@ -43,6 +44,7 @@ module tb_siso_reset;
       .rst_n          (rst_n),
       .cfg_algo       (cfg_algo),
       .cfg_scale      (cfg_scale),
+      .cfg_code       (cfg_code),
       .in_valid       (in_valid),
       .in_first       (in_first),
       .in_last        (in_last),
@@ -113,7 +115,7 @@ module tb_siso_reset;
       in_lane_first = 1'b1;
       in_lane_last = 1'b1;
       in_sys = 12'($urandom);
-      in_apr = 16'($urandom) & 16'h7f7f;
+      in_apr = 24'($urandom) & 24'h07f07f;
       in_par = 12'($urandom);
       @(negedge clk);
       check_outputs();
