@@ -191,6 +191,12 @@ decoder_large          ``mct_decoder`` with ``mct_cb_buffer``      every half-it
                                                                    bytes, iteration counts and CRC flags against
                                                                    the model, P from 1 to S, fences, stops
 decoder_small          the same                                    the same in the small build
+decoder_db_large       ``mct_decoder`` with ``mct_cb_buffer``      the same for duo-binary blocks, with the
+                                                                   three extrinsics of a couple over both
+                                                                   halves, ARP seeds walked against the
+                                                                   model's interleaver, and LTE and duo-binary
+                                                                   blocks back to back in both orders
+decoder_db_small       the same                                    the same in the small build
 decoder_smoke_large    ``mct_decoder`` with ``mct_cb_buffer``      blocks back to back, with output bytes,
                                                                    iteration counts and CRC flags against the
                                                                    model, a block committed while the one ahead

@@ -9,6 +9,7 @@ MODEL := $(REPO)/dv/model
 BUILD ?= large
 CASES ?= all
 OUT := $(REPO)/build/decoder/$(BUILD)
+COMMA := ,
 
 ifeq ($(BUILD),small)
   NUM_SISO := 4
@@ -45,8 +46,11 @@ $(OUT)/Vmct_decoder_tb_top: $(SOURCES) $(wildcard $(RTL)/*.sv) $(BENCH)/decoder_
 	verilator $(VERILATOR_FLAGS) --Mdir $(OUT) --top-module mct_decoder_tb_top \
 		$(SOURCES) $(BENCH)/decoder_bench.cpp $(MODEL_SOURCES)
 
-run: $(OUT)/Vmct_decoder_tb_top
-	$(OUT)/Vmct_decoder_tb_top +cases=$(CASES) | tee $(OUT)/run.log
+# Suite entries of one build run side by side, so the model is built under a lock
+run:
+	mkdir -p $(dir $(OUT))
+	flock $(OUT).lock $(MAKE) --no-print-directory build
+	$(OUT)/Vmct_decoder_tb_top +cases=$(CASES) | tee $(OUT)/run.$(subst $(COMMA),_,$(CASES)).log
 
 clean:
 	rm -rf $(OUT)

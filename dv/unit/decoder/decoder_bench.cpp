@@ -6,6 +6,7 @@
 #include <functional>
 #include <map>
 #include <memory>
+#include <numeric>
 #include <set>
 #include <sstream>
 #include <string>
@@ -49,7 +50,8 @@ constexpr unsigned kDmaChannelOutput = 4;
 struct Case {
   std::string group;
   std::string name;
-  unsigned k = 40;
+  unsigned code = kCodeLte;
+  unsigned k = 40;  // N couples for the duo-binary code
   unsigned filler = 0;
   unsigned e = 0;  // 0 for 3 (K + 4)
   unsigned algo = kAlgoLogMap;
@@ -66,12 +68,25 @@ struct Case {
   int fence_after = -1;  // cycles after commit to change the fence, -1 to fence before
   unsigned dma_resp = 0;
   uint64_t seed = 1;
+
+  // Duo-binary ARP parameters, drawn from the seed unless given
+  bool arp_given = false;
+  unsigned arp_p[4] = {0, 0, 0, 0};
+  unsigned y_pattern = 1;
+  unsigned y_period = 1;
+  unsigned w_pattern = 1;
+  unsigned w_period = 1;
+  bool stop_early = false;  // the model must stop before it_max and after iteration 1
 };
 
-enum class AbortPoint { kBeforeCommit, kCycles, kHalfWrites, kOutputRequest };
+bool duobinary(const Case& c) { return c.code == kCodeDuoBinary; }
 
-// A first block aborted at a point, then a next block with other K, P, algorithm and polynomial
+enum class AbortPoint { kBeforeCommit, kCycles, kHalfWrites, kOutputRequest, kNever };
+
+// A first block aborted at a point, then a next block with other K, P, algorithm and polynomial.
+// With kNever the two blocks simply run back to back.
 struct AbortCase {
+  std::string group = "abort";
   std::string name;
   Case first;
   Case next;
@@ -90,7 +105,8 @@ struct AbortCase {
 // Extrinsic writes of the block in flight, sorted into half-iterations by position
 struct ExtTracker {
   bool active = false;
-  unsigned k = 0;
+  bool duobinary = false;
+  unsigned positions = 0;
   LaneGeometry geometry;
   std::vector<unsigned> count;
   std::vector<std::vector<int>> value;
@@ -105,6 +121,111 @@ ExtTracker tracker;
 uint64_t cycle = 0;
 constexpr unsigned kMaxHalves = 32;
 
+// Duo-binary extrinsic bits in each half of a row
+constexpr unsigned kDbHalfBits = 12;
+constexpr int kDbHalfMask = (1 << kDbHalfBits) - 1;
+
+// Duo-binary lanes: the largest P not above S with 4P dividing N and 16 couples a lane
+LaneGeometry couple_geometry(unsigned n) {
+  LaneGeometry geometry;
+  for (unsigned p = kNumSiso; p >= 1; --p) {
+    if (n % (4 * p) == 0 && n / p >= kDbWindow) {
+      geometry.p = p;
+      break;
+    }
+  }
+  if (geometry.p == 0) return geometry;
+  geometry.m = n / geometry.p;
+  geometry.windows = geometry.m / kDbWindow;
+  geometry.last_window_steps = kDbWindow + geometry.m % kDbWindow;
+  return geometry;
+}
+
+// Couple j sits at row r = j - bM of sub-block b, in bank (r + b) mod S at word floor(r/S)·P + b
+BankLocation couple_location(unsigned couple, const LaneGeometry& geometry) {
+  const unsigned lane = couple / geometry.m;
+  const unsigned row = couple - lane * geometry.m;
+  BankLocation location;
+  location.bank = (row + lane) % kNumSiso;
+  location.word = row / kNumSiso * geometry.p + lane;
+  return location;
+}
+
+// Inverse of couple_location, -1 for a word that holds no couple of the block
+int couple_at(unsigned bank, unsigned word, const LaneGeometry& geometry) {
+  if (geometry.p == 0 || bank >= kNumSiso) return -1;
+  const unsigned lane = word % geometry.p;
+  const unsigned row = word / geometry.p * kNumSiso + (bank + kNumSiso - lane) % kNumSiso;
+  if (row >= geometry.m) return -1;
+  return static_cast<int>(lane * geometry.m + row);
+}
+
+unsigned couple_region_words(const LaneGeometry& geometry) {
+  return ((geometry.m - 1) / kNumSiso + 1) * geometry.p;
+}
+
+// The interface specification's rules 14 to 16
+bool arp_valid(const ArpParams& params) {
+  const unsigned n = params.n;
+  if (n < kDbMinCouples || n > kDbMaxCouples || n % 4 != 0 || n % 7 == 0) return false;
+  if (params.p0 >= n || params.p1 >= n || params.p2 >= n || params.p3 >= n) return false;
+  if (std::gcd(params.p0, n / 4) != 1) return false;
+  const unsigned q[4] = {0, n / 2 + params.p1, params.p2, n / 2 + params.p3};
+  unsigned classes = 0;
+  for (unsigned c = 0; c < 4; ++c) classes |= 1u << ((params.p0 * c + q[c] + 1) % 4);
+  return classes == 0xF;
+}
+
+ArpParams draw_arp(unsigned n, uint64_t seed) {
+  Rng rng(seed);
+  ArpParams params;
+  params.n = n;
+  do {
+    params.p0 = 1 + rng.below(n - 1);
+    params.p1 = rng.below(n);
+    params.p2 = rng.below(n);
+    params.p3 = rng.below(n);
+  } while (!arp_valid(params));
+  return params;
+}
+
+struct ArpSeed {
+  unsigned lane_q0[16] = {};
+  unsigned increment_q[4] = {};
+  unsigned increment_r[4] = {};
+};
+
+// Increments d(c) = (P0 + Q((c + 1) mod 4) - Q(c)) mod N with Q = 0, N/2 + P1, P2, N/2 + P3
+ArpSeed arp_seed(const ArpParams& params, const LaneGeometry& geometry) {
+  const unsigned n = params.n;
+  const unsigned q[4] = {0, (n / 2 + params.p1) % n, params.p2 % n, (n / 2 + params.p3) % n};
+  ArpSeed seed;
+  for (unsigned lane = 0; lane < geometry.p; ++lane) seed.lane_q0[lane] = lane * params.p0 % geometry.p;
+  for (unsigned c = 0; c < 4; ++c) {
+    const unsigned d = (params.p0 + q[(c + 1) % 4] + n - q[c]) % n;
+    seed.increment_q[c] = d / geometry.m;
+    seed.increment_r[c] = d % geometry.m;
+  }
+  return seed;
+}
+
+// Walk the seed the way the address unit does, from remainder 1, against the model's permutation
+bool arp_seed_walks(const ArpParams& params, const LaneGeometry& geometry, const ArpSeed& seed) {
+  unsigned remainder = 1;
+  std::vector<unsigned> quotient(seed.lane_q0, seed.lane_q0 + geometry.p);
+  for (unsigned j = 0; j < geometry.m; ++j) {
+    for (unsigned lane = 0; lane < geometry.p; ++lane) {
+      if (quotient[lane] * geometry.m + remainder != arp(params, lane * geometry.m + j)) return false;
+    }
+    const unsigned c = j % 4;
+    remainder += seed.increment_r[c];
+    const unsigned carry = remainder >= geometry.m ? 1 : 0;
+    remainder -= carry * geometry.m;
+    for (auto& q : quotient) q = (q + seed.increment_q[c] + carry) % geometry.p;
+  }
+  return true;
+}
+
 }  // namespace
 
 void ext_write(int half, int bank, int word, int value) {
@@ -116,7 +237,15 @@ void ext_write(int half, int bank, int word, int value) {
     }
     return;
   }
-  const int x = bank_position(half, bank, word, tracker.k, tracker.geometry, kNumSiso);
+
+  // A duo-binary couple fills one row, with its even-half bits at position 2j
+  int x = -1;
+  if (tracker.duobinary) {
+    const int couple = couple_at(bank, word, tracker.geometry);
+    if (couple >= 0) x = 2 * couple + half;
+  } else {
+    x = bank_position(half, bank, word, tracker.positions, tracker.geometry, kNumSiso);
+  }
   if (x < 0 || tracker.count[x] >= kMaxHalves) {
     if (tracker.stray++ == 0) {
       std::ostringstream text;
@@ -128,8 +257,8 @@ void ext_write(int half, int bank, int word, int value) {
   }
   tracker.last_write = cycle;
   const unsigned h = tracker.count[x]++;
-  tracker.value[h][x] = value;
-  if (++tracker.writes[h] == tracker.k) tracker.done_cycle[h] = cycle;
+  tracker.value[h][x] = tracker.duobinary ? value & kDbHalfMask : static_cast<int8_t>(value & 0xFF);
+  if (++tracker.writes[h] == tracker.positions) tracker.done_cycle[h] = cycle;
 }
 
 namespace {
@@ -140,15 +269,93 @@ struct Prepared {
   Job job;
   DecoderInput input;
   DecoderConfig config;
+  DbDecoderInput db_input;
+  DbDecoderConfig db_config;
   DecoderResult expected;
-  std::vector<std::vector<int8_t>> reference;  // extrinsics of a run one iteration longer
+  // Bank value of every position in every half-iteration, and the same for a run one
+  // iteration longer. A position is a step, or one half of a couple's row.
+  std::vector<std::vector<int>> expected_ext;
+  std::vector<std::vector<int>> reference_ext;
   LaneGeometry geometry;
   QppSeed seed;
+  ArpSeed arp;
+  unsigned positions = 0;
+  unsigned out_bytes = 0;
+  uint32_t crc_poly = 0;
   unsigned words = 0;
   unsigned slot = 0;
   uint64_t out_addr = 0;
   unsigned base = 0;
+  std::string setup;  // why the stimulus cannot be used, empty when it can
 };
+
+// Model run of a prepared block with other stop settings
+DecoderResult model_decode(const Prepared& p, unsigned stop, unsigned it_min, unsigned it_max, bool keep) {
+  if (duobinary(p.c)) {
+    DbDecoderConfig config = p.db_config;
+    config.stop = stop;
+    config.it_min = it_min;
+    config.it_max = it_max;
+    config.keep_extrinsics = keep;
+    return db_decode_fixed(config, p.db_input);
+  }
+  DecoderConfig config = p.config;
+  config.stop = stop;
+  config.it_min = it_min;
+  config.it_max = it_max;
+  config.keep_extrinsics = keep;
+  return decode_fixed(config, p.input);
+}
+
+// Bank values of the model's extrinsics. A couple's Le(01), Le(10) and Le(11) are packed
+// from bit 0 up over 12 bits of the even half and 12 bits of the odd half.
+std::vector<std::vector<int>> bank_values(const Prepared& p, const std::vector<std::vector<int8_t>>& extrinsics) {
+  std::vector<std::vector<int>> values;
+  for (const auto& half : extrinsics) {
+    std::vector<int> row(p.positions);
+    if (duobinary(p.c)) {
+      for (unsigned j = 0; 2 * j < p.positions; ++j) {
+        const uint32_t packed = uint32_t{static_cast<uint8_t>(half[3 * j])} |
+                                uint32_t{static_cast<uint8_t>(half[3 * j + 1])} << 8 |
+                                uint32_t{static_cast<uint8_t>(half[3 * j + 2])} << 16;
+        row[2 * j] = static_cast<int>(packed & kDbHalfMask);
+        row[2 * j + 1] = static_cast<int>(packed >> kDbHalfBits);
+      }
+    } else {
+      for (unsigned x = 0; x < p.positions; ++x) row[x] = half[x];
+    }
+    values.push_back(std::move(row));
+  }
+  return values;
+}
+
+std::string position_text(const Prepared& p, unsigned x, int expected, int seen) {
+  char text[120];
+  if (duobinary(p.c)) {
+    std::snprintf(text, sizeof text, "couple %u %s half expected 0x%03x seen 0x%03x", x / 2,
+                  x % 2 ? "odd" : "even", expected, seen);
+  } else {
+    std::snprintf(text, sizeof text, "position %u expected %d seen %d", x, expected, seen);
+  }
+  return text;
+}
+
+// Code parameters of a failing case
+std::string code_text(const Prepared& p) {
+  char text[160];
+  if (duobinary(p.c)) {
+    std::snprintf(text, sizeof text, "P0=%u P1=%u P2=%u P3=%u y=%u/%u w=%u/%u", p.job.f1, p.job.f2,
+                  p.job.p2, p.job.p3, p.job.y_pattern, p.job.y_period, p.job.w_pattern, p.job.w_period);
+  } else {
+    std::snprintf(text, sizeof text, "f1=%u f2=%u", p.job.f1, p.job.f2);
+  }
+  return text;
+}
+
+// Block size and lanes as the case lines give them
+std::string size_text(const Prepared& p) {
+  return (duobinary(p.c) ? "N=" : "K=") + std::to_string(p.c.k) + " P=" + std::to_string(p.geometry.p);
+}
 
 using Expect = std::function<void(bool, const std::string&)>;
 
@@ -160,7 +367,8 @@ struct OutRequest {
 
 class Bench {
  public:
-  explicit Bench(VerilatedContext* context) : top_(new Vmct_decoder_tb_top(context)), rng_(77) {
+  explicit Bench(VerilatedContext* context)
+      : context_(context), top_(new Vmct_decoder_tb_top(context)), rng_(77) {
     clear_inputs();
     top_->rst_n = 0;
     for (int i = 0; i < 5; ++i) tick();
@@ -174,13 +382,23 @@ class Bench {
   int failed = 0;
   std::vector<std::string> half_lengths;
   std::vector<std::string> abort_gaps;
+  std::vector<std::string> pair_gaps;
 
   void run(const Case& c);
   void run_abort(const AbortCase& a);
 
  private:
+  VerilatedContext* context_;
   std::unique_ptr<Vmct_decoder_tb_top> top_;
   Rng rng_;
+  int assertions_ = 0;  // assertion failures before the case
+
+  // Assertion failures since the last call, which fail the case that saw them
+  std::string new_assertions() {
+    const int count = context_->errorCount() - assertions_;
+    assertions_ = context_->errorCount();
+    return count == 0 ? "" : std::to_string(count) + " assertion failures";
+  }
 
   // Output client state
   std::deque<OutRequest> requests_;
@@ -296,7 +514,9 @@ class Bench {
   }
 
   Prepared prepare(const Case& c);
+  void prepare_duobinary(Prepared& p);
   bool load(Prepared& p);
+  void load_couples(const Prepared& p);
   void drive_cfg(const Prepared& p);
   void start_tracker(const Prepared& p);
   void check_output(const Prepared& p, const Expect& expect);
@@ -313,6 +533,13 @@ class Bench {
 Prepared Bench::prepare(const Case& c) {
   Prepared p;
   p.c = c;
+  p.slot = static_cast<unsigned>(c.seed % kJobSlots);
+  p.out_addr = 0x4000 + 64 * (c.seed % 16);
+  if (duobinary(c)) {
+    prepare_duobinary(p);
+    return p;
+  }
+
   p.job.k = c.k;
   p.job.filler = c.filler;
   p.job.e = c.e != 0 ? c.e : 3 * (c.k + 4);
@@ -362,22 +589,125 @@ Prepared Bench::prepare(const Case& c) {
   p.config.crc = c.crc;
   p.config.crc_poly = c.crc == kCrcPoly1 ? tables.crc_poly1 : c.crc == kCrcPoly2 ? tables.crc_poly2 : 0;
   p.config.keep_extrinsics = true;
+  p.crc_poly = p.config.crc_poly;
+  p.positions = c.k;
+  p.out_bytes = c.k / 8;
   p.expected = decode_fixed(p.config, p.input);
 
   // The decoder may start the next half-iteration before its stop decision, so we
   // also keep the extrinsics of one half-iteration past the last
-  DecoderConfig longer = p.config;
-  longer.stop = kStopNone;
-  longer.it_min = 0;
-  longer.it_max = p.expected.iterations + 1;
-  p.reference = decode_fixed(longer, p.input).extrinsics;
+  p.expected_ext = bank_values(p, p.expected.extrinsics);
+  p.reference_ext = bank_values(p, model_decode(p, kStopNone, 0, p.expected.iterations + 1, true).extrinsics);
 
   p.geometry = lane_geometry(c.k, kNumSiso);
   p.seed = qpp_seed(c.k, p.job.f1, p.job.f2, p.geometry);
   p.words = region_words(p.geometry, kNumSiso);
-  p.slot = static_cast<unsigned>(c.seed % kJobSlots);
-  p.out_addr = 0x4000 + 64 * (c.seed % 16);
   return p;
+}
+
+// Duo-binary block: stimulus and expected values from the model, lanes, layout and ARP
+// seeds from their definitions, each checked against the model's own helpers
+void Bench::prepare_duobinary(Prepared& p) {
+  const Case& c = p.c;
+  const unsigned n = c.k;
+  ArpParams params;
+  if (c.arp_given) {
+    params.n = n;
+    params.p0 = c.arp_p[0];
+    params.p1 = c.arp_p[1];
+    params.p2 = c.arp_p[2];
+    params.p3 = c.arp_p[3];
+  } else {
+    params = draw_arp(n, c.seed);
+  }
+  p.job.code = kCodeDuoBinary;
+  p.job.k = n;
+  p.job.f1 = params.p0;
+  p.job.f2 = params.p1;
+  p.job.p2 = params.p2;
+  p.job.p3 = params.p3;
+  p.job.y_pattern = c.y_pattern;
+  p.job.y_period = c.y_period;
+  p.job.w_pattern = c.w_pattern;
+  p.job.w_period = c.w_period;
+  p.job.e = db_coded_length(n, puncturing(p.job));
+  p.job.algo = c.algo;
+  p.job.scale = c.scale;
+  p.job.stop = c.stop;
+  p.job.crc = c.crc;
+  p.job.it_min = c.it_min;
+  p.job.it_max = c.it_max;
+  p.positions = 2 * n;
+  p.out_bytes = n / 4;
+  if (!arp_valid(params) || !arp_is_permutation(params)) {
+    p.setup = "N and the ARP parameters break rules 14 to 16";
+    return;
+  }
+
+  // Stimulus
+  Tables tables;
+  ImageOptions options;
+  options.seed = c.seed;
+  options.crc_attach = c.crc_attach;
+  options.noiseless = c.noiseless;
+  options.ebn0_db = c.ebn0_db;
+  const JobImages images = make_job_images(p.job, tables, options);
+  if (c.saturated) {
+    Rng rng(c.seed);
+    p.db_input.n = n;
+    for (auto* stream : {&p.db_input.a, &p.db_input.b, &p.db_input.y1, &p.db_input.w1, &p.db_input.y2,
+                         &p.db_input.w2}) {
+      stream->resize(n);
+      for (auto& v : *stream) v = rng.below(2) ? kChannelMax : -kChannelMax;
+    }
+  } else {
+    const std::vector<int8_t> llrs(images.in.begin(), images.in.end());
+    p.db_input = db_rate_recover(n, puncturing(p.job), llrs);
+  }
+
+  // Expected results, and one half-iteration past the last as for the LTE code
+  p.db_config.arp = params;
+  p.db_config.num_siso = kNumSiso;
+  p.db_config.algo = c.algo;
+  p.db_config.scale = c.scale;
+  p.db_config.it_min = c.it_min;
+  p.db_config.it_max = c.it_max;
+  p.db_config.stop = c.stop;
+  p.db_config.crc = c.crc;
+  p.db_config.crc_poly = c.crc == kCrcPoly1 ? tables.crc_poly1 : c.crc == kCrcPoly2 ? tables.crc_poly2 : 0;
+  p.db_config.keep_extrinsics = true;
+  p.crc_poly = p.db_config.crc_poly;
+  p.expected = db_decode_fixed(p.db_config, p.db_input);
+  p.expected_ext = bank_values(p, p.expected.extrinsics);
+  p.reference_ext = bank_values(p, model_decode(p, kStopNone, 0, p.expected.iterations + 1, true).extrinsics);
+
+  // Lanes, region and seeds
+  p.geometry = couple_geometry(n);
+  const LaneGeometry model = db_lane_geometry(n, kNumSiso);
+  if (p.geometry.p != model.p || p.geometry.m != model.m || p.geometry.windows != model.windows ||
+      p.geometry.last_window_steps != model.last_window_steps) {
+    p.setup = "lane geometry differs from the model's";
+  }
+  p.words = couple_region_words(p.geometry);
+  if (p.words != db_region_words(p.geometry, kNumSiso)) p.setup = "region size differs from the model's";
+  for (unsigned j = 0; j < n; ++j) {
+    const BankLocation ours = couple_location(j, p.geometry);
+    const BankLocation theirs = db_bank_location(j, p.geometry, kNumSiso);
+    if (ours.bank != theirs.bank || ours.word != theirs.word ||
+        couple_at(ours.bank, ours.word, p.geometry) != static_cast<int>(j)) {
+      p.setup = "couple " + std::to_string(j) + " layout differs from the model's or has no inverse";
+      break;
+    }
+  }
+  p.arp = arp_seed(params, p.geometry);
+  if (!arp_seed_walks(params, p.geometry, p.arp)) p.setup = "ARP seed does not walk the model's permutation";
+
+  // A stop case must stop early, after more than one iteration, to show its rule
+  if (c.stop != kStopNone && c.it_min == 0 && c.stop_early &&
+      (p.expected.iterations < 2 || p.expected.iterations >= c.it_max)) {
+    p.setup = "the model stops after " + std::to_string(p.expected.iterations) + " of " +
+              std::to_string(c.it_max) + " iterations, so the stop rule is not shown";
+  }
 }
 
 bool Bench::load(Prepared& p) {
@@ -410,6 +740,11 @@ bool Bench::load(Prepared& p) {
     }
   }
   top_->alloc_valid = 0;
+
+  if (duobinary(p.c)) {
+    load_couples(p);
+    return true;
+  }
 
   // Channel values, one write per stream and cycle
   const std::vector<int>* streams[3] = {&p.input.sys, &p.input.par1, &p.input.par2};
@@ -448,6 +783,33 @@ bool Bench::load(Prepared& p) {
   return true;
 }
 
+// A couple row per cycle and half: A, Y1 and Y2 in the even half, B, W1 and W2 in the odd
+// half. Stream 2 holds the parity of interleaved step j at the row of couple j, and a
+// duo-binary block has no tails.
+void Bench::load_couples(const Prepared& p) {
+  const DbDecoderInput& in = p.db_input;
+  const std::vector<int>* streams[2][3] = {{&in.a, &in.y1, &in.y2}, {&in.b, &in.w1, &in.w2}};
+  for (unsigned j = 0; j < p.c.k; ++j) {
+    const BankLocation location = couple_location(j, p.geometry);
+    for (unsigned half = 0; half < 2; ++half) {
+      uint32_t bank = 0, data = 0;
+      uint64_t addr = 0;
+      for (unsigned s = 0; s < 3; ++s) {
+        bank |= location.bank << (4 * s);
+        addr |= uint64_t{p.base + location.word} << ((kCbAddrW + 1) * s);
+        data |= ((*streams[half][s])[j] & 0x3F) << (6 * s);
+      }
+      top_->fill_en = 7;
+      top_->fill_half = half ? 7 : 0;
+      top_->fill_bank = bank;
+      top_->fill_addr = addr;
+      top_->fill_data = data;
+      tick();
+    }
+  }
+  top_->fill_en = 0;
+}
+
 // Block configuration with seeds computed from their definition
 void Bench::drive_cfg(const Prepared& p) {
   uint64_t lane_q0 = 0, lane_c = 0;
@@ -455,13 +817,25 @@ void Bench::drive_cfg(const Prepared& p) {
     lane_q0 |= uint64_t{p.seed.lane_q0[b]} << (4 * b);
     lane_c |= uint64_t{p.seed.lane_c[b]} << (4 * b);
   }
+  uint64_t arp_lane_q0 = 0, arp_increment_r = 0;
+  uint32_t arp_increment_q = 0;
+  for (unsigned b = 0; b < 16; ++b) arp_lane_q0 |= uint64_t{p.arp.lane_q0[b]} << (4 * b);
+  for (unsigned c = 0; c < 4; ++c) {
+    arp_increment_q |= p.arp.increment_q[c] << (4 * c);
+    arp_increment_r |= uint64_t{p.arp.increment_r[c]} << (12 * c);
+  }
+  top_->cfg_code = duobinary(p.c) ? 1 : 0;
+  top_->cfg_arp_lane_q0 = arp_lane_q0;
+  top_->cfg_arp_increment_q = arp_increment_q;
+  top_->cfg_arp_increment_r = arp_increment_r;
   top_->cfg_skip = 0;
   top_->cfg_slot = p.slot;
   top_->cfg_k = p.c.k;
   top_->cfg_p = p.geometry.p;
   top_->cfg_m = p.geometry.m;
   top_->cfg_windows = p.geometry.windows;
-  top_->cfg_last_window_r4 = p.geometry.last_window_steps / 2;
+  // One couple is one radix-4 step
+  top_->cfg_last_window_r4 = duobinary(p.c) ? p.geometry.last_window_steps : p.geometry.last_window_steps / 2;
   top_->cfg_f1 = p.job.f1;
   top_->cfg_f2 = p.job.f2;
   top_->cfg_lane_q0 = lane_q0;
@@ -476,7 +850,7 @@ void Bench::drive_cfg(const Prepared& p) {
   top_->cfg_it_max = p.c.it_max;
   top_->cfg_stop = p.c.stop;
   top_->cfg_crc = p.c.crc;
-  top_->cfg_crc_poly = p.config.crc_poly;
+  top_->cfg_crc_poly = p.crc_poly;
   top_->cfg_cb_base = p.base;
   top_->cfg_out_addr = p.out_addr;
 }
@@ -484,20 +858,21 @@ void Bench::drive_cfg(const Prepared& p) {
 void Bench::start_tracker(const Prepared& p) {
   tracker = ExtTracker();
   tracker.active = true;
-  tracker.k = p.c.k;
+  tracker.duobinary = duobinary(p.c);
+  tracker.positions = p.positions;
   tracker.geometry = p.geometry;
-  tracker.count.assign(p.c.k, 0);
-  tracker.value.assign(kMaxHalves, std::vector<int>(p.c.k, 0));
+  tracker.count.assign(p.positions, 0);
+  tracker.value.assign(kMaxHalves, std::vector<int>(p.positions, 0));
   tracker.writes.assign(kMaxHalves, 0);
   tracker.done_cycle.assign(kMaxHalves, 0);
 }
 
 // Output bytes of a block that completed, and the iteration they match if they differ
 void Bench::check_output(const Prepared& p, const Expect& expect) {
-  const unsigned k = p.c.k;
+  const unsigned bytes = p.out_bytes;
   unsigned byte_errors = 0;
   std::string first_byte;
-  for (unsigned i = 0; i < k / 8; ++i) {
+  for (unsigned i = 0; i < bytes; ++i) {
     const auto found = memory_.find(p.out_addr + i);
     const int seen = found == memory_.end() ? -1 : found->second;
     if (seen != p.expected.bytes[i]) {
@@ -510,18 +885,14 @@ void Bench::check_output(const Prepared& p, const Expect& expect) {
   if (p.c.dma_resp < 2) {
     expect(byte_errors == 0, std::to_string(byte_errors) + " output bytes differ, first " + first_byte);
   }
-  if (byte_errors != 0 && k <= 2048) {
-    std::vector<uint8_t> seen(k / 8, 0);
-    for (unsigned i = 0; i < k / 8; ++i) {
+  if (byte_errors != 0 && bytes <= 256) {
+    std::vector<uint8_t> seen(bytes, 0);
+    for (unsigned i = 0; i < bytes; ++i) {
       const auto found = memory_.find(p.out_addr + i);
       if (found != memory_.end()) seen[i] = found->second;
     }
-    DecoderConfig probe = p.config;
-    probe.stop = kStopNone;
-    probe.keep_extrinsics = false;
     for (unsigned j = 1; j <= 15; ++j) {
-      probe.it_max = j;
-      if (decode_fixed(probe, p.input).bytes == seen) {
+      if (model_decode(p, kStopNone, 0, j, false).bytes == seen) {
         expect(false, "output equals the model decisions after iteration " + std::to_string(j));
       }
     }
@@ -530,16 +901,16 @@ void Bench::check_output(const Prepared& p, const Expect& expect) {
 
 // Extrinsics of every half-iteration of a block that ran to its end
 void Bench::check_extrinsics(const Prepared& p, const ExtTracker& t, const Expect& expect) {
-  const unsigned k = p.c.k;
-  const unsigned halves = static_cast<unsigned>(p.expected.extrinsics.size());
+  const unsigned positions = p.positions;
+  const unsigned halves = static_cast<unsigned>(p.expected_ext.size());
   expect(t.stray == 0, t.first_stray);
   unsigned incomplete = 0, differing = 0;
   for (unsigned h = 0; h < kMaxHalves; ++h) {
     const unsigned count = t.writes[h];
     if (h == halves) {
       unsigned wrong = 0;
-      for (unsigned x = 0; x < k; ++x) {
-        if (t.count[x] > h && t.value[h][x] != p.reference[h][x]) ++wrong;
+      for (unsigned x = 0; x < positions; ++x) {
+        if (t.count[x] > h && t.value[h][x] != p.reference_ext[h][x]) ++wrong;
       }
       expect(wrong == 0, std::to_string(wrong) + " extrinsics differ in the half-iteration after the last");
       continue;
@@ -550,22 +921,18 @@ void Bench::check_extrinsics(const Prepared& p, const ExtTracker& t, const Expec
       continue;
     }
     if (h + 1 == halves && count == 0) continue;
-    if (count != k) {
+    if (count != positions) {
       if (incomplete++ == 0) {
         expect(false, "half-iteration " + std::to_string(h + 1) + " wrote " + std::to_string(count) +
-                          " of " + std::to_string(k) + " positions");
+                          " of " + std::to_string(positions) + " positions");
       }
       continue;
     }
     unsigned mismatches = 0;
     std::string first;
-    for (unsigned x = 0; x < k; ++x) {
-      if (t.value[h][x] != p.expected.extrinsics[h][x]) {
-        if (mismatches++ == 0) {
-          first = "position " + std::to_string(x) + " expected " +
-                  std::to_string(p.expected.extrinsics[h][x]) + " seen " +
-                  std::to_string(t.value[h][x]);
-        }
+    for (unsigned x = 0; x < positions; ++x) {
+      if (t.value[h][x] != p.expected_ext[h][x]) {
+        if (mismatches++ == 0) first = position_text(p, x, p.expected_ext[h][x], t.value[h][x]);
       }
     }
     if (mismatches != 0 && differing++ == 0) {
@@ -580,19 +947,18 @@ void Bench::check_extrinsics(const Prepared& p, const ExtTracker& t, const Expec
 // Extrinsics of a block cut short: every value written matches its half-iteration
 void Bench::check_partial_extrinsics(const Prepared& p, const ExtTracker& t, const Expect& expect) {
   expect(t.stray == 0, t.first_stray);
-  const unsigned halves = static_cast<unsigned>(p.reference.size());
+  const unsigned halves = static_cast<unsigned>(p.reference_ext.size());
   unsigned wrong = 0, beyond = 0;
   std::string first;
   for (unsigned h = 0; h < kMaxHalves; ++h) {
-    for (unsigned x = 0; x < p.c.k; ++x) {
+    for (unsigned x = 0; x < p.positions; ++x) {
       if (t.count[x] <= h) continue;
       if (h >= halves) {
         ++beyond;
-      } else if (t.value[h][x] != p.reference[h][x]) {
+      } else if (t.value[h][x] != p.reference_ext[h][x]) {
         if (wrong++ == 0) {
-          first = "half-iteration " + std::to_string(h + 1) + " position " + std::to_string(x) +
-                  " expected " + std::to_string(p.reference[h][x]) + " seen " +
-                  std::to_string(t.value[h][x]);
+          first = "half-iteration " + std::to_string(h + 1) + " " +
+                  position_text(p, x, p.reference_ext[h][x], t.value[h][x]);
         }
       }
     }
@@ -603,7 +969,12 @@ void Bench::check_partial_extrinsics(const Prepared& p, const ExtTracker& t, con
 
 void Bench::run(const Case& c) {
   Prepared p = prepare(c);
+  if (!p.setup.empty()) {
+    fail(c, p.setup);
+    return;
+  }
   if (!load(p)) return;
+  new_assertions();
   const uint64_t start = cycle;
   drive_cfg(p);
   if (c.fence_after < 0) top_->fence_mask = c.fence_mask;
@@ -630,8 +1001,9 @@ void Bench::run(const Case& c) {
   uint64_t result_cycle = 0;
   while (!(have_result && released && responses_.empty())) {
     if (cycle - start > kCaseCycleLimit) {
+      const std::string assertions = new_assertions();
       fail(c, std::string("timeout, committed ") + (committed ? "yes" : "no") + ", result " +
-                  (have_result ? "yes" : "no"));
+                  (have_result ? "yes" : "no") + (assertions.empty() ? "" : ", " + assertions));
       tracker.active = false;
       stuck_ = !committed;
       top_->cfg_valid = committed ? 0 : 1;
@@ -703,11 +1075,13 @@ void Bench::run(const Case& c) {
   expect(responses_at_result == expected_responses && expected_responses > 0,
          "result before the last output response");
   expect(protocol_errors_ == 0, first_protocol_error_);
+  const std::string assertions = new_assertions();
+  expect(assertions.empty(), assertions);
 
   check_output(p, expect);
   unsigned outside = 0;
   for (const auto& entry : memory_) {
-    if (entry.first < p.out_addr || entry.first >= p.out_addr + c.k / 8) ++outside;
+    if (entry.first < p.out_addr || entry.first >= p.out_addr + p.out_bytes) ++outside;
   }
   expect(outside == 0, std::to_string(outside) + " bytes written outside the output buffer");
   check_extrinsics(p, tracker, expect);
@@ -721,14 +1095,14 @@ void Bench::run(const Case& c) {
 
   // Half-iteration length from the completion of successive halves
   const unsigned halves = static_cast<unsigned>(expected.extrinsics.size());
-  if (halves >= 4 && tracker.writes[2] == c.k && tracker.writes[halves - 2] == c.k) {
+  if (halves >= 4 && tracker.writes[2] == p.positions && tracker.writes[halves - 2] == p.positions) {
     const double span = static_cast<double>(tracker.done_cycle[halves - 2] - tracker.done_cycle[1]);
     const double per_half = span / (halves - 3);
     char text[200];
     std::snprintf(text, sizeof text,
-                  "%s: K=%u P=%u, %.1f cycles per half-iteration, %llu busy cycles for %u halves, "
+                  "%s: %s, %.1f cycles per half-iteration, %llu busy cycles for %u halves, "
                   "commit to result %llu cycles",
-                  c.name.c_str(), c.k, p.geometry.p, per_half,
+                  c.name.c_str(), size_text(p).c_str(), per_half,
                   static_cast<unsigned long long>(busy_cycles_), halves,
                   static_cast<unsigned long long>(result_cycle - commit_cycle));
     half_lengths.push_back(text);
@@ -737,14 +1111,13 @@ void Bench::run(const Case& c) {
   const std::string text = problems.str();
   if (text.empty()) {
     ++passed;
-    std::printf("PASS %s (K=%u P=%u, %u iterations)\n", c.name.c_str(), c.k, p.geometry.p,
+    std::printf("PASS %s (%s, %u iterations)\n", c.name.c_str(), size_text(p).c_str(),
                 expected.iterations);
   } else {
     ++failed;
-    std::printf("FAIL %s (K=%u P=%u f1=%u f2=%u algo=%u scale=%u stop=%u crc=%u it_min=%u "
-                "it_max=%u seed=%llu): %s\n",
-                c.name.c_str(), c.k, p.geometry.p, p.job.f1, p.job.f2, c.algo, c.scale, c.stop, c.crc,
-                c.it_min, c.it_max, static_cast<unsigned long long>(c.seed), text.c_str());
+    std::printf("FAIL %s (%s %s algo=%u scale=%u stop=%u crc=%u it_min=%u it_max=%u seed=%llu): %s\n",
+                c.name.c_str(), size_text(p).c_str(), code_text(p).c_str(), c.algo, c.scale, c.stop,
+                c.crc, c.it_min, c.it_max, static_cast<unsigned long long>(c.seed), text.c_str());
   }
   std::fflush(stdout);
 }
@@ -756,11 +1129,12 @@ void Bench::run_abort(const AbortCase& a) {
   next.slot = (first.slot + 1) % kJobSlots;
   next.out_addr = first.out_addr + 0x10000;
   const unsigned k = first.c.k;
+  const unsigned positions = first.positions;
 
   // Stimulus that cannot show what the case is named after fails it
-  std::string setup;
+  std::string setup = !first.setup.empty() ? first.setup : next.setup;
   if (next.c.k == k || next.geometry.p == first.geometry.p || next.c.algo == first.c.algo ||
-      next.config.crc_poly == first.config.crc_poly) {
+      next.crc_poly == first.crc_poly) {
     setup = "the next block shares K, P, algorithm or polynomial with the first";
   }
   if (a.stale_verdict && first.c.stop == kStopStability) {
@@ -779,6 +1153,7 @@ void Bench::run_abort(const AbortCase& a) {
     return;
   }
   if (!load(first) || !load(next)) return;
+  new_assertions();
 
   start_tracker(first);
   memory_.clear();
@@ -820,13 +1195,15 @@ void Bench::run_abort(const AbortCase& a) {
   uint64_t trigger_cycle = 0, abort_due = 0;
   bool triggered = false;
   unsigned writes_at_abort = 0;
-  const unsigned threshold = std::max(1u, k * a.share_num / a.share_den);
+  const unsigned threshold = std::max(1u, positions * a.share_num / a.share_den);
   const uint64_t start = cycle;
 
   while (!(results.size() == 2 && releases.size() == 2 && responses_.empty())) {
     if (cycle - start > kCaseCycleLimit) {
+      const std::string assertions = new_assertions();
       fail(a.first, a.name + ": timeout with " + std::to_string(commits) + " commits and " +
-                        std::to_string(results.size()) + " results");
+                        std::to_string(results.size()) + " results" +
+                        (assertions.empty() ? "" : ", " + assertions));
       tracker.active = false;
       stuck_ = commits < 2;
       top_->abort_bits = 0;
@@ -885,7 +1262,7 @@ void Bench::run_abort(const AbortCase& a) {
       abort_cycle = cycle;
       const unsigned running = a.running_half >= 0 ? a.running_half
                                : a.point == AbortPoint::kHalfWrites ? a.half : 0;
-      writes_at_abort = commits == 1 ? tracker.writes[running] : k;
+      writes_at_abort = commits == 1 ? tracker.writes[running] : positions;
       top_->abort_bits = 1u << first.slot;
     }
   }
@@ -898,8 +1275,10 @@ void Bench::run_abort(const AbortCase& a) {
   const Expect expect = [&](bool ok, const std::string& text) {
     if (!ok) problems << text << "; ";
   };
-  expect(abort_raised, "the abort point was never reached");
+  expect(abort_raised || a.point == AbortPoint::kNever, "the abort point was never reached");
   expect(protocol_errors_ == 0, first_protocol_error_);
+  const std::string assertions = new_assertions();
+  expect(assertions.empty(), assertions);
   expect(releases.size() == 2 && releases[0] == first.words && releases[1] == next.words,
          "releases not in commit order with the regions' word counts");
   expect(results.size() == 2 && results[0].slot == first.slot && results[1].slot == next.slot,
@@ -912,14 +1291,14 @@ void Bench::run_abort(const AbortCase& a) {
       expect(r.iterations == 0 && !r.crc_checked && !r.crc_pass && !r.dma_error,
              "aborted block reported with iterations or flags");
       unsigned written = 0;
-      for (unsigned i = 0; i < k / 8; ++i) written += memory_.count(first.out_addr + i);
+      for (unsigned i = 0; i < first.out_bytes; ++i) written += memory_.count(first.out_addr + i);
       expect(written == 0, std::to_string(written) + " output bytes written for the aborted block");
       check_partial_extrinsics(first, first_tracker, expect);
       if (a.point == AbortPoint::kBeforeCommit) {
         expect(first_reads == 0 && first_tracker.last_write == 0, "a block committed aborted was decoded");
         expect(r.cycle - commit_cycle[0] <= 8, "a block committed aborted was not reported at once");
       } else {
-        expect(writes_at_abort < k, "the abort came after the half-iteration it was meant for");
+        expect(writes_at_abort < positions, "the abort came after the half-iteration it was meant for");
       }
 
       // Idle array cycles from the abort point to the next block's first code block read
@@ -954,8 +1333,9 @@ void Bench::run_abort(const AbortCase& a) {
 
     unsigned outside = 0;
     for (const auto& entry : memory_) {
-      const bool in_next = entry.first >= next.out_addr && entry.first < next.out_addr + next.c.k / 8;
-      const bool in_first = !a.aborted && entry.first >= first.out_addr && entry.first < first.out_addr + k / 8;
+      const bool in_next = entry.first >= next.out_addr && entry.first < next.out_addr + next.out_bytes;
+      const bool in_first =
+          !a.aborted && entry.first >= first.out_addr && entry.first < first.out_addr + first.out_bytes;
       if (!in_next && !in_first) ++outside;
     }
     expect(outside == 0, std::to_string(outside) + " bytes written outside the output buffers");
@@ -969,13 +1349,20 @@ void Bench::run_abort(const AbortCase& a) {
 
   const std::string text = problems.str();
   char figures[200];
-  std::snprintf(figures, sizeof figures, "first K=%u P=%u, next K=%u P=%u with %u iterations", k,
-                first.geometry.p, next.c.k, next.geometry.p, next.expected.iterations);
+  std::snprintf(figures, sizeof figures, "first %s, next %s with %u iterations", size_text(first).c_str(),
+                size_text(next).c_str(), next.expected.iterations);
   if (text.empty()) {
     ++passed;
     std::printf("PASS %s (%s)\n", a.name.c_str(), figures);
     if (gap >= 0) {
       abort_gaps.push_back(a.name + ": " + std::to_string(gap) + " idle array cycles from the abort point");
+    }
+    if (a.point == AbortPoint::kNever && next_read_seen) {
+      const uint64_t first_end = std::max(first_last_read, first_tracker.last_write);
+      pair_gaps.push_back(a.name + ": " +
+                          std::to_string(static_cast<long long>(next_first_read) -
+                                         static_cast<long long>(first_end) - 1) +
+                          " array cycles from the first block's last access to the next block's first read");
     }
   } else {
     ++failed;
@@ -1166,6 +1553,144 @@ std::vector<Case> all_cases() {
     held.it_max = 8;
     held.ebn0_db = 2.0;
   }
+
+  // Duo-binary blocks, after the LTE cases so that their seeds stay as they were
+  auto add_db = [&](const std::string& group, const std::string& name, unsigned n) -> Case& {
+    Case& c = add(group, name, n);
+    c.code = kCodeDuoBinary;
+    c.it_max = 4;
+    return c;
+  };
+  auto give_arp = [](Case& c, unsigned p0, unsigned p1, unsigned p2, unsigned p3) {
+    c.arp_given = true;
+    c.arp_p[0] = p0;
+    c.arp_p[1] = p1;
+    c.arp_p[2] = p2;
+    c.arp_p[3] = p3;
+  };
+
+  // Sizes. N = 48 exchanges A and B on the odd natural couples 1 and 27 at positions 0
+  // and 2, N = 24 on classes 0 and 1 instead of 0 and 2, and N = 36 has an even P0.
+  give_arp(add_db("db_sizes", "db_n24", 24), 5, 1, 5, 2);
+  give_arp(add_db("db_sizes", "db_n36", 36), 2, 1, 2, 3);
+  give_arp(add_db("db_sizes", "db_n48", 48), 13, 24, 0, 24);
+  for (unsigned n : {212u, 752u, 864u}) add_db("db_sizes", "db_n" + std::to_string(n), n).ebn0_db = 0.6;
+
+  // One window per lane, and several with a longer last window, for every P that fits.
+  // No N takes 7 or 14 lanes, because N = PM would be a multiple of 7.
+  for (unsigned p = 2; p <= kNumSiso; ++p) {
+    if (couple_geometry(16 * p).p == p && (16 * p) % 7 != 0) {
+      add_db("db_lanes", "db_lanes_p" + std::to_string(p), 16 * p);
+    }
+  }
+  for (unsigned p = 1; p <= kNumSiso; ++p) {
+    for (unsigned n = 48 * p; n <= kDbMaxCouples; n += 4) {
+      const LaneGeometry geometry = couple_geometry(n);
+      if (geometry.p == p && n % 7 != 0 && geometry.m % kDbWindow != 0) {
+        add_db("db_windows", "db_windows_p" + std::to_string(p), n).it_max = 3;
+        break;
+      }
+    }
+  }
+
+  // Algorithms and scales
+  for (unsigned algo : {kAlgoMaxLog, kAlgoLogMap}) {
+    for (unsigned scale : {16u, 12u, 0u}) {
+      Case& c = add_db("db_algo", std::string("db_") + (algo ? "logmap" : "maxlog") + "_scale" +
+                                      std::to_string(scale), 752);
+      c.algo = algo;
+      c.scale = scale;
+      c.ebn0_db = 0.6;
+    }
+  }
+
+  // Punctured parity reads as 0
+  {
+    Case& half = add_db("db_rate", "db_rate_1_2", 212);
+    half.w_pattern = 0;
+    half.ebn0_db = 1.5;
+    Case& two = add_db("db_rate", "db_rate_2_3", 752);
+    two.y_period = 2;
+    two.w_pattern = 0;
+    two.ebn0_db = 2.0;
+    Case& six = add_db("db_rate", "db_rate_6_7", 864);
+    six.y_period = 6;
+    six.w_pattern = 0;
+    six.ebn0_db = 3.0;
+  }
+
+  // Full-scale inputs, where the gamma clip acts once the a-priori values grow
+  for (unsigned algo : {kAlgoMaxLog, kAlgoLogMap}) {
+    Case& c = add_db("db_saturated", std::string("db_saturated_") + (algo ? "logmap" : "maxlog"), 864);
+    c.algo = algo;
+    c.saturated = true;
+    c.it_max = 6;
+    Case& d = add_db("db_saturated", std::string("db_strong_") + (algo ? "logmap" : "maxlog"), 212);
+    d.algo = algo;
+    d.noiseless = true;
+    d.it_max = 5;
+  }
+
+  // Stop rules over the 2N decisions
+  {
+    Case& pass = add_db("db_stop", "db_crc_pass", 864);
+    pass.crc = kCrcPoly1;
+    pass.crc_attach = kCrcPoly1;
+    pass.stop = kStopCrc;
+    pass.stop_early = true;
+    pass.it_max = 8;
+    pass.ebn0_db = 1.0;
+    Case& wrong = add_db("db_stop", "db_crc_fail", 864);
+    wrong.crc = kCrcPoly2;
+    wrong.crc_attach = kCrcPoly1;
+    wrong.stop = kStopCrc;
+    wrong.it_max = 4;
+    wrong.ebn0_db = 1.0;
+    Case& stable = add_db("db_stop", "db_stability", 752);
+    stable.stop = kStopStability;
+    stable.stop_early = true;
+    stable.it_max = 10;
+    stable.ebn0_db = 1.0;
+    Case& either = add_db("db_stop", "db_either", 212);
+    either.crc = kCrcPoly2;
+    either.crc_attach = kCrcPoly2;
+    either.stop = kStopEither;
+    either.stop_early = true;
+    either.it_max = 8;
+    either.ebn0_db = 1.5;
+    Case& held = add_db("db_stop", "db_it_min", 864);
+    held.crc = kCrcPoly1;
+    held.crc_attach = kCrcPoly1;
+    held.stop = kStopCrc;
+    held.it_min = 5;
+    held.it_max = 8;
+    held.ebn0_db = 2.0;
+  }
+
+  // Fencing, as for the LTE code
+  {
+    Case& a = add_db("db_fence", "db_fence_half", 1024);
+    a.fence_mask = kNumSiso > 1 ? (1u << (kNumSiso / 2)) - 1 : 0;
+    a.it_max = 2;
+    Case& b = add_db("db_fence", "db_fence_one_left", 1024);
+    b.fence_mask = (1u << kNumSiso) - 2;
+    b.it_max = 2;
+    Case& m = add_db("db_fence", "db_fence_mid_block", 1024);
+    const unsigned quarter = kNumSiso >= 4 ? kNumSiso / 4 : 1;
+    m.fence_mask = ((1u << quarter) - 1) << (kNumSiso - quarter);
+    m.fence_after = 300;
+    m.it_max = 3;
+    Case& u = add_db("db_fence", "db_fence_odd_lanes", 1020);
+    u.fence_mask = 0x5;
+    u.it_max = 2;
+  }
+
+  // Largest blocks: the deepest banks of each build and the largest N
+  for (unsigned n : {2368u, 2384u, 2400u}) {
+    Case& c = add_db("db_large", "db_n" + std::to_string(n), n);
+    c.it_max = 3;
+    c.ebn0_db = 0.6;
+  }
   return cases;
 }
 
@@ -1309,6 +1834,65 @@ std::vector<AbortCase> abort_cases() {
     a.running_half = 4;
     a.stale_verdict = true;
   }
+
+  // LTE and duo-binary blocks back to back in both orders, each offered as soon as the one
+  // before is committed. In the small build every LTE block from K = 128 on has four
+  // lanes, so the duo-binary sizes here take 1, 3 or 15.
+  auto db_block = [&](const std::string& name, unsigned n, unsigned algo, unsigned crc) {
+    Case c = block(name, n, algo, crc);
+    c.group = "db_mixed";
+    c.code = kCodeDuoBinary;
+    return c;
+  };
+  auto pair = [&](const std::string& name, const Case& first, const Case& next) {
+    AbortCase& a = add(name, first, next);
+    a.group = "db_mixed";
+    a.first.group = "db_mixed";
+    a.point = AbortPoint::kNever;
+    a.aborted = false;
+  };
+  {
+    Case lte = block("first", 1024, kAlgoLogMap, kCrcPoly1);
+    lte.stop = kStopCrc;
+    lte.it_max = 6;
+    lte.ebn0_db = 1.0;
+    Case db = db_block("next", 1020, kAlgoMaxLog, kCrcPoly2);
+    db.stop = kStopStability;
+    db.it_max = 6;
+    db.ebn0_db = 1.0;
+    pair("db_lte_then_db", lte, db);
+  }
+  {
+    Case db = db_block("first", 900, kAlgoLogMap, kCrcPoly2);
+    db.stop = kStopCrc;
+    db.it_max = 6;
+    db.ebn0_db = 1.0;
+    Case lte = block("next", 2048, kAlgoMaxLog, kCrcPoly1);
+    lte.stop = kStopStability;
+    lte.it_max = 6;
+    lte.ebn0_db = 1.0;
+    pair("db_db_then_lte", db, lte);
+  }
+  {
+    Case small = db_block("first", 212, kAlgoMaxLog, kCrcPoly1);
+    small.it_max = 3;
+    Case large = db_block("next", 1024, kAlgoLogMap, kCrcPoly2);
+    large.it_max = 3;
+    pair("db_db_then_db", small, large);
+  }
+
+  // A duo-binary block aborted halfway through half-iteration 4, then an LTE block
+  {
+    Case first = db_block("first", 900, kAlgoLogMap, kCrcPoly1);
+    first.it_max = 5;
+    Case next = block("next", 1024, kAlgoMaxLog, kCrcPoly2);
+    next.it_max = 3;
+    AbortCase& a = add("db_abort_mid_block", first, next);
+    a.group = "db_mixed";
+    a.first.group = "db_mixed";
+    a.point = AbortPoint::kHalfWrites;
+    a.half = 3;
+  }
   return list;
 }
 
@@ -1317,6 +1901,11 @@ std::vector<AbortCase> abort_cases() {
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
+
+  // A failed assertion fails its case and the run goes on, unless a limit is given
+  bool limit_given = false;
+  for (int i = 1; i < argc; ++i) limit_given |= std::string(argv[i]).rfind("+verilator+error+limit+", 0) == 0;
+  if (!limit_given) context->errorLimit(1 << 30);
 
   std::set<std::string> wanted;
   for (int i = 1; i < argc; ++i) {
@@ -1330,21 +1919,22 @@ int main(int argc, char** argv) {
     }
   }
 
+  // "lte" and "db" select every group of one code, the duo-binary groups being the db_ ones
+  auto selected = [&](const std::string& group, const std::string& name) {
+    if (wanted.empty() || wanted.count("all") || wanted.count(group) || wanted.count(name)) return true;
+    return wanted.count(group.rfind("db_", 0) == 0 ? "db" : "lte") != 0;
+  };
+
   Bench bench(context.get());
   for (const Case& c : all_cases()) {
-    if (!wanted.empty() && !wanted.count("all") && !wanted.count(c.group) && !wanted.count(c.name)) {
-      continue;
-    }
-    bench.run(c);
+    if (selected(c.group, c.name)) bench.run(c);
   }
   for (const AbortCase& a : abort_cases()) {
-    if (!wanted.empty() && !wanted.count("all") && !wanted.count("abort") && !wanted.count(a.name)) {
-      continue;
-    }
-    bench.run_abort(a);
+    if (selected(a.group, a.name)) bench.run_abort(a);
   }
   for (const auto& line : bench.half_lengths) std::printf("timing %s\n", line.c_str());
   for (const auto& line : bench.abort_gaps) std::printf("abort %s\n", line.c_str());
+  for (const auto& line : bench.pair_gaps) std::printf("pair %s\n", line.c_str());
   std::printf("%d passed, %d failed\n", bench.passed, bench.failed);
   return bench.failed == 0 && bench.passed > 0 ? 0 : 1;
 }

@@ -31,6 +31,7 @@ module mct_decoder_tb_top
     input  logic                               cfg_valid,
     input  logic                               cfg_pending,
     input  logic                               cfg_skip,
+    input  logic                               cfg_code,
     input  logic [  JobSlotW-1:0]              cfg_slot,
     input  logic [        KW-1:0]              cfg_k,
     input  logic [LaneCountW-1:0]              cfg_p,
@@ -45,6 +46,9 @@ module mct_decoder_tb_top
     input  logic [        KW-1:0]              cfg_delta_r0,
     input  logic [   SisoIdW-1:0]              cfg_second_q,
     input  logic [        KW-1:0]              cfg_second_r,
+    input  logic [   SisoMax-1:0][SisoIdW-1:0] cfg_arp_lane_q0,
+    input  logic [           3:0][SisoIdW-1:0] cfg_arp_increment_q,
+    input  logic [           3:0][   DbNW-1:0] cfg_arp_increment_r,
     input  logic                               cfg_algo,
     input  logic [    ScaleW-1:0]              cfg_scale,
     input  logic [     IterW-1:0]              cfg_it_min,
@@ -126,31 +130,35 @@ module mct_decoder_tb_top
 
   // Configuration record
   always_comb begin
-    ctx_dec_cfg                = '0;
-    ctx_dec_cfg.skip           = cfg_skip;
-    ctx_dec_cfg.slot           = cfg_slot;
-    ctx_dec_cfg.k              = cfg_k;
-    ctx_dec_cfg.p              = cfg_p;
-    ctx_dec_cfg.m              = cfg_m;
-    ctx_dec_cfg.windows        = cfg_windows;
-    ctx_dec_cfg.last_window_r4 = cfg_last_window_r4;
-    ctx_dec_cfg.f1             = cfg_f1;
-    ctx_dec_cfg.f2             = cfg_f2;
-    ctx_dec_cfg.qpp.lane_q0    = cfg_lane_q0;
-    ctx_dec_cfg.qpp.lane_c     = cfg_lane_c;
-    ctx_dec_cfg.qpp.delta_q0   = cfg_delta_q0;
-    ctx_dec_cfg.qpp.delta_r0   = cfg_delta_r0;
-    ctx_dec_cfg.qpp.second_q   = cfg_second_q;
-    ctx_dec_cfg.qpp.second_r   = cfg_second_r;
-    ctx_dec_cfg.algo           = cfg_algo;
-    ctx_dec_cfg.scale          = cfg_scale;
-    ctx_dec_cfg.it_min         = cfg_it_min;
-    ctx_dec_cfg.it_max         = cfg_it_max;
-    ctx_dec_cfg.stop           = cfg_stop;
-    ctx_dec_cfg.crc            = cfg_crc;
-    ctx_dec_cfg.crc_poly       = cfg_crc_poly;
-    ctx_dec_cfg.cb_base        = cfg_cb_base;
-    ctx_dec_cfg.out_addr       = cfg_out_addr;
+    ctx_dec_cfg                 = '0;
+    ctx_dec_cfg.code            = code_e'(cfg_code);
+    ctx_dec_cfg.arp.lane_q0     = cfg_arp_lane_q0;
+    ctx_dec_cfg.arp.increment_q = cfg_arp_increment_q;
+    ctx_dec_cfg.arp.increment_r = cfg_arp_increment_r;
+    ctx_dec_cfg.skip            = cfg_skip;
+    ctx_dec_cfg.slot            = cfg_slot;
+    ctx_dec_cfg.k               = cfg_k;
+    ctx_dec_cfg.p               = cfg_p;
+    ctx_dec_cfg.m               = cfg_m;
+    ctx_dec_cfg.windows         = cfg_windows;
+    ctx_dec_cfg.last_window_r4  = cfg_last_window_r4;
+    ctx_dec_cfg.f1              = cfg_f1;
+    ctx_dec_cfg.f2              = cfg_f2;
+    ctx_dec_cfg.qpp.lane_q0     = cfg_lane_q0;
+    ctx_dec_cfg.qpp.lane_c      = cfg_lane_c;
+    ctx_dec_cfg.qpp.delta_q0    = cfg_delta_q0;
+    ctx_dec_cfg.qpp.delta_r0    = cfg_delta_r0;
+    ctx_dec_cfg.qpp.second_q    = cfg_second_q;
+    ctx_dec_cfg.qpp.second_r    = cfg_second_r;
+    ctx_dec_cfg.algo            = cfg_algo;
+    ctx_dec_cfg.scale           = cfg_scale;
+    ctx_dec_cfg.it_min          = cfg_it_min;
+    ctx_dec_cfg.it_max          = cfg_it_max;
+    ctx_dec_cfg.stop            = cfg_stop;
+    ctx_dec_cfg.crc             = cfg_crc;
+    ctx_dec_cfg.crc_poly        = cfg_crc_poly;
+    ctx_dec_cfg.cb_base         = cfg_cb_base;
+    ctx_dec_cfg.out_addr        = cfg_out_addr;
   end
 
   assign result_slot        = dec_ctx_result.slot;
