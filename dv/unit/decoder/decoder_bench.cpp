@@ -702,11 +702,16 @@ void Bench::prepare_duobinary(Prepared& p) {
   p.arp = arp_seed(params, p.geometry);
   if (!arp_seed_walks(params, p.geometry, p.arp)) p.setup = "ARP seed does not walk the model's permutation";
 
-  // A stop case must stop early, after more than one iteration, to show its rule
+  // A stop case must stop early, after more than one iteration, to show its rule, and a
+  // stop held back by it_min must hold earlier
   if (c.stop != kStopNone && c.it_min == 0 && c.stop_early &&
       (p.expected.iterations < 2 || p.expected.iterations >= c.it_max)) {
     p.setup = "the model stops after " + std::to_string(p.expected.iterations) + " of " +
               std::to_string(c.it_max) + " iterations, so the stop rule is not shown";
+  }
+  if (c.stop != kStopNone && c.it_min > 0 &&
+      (p.expected.iterations != c.it_min || model_decode(p, c.stop, 0, c.it_max, false).iterations >= c.it_min)) {
+    p.setup = "the stop rule does not hold before it_min";
   }
 }
 
