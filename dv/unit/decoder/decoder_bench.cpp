@@ -1670,6 +1670,31 @@ std::vector<Case> all_cases() {
     held.it_min = 5;
     held.it_max = 8;
     held.ebn0_db = 2.0;
+    Case& reported = add_db("db_stop", "db_stability_crc_fail", 752);
+    reported.stop = kStopStability;
+    reported.stop_early = true;
+    reported.crc = kCrcPoly2;
+    reported.crc_attach = kCrcPoly1;
+    reported.it_max = 8;
+    reported.ebn0_db = 1.0;
+  }
+
+  // Stability stops for every P with a partial last chunk of 32 decisions in every sub-block,
+  // each after a noisy LTE block that leaves the two buffers different past its end
+  for (unsigned p = 1; p <= kNumSiso; ++p) {
+    for (unsigned n = kDbMinCouples; n <= kDbMaxCouples; n += 4) {
+      const LaneGeometry geometry = couple_geometry(n);
+      if (geometry.p != p || n % 7 == 0 || geometry.m % kDbWindow == 0) continue;
+      Case& fill = add("db_stability", "db_stability_fill_p" + std::to_string(p), 6144);
+      fill.it_max = 2;
+      fill.ebn0_db = -1.0;
+      Case& c = add_db("db_stability", "db_stability_p" + std::to_string(p), n);
+      c.stop = kStopStability;
+      c.stop_early = true;
+      c.it_max = 8;
+      c.ebn0_db = 1.5;
+      break;
+    }
   }
 
   // Fencing, as for the LTE code
