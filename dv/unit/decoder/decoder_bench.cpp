@@ -76,7 +76,9 @@ struct Case {
   unsigned y_period = 1;
   unsigned w_pattern = 1;
   unsigned w_period = 1;
-  bool stop_early = false;  // the model must stop before it_max and after iteration 1
+  // The model must stop before it_max and after iteration 1, or exactly at it_min when the
+  // rule would hold earlier
+  bool stop_early = false;
 };
 
 bool duobinary(const Case& c) { return c.code == kCodeDuoBinary; }
@@ -704,12 +706,11 @@ void Bench::prepare_duobinary(Prepared& p) {
 
   // A stop case must stop early, after more than one iteration, to show its rule, and a
   // stop held back by it_min must hold earlier
-  if (c.stop != kStopNone && c.it_min == 0 && c.stop_early &&
-      (p.expected.iterations < 2 || p.expected.iterations >= c.it_max)) {
+  if (c.stop_early && c.it_min == 0 && (p.expected.iterations < 2 || p.expected.iterations >= c.it_max)) {
     p.setup = "the model stops after " + std::to_string(p.expected.iterations) + " of " +
               std::to_string(c.it_max) + " iterations, so the stop rule is not shown";
   }
-  if (c.stop != kStopNone && c.it_min > 0 &&
+  if (c.stop_early && c.it_min > 0 &&
       (p.expected.iterations != c.it_min || model_decode(p, c.stop, 0, c.it_max, false).iterations >= c.it_min)) {
     p.setup = "the stop rule does not hold before it_min";
   }
@@ -1667,6 +1668,7 @@ std::vector<Case> all_cases() {
     held.crc = kCrcPoly1;
     held.crc_attach = kCrcPoly1;
     held.stop = kStopCrc;
+    held.stop_early = true;
     held.it_min = 5;
     held.it_max = 8;
     held.ebn0_db = 2.0;
@@ -1713,6 +1715,30 @@ std::vector<Case> all_cases() {
     Case& u = add_db("db_fence", "db_fence_odd_lanes", 1020);
     u.fence_mask = 0x5;
     u.it_max = 2;
+  }
+
+  // Random sizes, parameters, patterns and settings
+  {
+    Rng rng(4242);
+    for (unsigned i = 0; i < 12; ++i) {
+      unsigned n = 0;
+      do {
+        n = 4 * (6 + rng.below(595));
+      } while (n % 7 == 0);
+      Case& c = add_db("db_random", "db_random_" + std::to_string(i), n);
+      c.algo = rng.below(2);
+      c.scale = rng.below(17);
+      c.y_period = 1 + rng.below(16);
+      c.y_pattern = rng.below(1u << c.y_period);
+      c.w_period = 1 + rng.below(16);
+      c.w_pattern = rng.below(1u << c.w_period);
+      c.crc = rng.below(3);
+      c.crc_attach = rng.below(2) ? c.crc : kCrcNone;
+      c.stop = c.crc == kCrcNone ? rng.below(2) * kStopStability : rng.below(4);
+      c.it_min = rng.below(3);
+      c.it_max = std::max(c.it_min, 1 + rng.below(5));
+      c.ebn0_db = 0.5 + 0.25 * rng.below(8);
+    }
   }
 
   // Largest blocks: the deepest banks of each build and the largest N
@@ -1922,6 +1948,78 @@ std::vector<AbortCase> abort_cases() {
     a.first.group = "db_mixed";
     a.point = AbortPoint::kHalfWrites;
     a.half = 3;
+  }
+
+  // The other abort points with a duo-binary block on one side
+  auto db_abort = [&](const std::string& name, const Case& first, const Case& next) -> AbortCase& {
+    AbortCase& a = add(name, first, next);
+    a.group = "db_abort";
+    a.first.group = "db_abort";
+    return a;
+  };
+  {
+    Case first = block("first", 6144, kAlgoLogMap, kCrcPoly1);
+    first.it_max = 3;
+    Case next = db_block("next", 1020, kAlgoMaxLog, kCrcPoly2);
+    next.stop = kStopCrc;
+    next.it_max = 6;
+    next.ebn0_db = 1.0;
+    db_abort("db_abort_first_half", first, next).delay = 40;
+  }
+  {
+    Case first = db_block("first", 212, kAlgoMaxLog, kCrcPoly2);
+    Case next = block("next", 1024, kAlgoLogMap, kCrcPoly1);
+    next.stop = kStopCrc;
+    next.it_max = 4;
+    next.ebn0_db = 0.9;
+    db_abort("db_abort_at_commit", first, next).point = AbortPoint::kBeforeCommit;
+  }
+  {
+    Case first = db_block("first", 212, kAlgoLogMap, kCrcPoly1);
+    first.it_max = 6;
+    Case next = block("next", 6120, kAlgoMaxLog, kCrcPoly2);
+    next.it_max = 2;
+    AbortCase& a = db_abort("db_abort_fence", first, next);
+    a.point = AbortPoint::kHalfWrites;
+    a.half = 2;
+    a.fence_mask = half_engines;
+    a.fence_lead = 3;
+  }
+  {
+    Case first = db_block("first", 2400, kAlgoLogMap, kCrcPoly1);
+    first.stop = kStopCrc;
+    first.it_max = 6;
+    first.noiseless = true;
+    Case next = block("next", 112, kAlgoMaxLog, kCrcPoly2);
+    next.stop = kStopCrc;
+    next.it_max = 6;
+    next.ebn0_db = 0.5;
+    AbortCase& a = db_abort("db_abort_verdict", first, next);
+    a.point = AbortPoint::kHalfWrites;
+    a.half = 1;
+    a.share_num = 1;
+    a.share_den = 1;
+    a.delay = 30;
+    a.running_half = 2;
+    a.stale_verdict = true;
+  }
+  {
+    Case first = db_block("first", 1020, kAlgoMaxLog, kCrcPoly2);
+    first.stop = kStopStability;
+    first.it_max = 6;
+    first.noiseless = true;
+    Case next = db_block("next", 212, kAlgoLogMap, kCrcPoly1);
+    next.stop = kStopStability;
+    next.it_max = 6;
+    next.ebn0_db = 0.5;
+    AbortCase& a = db_abort("db_abort_verdict_stability", first, next);
+    a.point = AbortPoint::kHalfWrites;
+    a.half = 3;
+    a.share_num = 1;
+    a.share_den = 1;
+    a.delay = 30;
+    a.running_half = 4;
+    a.stale_verdict = true;
   }
   return list;
 }
