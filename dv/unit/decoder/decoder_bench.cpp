@@ -1741,6 +1741,16 @@ std::vector<Case> all_cases() {
     }
   }
 
+  // Output write errors, with an output of N/4 bytes that ends inside a beat
+  {
+    Case& s = add_db("db_dmaerr", "db_dma_slverr", 212);
+    s.dma_resp = 2;
+    s.it_max = 1;
+    Case& d = add_db("db_dmaerr", "db_dma_decerr", 212);
+    d.dma_resp = 3;
+    d.it_max = 1;
+  }
+
   // Largest blocks: the deepest banks of each build and the largest N
   for (unsigned n : {2368u, 2384u, 2400u}) {
     Case& c = add_db("db_large", "db_n" + std::to_string(n), n);
