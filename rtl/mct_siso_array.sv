@@ -59,6 +59,15 @@ module mct_siso_array
 
   for (genvar engine = 0; engine < NumSiso; engine++) begin : g_engine
     logic [LaneCountW:0] lane;
+    logic code_q;
+
+    // The code select feeds the datapath selects of every engine, so each engine takes it from
+    // a copy of its own. A block's first step reaches the engines several cycles after commit.
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) code_q <= CODE_LTE;
+      else code_q <= cfg_code;
+    end
 
     assign lane = {1'b0, pass_base} + {1'b0, engine_rank[engine]};
     assign engine_active[engine] = !fence_mask[engine] && (lane < {1'b0, cfg_p});
@@ -68,7 +77,7 @@ module mct_siso_array
         .rst_n          (rst_n),
         .cfg_algo       (cfg_algo),
         .cfg_scale      (cfg_scale),
-        .cfg_code       (cfg_code),
+        .cfg_code       (code_q),
         .in_valid       (in_valid && engine_active[engine]),
         .in_first       (in_first),
         .in_last        (in_last),

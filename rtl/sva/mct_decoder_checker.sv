@@ -144,6 +144,10 @@ module mct_decoder_checker
       ((|out_valid) && swap_w2) |-> (cfg.code == CODE_DB))
   else $error("level-1 swap of a write outside a duo-binary block");
 
+  // The engines take the code one cycle late, which is safe while they are idle at a commit
+  assert property (@(posedge clk) disable iff (!checks_on) $changed(cfg.code) |-> (&engine_idle))
+  else $error("code select changed while an engine was busy");
+
   duo_binary_read_swap :
   cover property (@(posedge clk) disable iff (!checks_on) valid_s4 && swap_s4);
   duo_binary_write_swap :
