@@ -9,6 +9,7 @@ tests=${*:-decode_harq encode}
 root=$(cd "$(dirname "$0")/.." && pwd)
 flow=${FLOW_HOME:?set FLOW_HOME to the flow directory of OpenROAD-flow-scripts}
 cells=$flow/platforms/asap7/verilog/stdcell
+libs=$flow/platforms/asap7/lib/NLDM
 jobs=${GLS_JOBS:-2}
 units=${GLS_UNITS:-mct_reset_sync mct_cb_buffer mct_axi_dma mct_regs_queues mct_desc_ctx
   mct_rate_recovery mct_encoder mct_decoder}
@@ -24,9 +25,25 @@ netlist=$(cd "$(dirname "$netlist")" && pwd)/$(basename "$netlist")
 echo "gate-level run of mct_top from $netlist"
 rm -f "$out"/*.log "$out"/*/*.log
 
-# Cell models as the platform gives them, with their UDPs, and our own macro models. RAM
-# wrappers left in flops are simulated by models too, as the macros are.
+# Verilator turns the UDPs of the platform's flop models into blocking assignments, so a
+# process that reads a flop later in the same edge sees its new value. Its cell models are
+# therefore written from the Liberty functions, whose flops use nonblocking assignments.
+# Icarus keeps the platform's models. RAM wrappers left in flops are simulated by models,
+# as the macros are.
 models=("$cells"/*RVT*.v "$cells/empty.v" "$root/dv/gls/mct_macro_models.sv")
+read_libs=""
+for lib in "$libs"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_TT_*.lib*; do
+  read_libs+="read_liberty -ignore_miss_func $lib; "
+done
+if ! yosys -q -l "$out/cells.log" -p "$read_libs write_verilog -noattr $out/cells.v.new" \
+  > /dev/null 2>&1; then
+  echo "FAIL gls_top: no cell models from Liberty, see $out/cells.log"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+cmp -s "$out/cells.v.new" "$out/cells.v" || mv "$out/cells.v.new" "$out/cells.v"
+rm -f "$out/cells.v.new"
+verilator_models=("$out/cells.v" "$cells/empty.v" "$root/dv/gls/mct_macro_models.sv")
 rtl=$(sed -n 's/^\(rtl\/.*\.sv\)$/\1/p' "$root/rtl/mct_common.f")
 params=$(grep '^-G' "$root/rtl/mct_small.f" | paste -sd' ')
 checkers=$(sed -n 's/^\(rtl\/sva\/.*\.sv\)$/\1/p' "$root/rtl/mct_sva.f")
@@ -53,10 +70,10 @@ for unit in $units; do
   fi
   sources="$params $(grep -v -x "rtl/$unit.sv" <<< "$rtl" | paste -sd' ')"
   sources+=" $(grep -v -x "rtl/sva/${unit}_checker.sv" <<< "$checkers" | paste -sd' ')"
-  sources+=" $dir/unit.v ${models[*]}"
+  sources+=" $dir/unit.v ${verilator_models[*]}"
   make_args=(-C "$root/dv/tb" BUILD=small BUILD_DIR="$dir/sim" VERILATOR_JOBS="$jobs"
     DUT_SOURCES="$sources" EXTRA_VERILATOR_FLAGS="-Wno-SPECIFYIGN -Wno-PINNOTFOUND")
-  if [ "$dir/unit.v" -nt "$dir/sim/Vmct_top" ]; then
+  if [ "$dir/unit.v" -nt "$dir/sim/Vmct_top" ] || [ "$out/cells.v" -nt "$dir/sim/Vmct_top" ]; then
     rm -f "$dir/sim/Vmct_top"
   fi
   if ! /usr/bin/time -v -o "$dir/build.time" nice make "${make_args[@]}" build \
