@@ -1971,15 +1971,15 @@ through the unit bench of that block. They take the routed netlist that
 another one. A missing netlist fails the target. The target is not part of
 CI.
 
-Verilator cannot read the user-defined primitives in the ASAP7 Verilog cell
-models, so Yosys first reads the cell functions from the platform's Liberty
-files (RVT, typical corner), flattens the netlist into them and writes it out
-again. The unit bench is then built on that netlist in place of the RTL, with
-the project's models of the fakeregfile macros, and makes the same checks as
-in the unit suite. Only the build rule differs. It leaves out the bound
-checker of the replaced module, whose internal signals are gone, and in the
-QPP bench the two permutation networks stay RTL. The simulation has no
-delays, so it says nothing about timing.
+Verilator builds the flops of the ASAP7 Verilog cell models with blocking
+assignments (see Whole small build below), so Yosys first reads the cell
+functions from the platform's Liberty files (RVT, typical corner), flattens
+the netlist into them and writes it out again. The unit bench is then built on
+that netlist in place of the RTL, with the project's models of the fakeregfile
+macros, and makes the same checks as in the unit suite. Only the build rule
+differs. It leaves out the bound checker of the replaced module, whose
+internal signals are gone, and in the QPP bench the two permutation networks
+stay RTL. The simulation has no delays, so it says nothing about timing.
 
 Icarus Verilog then runs the netlist as the flow wrote it, with the
 platform's own cell models (the ``*RVT*.v`` files and ``empty.v``), starting
@@ -2068,29 +2068,37 @@ defined only in the cycle after a read, as the wrappers assume, and is X in
 every other cycle. Verilator turns that X into a random value, so a user that
 relies on the data holding fails. A RAM wrapper that stayed in flops is
 replaced by a behavioural model of its ports in the same way, because on a
-chip such an array would be a macro too. In the small build these are the
-96 buffer banks of rate recovery, the two 16-word read buffers of the DMA
-master and a 64-word RAM in each SISO engine. The
-standard cells are the platform's ``*RVT*.v`` models with their UDPs, which
-Verilator 5.052 builds as they are, so no Liberty flattening is needed here.
+chip such an array would be a macro too. In the small build's netlist of
+this release every RAM wrapper is built from macros, so none is replaced.
 
-Verilator cannot build the whole netlist on our machine. After the flop RAMs
-are modelled it holds 791,828 distinct cells, and Verilator needed about 20 kB
-a cell on a single module (950 MB for the 46,607 cells of bit selection). We
-tried Verilator's hierarchical blocks, but every block's run reads the whole
-netlist again. The planning run reached 8.3 GB and the first two block runs
-5 GB each, the machine ran out of free memory, and we stopped the build. So
-the target builds the testbench on the RTL with one unit of ``mct_top``
-replaced by its netlist at a time, for each of its eight units. The unit's
-part of the netlist is cut out of the whole one, and every module below the
-unit is renamed so that it cannot clash with an RTL module. The unit's bound
-checker is left out with its RTL, and the parameters that ``mct_top`` passes
-to it are dropped. The testbench reads only the ports of ``mct_top``, so the
-tests rely on its port-level checks, which compare every completion record,
-output byte and HARQ-out byte with the reference model.
+Icarus runs the standard cells on the platform's ``*RVT*.v`` models, whose
+flops are UDPs. Verilator 5.052 builds these models as well, but it turns the
+clock edge of a sequential UDP into blocking assignments, so a process that
+reads the flop later in the same edge sees its new value. Verilator puts such
+readers first where it can, but it did not for a loop of two flops or for the
+descriptor fetch beside the DMA master's netlist (see the results below). For
+the Verilator builds the target therefore writes cell models from the
+platform's Liberty files (RVT, typical corner) with Yosys, one module per
+cell, whose flops use nonblocking assignments as the RTL does. The netlist
+itself is not flattened.
+
+Verilator cannot build the whole netlist on our machine. It holds 862,840
+distinct cells, and Verilator needed about 20 kB a cell on a single module
+(950 MB for the 46,607 cells of bit selection). We tried Verilator's
+hierarchical blocks, but every block's run reads the whole netlist again. The
+planning run reached 8.3 GB and the first two block runs 5 GB each, the
+machine ran out of free memory, and we stopped the build. So the target builds
+the testbench on the RTL with one unit of ``mct_top`` replaced by its netlist
+at a time, for each of its eight units. The unit's part of the netlist is cut
+out of the whole one, and every module below the unit is renamed so that it
+cannot clash with an RTL module. The unit's bound checker is left out with its
+RTL, and the parameters that ``mct_top`` passes to it are dropped. The
+testbench reads only the ports of ``mct_top``, so the tests rely on its
+port-level checks, which compare every completion record, output byte and
+HARQ-out byte with the reference model.
 
 Icarus runs the whole netlist (``dv/gls/tb_top_reset.sv``), which takes about
-10 GB to compile. The bench holds reset for six cycles from X and checks that
+11 GB to compile. The bench holds reset for six cycles from X and checks that
 PREADY, the AXI valids and readies and irq are low in reset. After reset it
 checks in every cycle that PREADY, PSLVERR, BREADY and RREADY are known and
 that irq and the AXI valids are low, and it reads ID, VERSION, BUILD and
@@ -2100,35 +2108,54 @@ so it is X until the first write beat, which AXI allows while WVALID is low.
 WLAST is therefore checked only while WVALID is asserted. A first run that
 checked WLAST in every cycle failed on it.
 
+The netlist of these runs came from ``make synth BUILD=small`` on the RTL
+before the duo-binary mode was wired at the top. The decoder, the context unit
+and the register file have changed since, so their rows are of the older RTL.
+
 =========================  ==========================  ==========================
 unit as netlist            ``decode_harq``             ``encode``
 =========================  ==========================  ==========================
 ``mct_reset_sync``         passed (15,364 cycles)      passed (5,814 cycles)
 ``mct_cb_buffer``          passed (15,364 cycles)      passed (5,814 cycles)
-``mct_axi_dma``            failed                      failed
+``mct_axi_dma``            passed (15,364 cycles)      passed (5,814 cycles)
 ``mct_regs_queues``        passed (15,364 cycles)      passed (5,814 cycles)
 ``mct_desc_ctx``           passed (15,364 cycles)      passed (5,814 cycles)
-``mct_rate_recovery``      not run yet                 not run yet
-``mct_encoder``            not run yet                 not run yet
-``mct_decoder``            not run yet                 not run yet
+``mct_rate_recovery``      passed (15,364 cycles)      passed (5,814 cycles)
+``mct_encoder``            not run (build stopped)     not run (build stopped)
+``mct_decoder``            passed (15,364 cycles)      passed (5,814 cycles)
 =========================  ==========================  ==========================
 
 Every passing run took exactly as many cycles as the RTL run of the same test
-with the same seed. With the DMA master's netlist, every descriptor comes back
-wrong and each job completes INVALID (reason 2 for most), so both tests fail
-at their first record. The same happens with macro models that hold their
-read data. The two read buffers of the DMA master, cut out of the netlist
-with the flop model, matched their RTL (built with ``SYNTHESIS`` on the same
-macro models) over 200,000 cycles and 85,590 beats of random traffic, so the
-fault lies elsewhere in the unit and has not been found yet. The failing runs
-stay in the target.
+with the same seed. The reset check from X on the whole netlist passed all
+its 520 checks.
 
-One unit took 4 to 17 minutes to build on a loaded machine, with a largest
-process of 0.5 to 1.7 GB, and under 30 s to run both tests. The build with
-rate recovery's netlist was stopped in its C++ compile, after 15 minutes of
-Verilator at up to 3.7 GB. The Icarus
-check passed all its 520 checks. Its compile took 7.8 minutes and 10.1 GB,
-and the run 10.4 minutes and 3.9 GB.
+The earlier runs of this target used the platform's cell models in Verilator
+too. The reset synchronizer, code block buffer, register file and context unit
+passed with them, but with the DMA master's netlist every descriptor came back
+wrong and each job completed INVALID, although the same netlist passed the DMA
+unit bench. To see the first wrong beat without changing Verilator's order, a
+temporary probe in the testbench read the model's variables after each rising
+edge. In ``decode_harq`` the descriptor client's read buffer wrote the same
+four beats to the same addresses as the RTL (cycles 62 to 65), but the
+descriptor fetch assembled beats 1, 2 and 3 in the places of beats 0, 1 and 2.
+In the generated code the fetch's RTL process ran after the blocking updates
+of the flops of the buffer's output FIFO, so it saw the FIFO after the pop. A
+build with ``--trace`` orders the code differently and passed, which is why a
+run with trace lines had passed once. Two DFFHQx4 cells wired as a two-bit
+Johnson counter show the fault alone. Verilator runs them with a period of 2
+on the platform's models and with the period of 4 of the RTL on the Liberty
+models. On the Liberty models the DMA master's netlist passes both tests, and
+the DMA unit bench built by hand on the same netlist passes its 6 tests at
+three random initial states. Every unit in the table was run again on these
+models.
+
+A unit took 2 to 5 minutes to build on a loaded machine, with a largest
+process of 0.5 to 1.8 GB. Rate recovery took 21 minutes and 4.3 GB, and the
+decoder 25 minutes and 8.2 GB. Both tests ran in under 5 s. The build with the
+encoder's netlist (332,142 distinct cells) was stopped after 50 minutes, still
+in Verilator's front end at 3.2 GB, to leave time for the decoder and the
+reset check. The Icarus compile of the whole netlist took 3.7 minutes and
+11.1 GB, and the reset check ran in 1.6 minutes at 4.2 GB.
 
 Not run yet
 -----------

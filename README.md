@@ -116,7 +116,7 @@ OpenROAD-flow-scripts with its ASAP7 platform and `FLOW_HOME` set to its
 | `make synth BUILD=small` (or `large`) | whole-design synthesis, each distinct module mapped once, and timing unit by unit | 19 to 23 minutes for the large build with `SYNTH_JOBS=2` beside layouts, 59 minutes for the small build with `SYNTH_JOBS=2` on a shared machine (41 minutes of mapping, 29 of them in the encoder's input stage alone, and 18 minutes of timing) |
 | `make pnr BUILD=large BLOCK=mct_qpp_agu` | layout of one block (or of several, named in `BLOCK`) with the stock OpenROAD flow; without `BLOCK` every block of the build | 10 to 30 minutes for the small encoder stages, about 50 minutes for the QPP unit, 1 hour 30 minutes for the encoder's selection stage and 1 hour 40 minutes for the SISO engine on a shared machine; one detailed route of the register file and queue manager needs over 20 GB |
 | `make gls BLOCK=mct_qpp_agu` (or `mct_siso`) | the block's unit bench on the routed netlist of a finished `make pnr BUILD=large BLOCK=...` run, or on the netlist given by `NETLIST=`, and a reset check from X in Icarus | 6 to 11 minutes once a netlist exists |
-| `make gls-top` | the top-level tests `decode_harq` and `encode` with each of the eight units of the small build's synthesized netlist in turn in place of its RTL, and a reset check from X on the whole netlist in Icarus, once `make synth BUILD=small` has run | 4 to 17 minutes a unit on a loaded machine, almost all of it the Verilator build, and 18 minutes and 10 GB for the Icarus reset check |
+| `make gls-top` | the top-level tests `decode_harq` and `encode` with each of the eight units of the small build's synthesized netlist in turn in place of its RTL, and a reset check from X on the whole netlist in Icarus, once `make synth BUILD=small` has run | 2 to 5 minutes a unit on a loaded machine, 21 minutes for rate recovery and 25 minutes and 8.2 GB for the decoder, almost all of it the Verilator build (the encoder's build was stopped unfinished after 50 minutes), and 5.3 minutes and 11 GB for the Icarus reset check |
 | `make synth-smu`, `make synth-qpp` | synthesis and timing of the state metric engine and the QPP address unit | minutes on a quiet machine |
 
 ## Features in this release
@@ -213,7 +213,7 @@ design review edits after that run touch no source file.
 | encoder staging stage layout (4 macros), after detailed routing | 3,603 cells, 1,543 µm², 47.3 % utilization, setup +1,644.0 ps and TNS 0 (WC), hold +3.5 ps (BC), 0 DRC, 7.88 mW (WC), 263 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_staging` |
 | encoder output stage layout (7 macros), after detailed routing | 7,173 cells, 1,572 µm², 50.1 % utilization, setup +1,107.3 ps and TNS 0 (WC), hold +0.8 ps (BC), 0 DRC, 14.0 mW (WC), 908 hold buffers | 4 macros: 4,099 cells, 884 µm², 49.7 %, setup +1,247.6 ps, hold +8.6 ps, 0 DRC, 7.99 mW, 416 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_output`, `BUILD=small` |
 | encoder selection stage layout, after detailed routing, second attempt | 46,105 cells, 4,726 µm², 38.9 % utilization, setup +230.2 ps and TNS 0 (WC), hold +39.4 ps (BC), 0 DRC, 30.7 mW (WC), 928 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_select` |
-| synthesized netlist, top-level `decode_harq` and `encode` with each unit in turn as netlist, and the reset check from X on the whole netlist | not run | reset synchronizer, code block buffer, register file and context unit pass both tests with the RTL cycle counts, the DMA master fails both (see the known issues), and rate recovery, the encoder and the decoder have not run yet. The reset check passes (520 checks). | bit-exact, control outputs known after reset | `make gls-top` |
+| synthesized netlist, top-level `decode_harq` and `encode` with each unit in turn as netlist, and the reset check from X on the whole netlist | not run | reset synchronizer, code block buffer, DMA master, register file, context unit, rate recovery and decoder pass both tests with the RTL cycle counts (15,364 and 5,814), and the encoder has not run (its build was stopped). The reset check passes (520 checks). The netlist predates the duo-binary wiring at the top (see the known issues). | bit-exact, control outputs known after reset | `make gls-top` |
 | SISO engine, routed netlist through the SISO unit bench | 72 passed, 0 failed, reset check from X passes | same module | bit-exact | `make gls BLOCK=mct_siso` |
 | line and branch coverage over the CI list, after the last RTL change | 94.1 % lines, 95.1 % branches, all 149 checks passed (143 of them cover points) | 94.0 %, 95.1 %, 149 passed | 90 % | `make coverage BUILD=large`, `BUILD=small` |
 
@@ -347,24 +347,23 @@ top-level cases wait for the mode at the top.
 - The QPP address unit's layout and its gate-level run are of the RTL
   before its ARP mode for the duo-binary code. The old netlist has no code select, so the ARP cases of
   `make gls BLOCK=mct_qpp_agu` need a new layout of the unit.
-- With the DMA master's synthesized netlist in place of its RTL, both tests
-  of `make gls-top` fail, because every descriptor is read back wrong and
-  each job completes INVALID. The test stays in. The fault is not in the
-  macro models (the same happens with models that hold their read data) and
-  not in the read buffers, whose netlists match the RTL in a stand-alone
-  random comparison, and it has not been found yet. The DMA master's
-  netlist passes its own unit bench (`dv/unit/dma`, built by hand on the
-  netlist, 6 of 6 at several random initial states), and one later run of
-  `decode_harq` with the same netlist in a tree with this release's other
-  units passed, but that run had temporary trace lines in the RTL and has not
-  been repeated, so the failure is listed until the difference is found.
-- `make gls-top` has not run with the netlists of rate recovery, the
-  encoder and the decoder yet.
+- `make gls-top` builds its Verilator runs on cell models that Yosys writes
+  from the platform's Liberty files, because Verilator 5.052 turns the flop
+  UDPs of the platform's Verilog models into blocking assignments, and a
+  process that reads such a flop later in the same edge sees its new value.
+  That is why the DMA master's netlist failed both tests before (the
+  descriptor fetch took the next beat of the read buffer). Icarus runs the
+  platform's own models. The netlist of the last runs was synthesized before
+  the duo-binary mode was wired at the top, so the results of the decoder,
+  context unit and register file are of their older RTL.
+- `make gls-top` has not run with the encoder's netlist. Its Verilator
+  build (332,142 distinct cells) was still in Verilator's front end at
+  3.2 GB after 50 minutes and was stopped.
 - Verilator cannot build the whole synthesized netlist within this
-  machine's memory (791,828 distinct cells at about 20 kB each), so
+  machine's memory (862,840 distinct cells at about 20 kB each), so
   `make gls-top` replaces one unit of `mct_top` by its netlist at a time and
   relies on the testbench's port-level checks. Only the reset check runs on
-  the whole netlist, in Icarus, and it needs about 10 GB.
+  the whole netlist, in Icarus, and it needs about 11 GB.
 - The routed netlists of the SISO engine and the QPP unit have run their
   unit benches. The 4-lane QPP bench, the tail beta and the RAM wrapper
   benches have no netlist run, and no gate-level simulation has delays.
