@@ -1667,12 +1667,52 @@ the SISO array is the worst block at +1,379.4 ps, and the three QPP address
 units are at +2,053.4 ps. The encoder's worst path runs inside bit
 selection, from its slot register into the offset registers.
 
-``make synth BUILD=large`` on the current design gave this table, after the
+``make synth BUILD=large`` on the RTL that first decodes duo-binary blocks at
+the top (the tail-biting wrap in the boundary store, 12-bit extrinsic banks,
+the level-1 swap at the networks and 2N decisions in iteration control) gave
+the table below. The statistics sideband, the later context unit changes and
+the engines' code register described below came after that RTL and are not
+in it. The run took 1,920 s with ``SYNTH_JOBS=2`` beside two layouts and
+Verilator builds, and its largest timing process took 1.2 GB.
+
+=============================  =========  ===========  ======  ==================
+unit                           cells      area (µm²)   macros  worst slack (ps)
+=============================  =========  ===========  ======  ==================
+``mct_axi_dma``                38,232     9,078        22      +2,209.7
+``mct_cb_buffer``              1,399,863  193,869      0       +2,345.5
+``mct_desc_ctx``               98,308     13,834       0       +1,461.4
+``mct_encoder``                338,456    42,691       11      +1,090.1
+``mct_rate_recovery``          261,927    82,697       192     +1,467.2
+``mct_regs_queues``            69,426     8,996        0       +1,226.0
+``mct_reset_sync``             5          1            0       +2,986.3
+``mct_decoder``                1,421,063  188,851      176     +1,413.2
+total                          3,627,280  540,016      401     +11.4
+=============================  =========  ===========  ======  ==================
+
+Within the decoder, iteration control takes 104,626 cells (13,723 µm²), the
+boundary store 131,461 cells (16,761 µm²) and 32 macros, the extrinsic
+memory 1,696 cells and 64 macros, and the decoder's own logic 27,254 cells.
+No path fails, and the TNS is 0 inside and between units. The worst path
+inside a unit is still the encoder's ARP start (+1,090.1 ps, from
+``u_trellis/k_q`` into ``enc_step_q`` of its address unit).
+
+Between units the worst slack fell to +11.4 ps, on a path that did not exist
+while the decoder tied the engines to the LTE code. It runs from the code bit
+of iteration control's configuration output (``cfg[457]``) into ``cfg_code``
+of the SISO array. The array's timing model asks for that pin 2,012 ps before
+the clock, because the code selects terms deep in every engine's datapath,
+and the one flop drives the 133 fF of the sixteen engines' pins with no buffer,
+since this netlist is not placed. The next worst path is the fence mask into
+``cmd_init`` of the read and parity QPP units, at +617.2 ps (+685.1 ps in the
+run below). The engine array has since been given a registered copy of the
+code for each engine, which takes this path out, and the whole design has not
+been synthesized again since.
+
+The run before that one gave the table below. It was made after the
 boundary store was rebuilt, the stability compare moved into the CRC read,
 the RAM wrappers took macros by area, and the duo-binary logic of the context
 unit, the address unit, the SISO engine, rate recovery and the encoder was
-added. The run took 3,077 s with ``SYNTH_JOBS=3`` beside CI and coverage
-runs.
+added, and took 3,077 s with ``SYNTH_JOBS=3`` beside CI and coverage runs.
 
 =============================  =========  ===========  ======  ==================
 unit                           cells      area (µm²)   macros  worst slack (ps)
@@ -1935,8 +1975,8 @@ global routing.
 block                cells   area      util.   macros  WC WNS     BC hold     DRC    WC     hold
                              (µm²)     (%)             (ps)       (ps)               (mW)   buffers
 ===================  ======  ========  ======  ======  =========  ==========  =====  =====  =======
-``mct_siso``         50,453  6,764     47.0    4       +693.5     +8.0        0      43.50  2,264
-``mct_qpp_agu``      28,819  3,284     45.1    0       +362.3     +37.3       0      25.40  17
+``mct_siso``         57,693  7,477     47.0    5       +582.9     +24.6       0      44.80  3,419
+``mct_qpp_agu``      33,625  3,845     45.3    0       +404.3     +45.6       0      25.60  30
 ``mct_axi_dma``      46,813  9,809     38.7    22      +1,079.9   −15.4       0      51.10  5,024
 ``mct_enc_setup``    4,492   511       49.9    0       +1,600.5   +17.8       0      1.64   1
 ``mct_enc_trellis``  6,903   811       47.9    0       +1,322.7   +24.9       0      3.04   43
@@ -1965,6 +2005,35 @@ budgets its worst hold slack at BC is +8.0 ps, so the second attempt meets the
 target. Its detailed route took 58 minutes with a peak of 13.8 GB. The setup
 stage went from 4,623 to 4,492 cells.
 
+The SISO engine was laid out a third time, with its duo-binary datapath
+(``cfg_code``, the 12-bit extrinsic halves and the symbol metrics) and with
+its input buffer in a ``fakeregfile_64x64`` beside the four alpha buffers. Its
+SDC had given ``cfg_code`` no input delay, so we first gave it the flop
+budget, since the code comes straight from a configuration flop. The engine
+grew from 50,453 to 57,693 cells and its hold buffers from 2,264 to 3,419, all
+of them inserted after CTS. Setup at WC fell from +693.5 ps to +582.9 ps
+(``bwd_load_s[3]`` into the beta metrics) and hold at BC rose from +8.0 ps to
++24.6 ps (``bwd_bank_s[2]`` into ``bwd_bank_s[3]``), with no DRC violation, so
+it meets every target. The run took 1 hour 41 minutes, of which the detailed
+route took 65 minutes with six threads (``NUM_CORES=6`` given to make) and
+peaked at 16.8 GB.
+
+The QPP unit was laid out again with its ARP mode for the duo-binary code,
+which took it from 28,819 to 33,625 cells and from 17 to 30 hold buffers,
+with setup at +404.3 ps (+362.3 ps before) and hold at +45.6 ps. The run took
+1 hour 32 minutes, 1 hour 14 minutes of it in a detailed route that peaked at
+9.8 GB beside other layouts and Verilator builds. Its SDC gave the new
+``cfg_code`` and ``cfg_arp`` ports no input delay, so the flow left every
+path from them untimed, and the layout figures above do not cover them. We
+then timed the routed unit again with the flop budget on those ports (they
+are iteration control's configuration flops, like ``cfg_k``). Setup at WC
+stays at +404.3 ps, the worst path from ``cfg_code`` having +1,472.0 ps, and
+hold at BC falls to +35.3 ps, from ``cfg_arp[6]`` into
+``arp_increment_q[6]``, so the unit meets both targets with the ports
+timed. The SDC now gives both ports the flop budget, as do the SDCs of the
+completion writer and the statistics unit for their new completion code
+ports.
+
 The staging and output stages keep their RAMs in fakeregfile macros (four
 ``fakeregfile_128x64`` and seven ``fakeregfile_32x46``) and took 263 and 908
 hold buffers. Which pins those buffers serve was not counted.
@@ -1992,6 +2061,43 @@ Its CTS step inserted 261 hold buffers, but the detailed route grew past
 20 GB and still had 22,845 violations after its first pass. We stopped it
 after 59 minutes so that the DMA master and the selection stage could route,
 and it is listed under Not laid out.
+
+It is now laid out as its eight units, each with its own SDC, in which a port
+that meets a sibling unit gets the budget of the logic behind it there. The
+units below are of the large build (8 queues).
+
+=====================  ======  ========  ======  =========  ==========  =====  =====  =======
+unit                   cells   area      util.   WC WNS     BC hold     DRC    WC     hold
+                               (µm²)     (%)     (ps)       (ps)               (mW)   buffers
+=====================  ======  ========  ======  =========  ==========  =====  =====  =======
+``mct_regs_tables``    5,034   551       50.4    +631.9     +23.3       0      0.40   43
+``mct_regs_perf``      1,896   219       53.2    +1,373.6   +22.9       0      0.13   2
+``mct_regs_wrr``       363     33        53.1    +1,248.7   +13.0       0      0.06   2
+``mct_regs_flush``     975     95        69.0    +455.3     +14.2       0      0.04   18
+``mct_regs_ring``      24,772  2,825     49.4    −1.8       +37.7       0      2.91   9
+``mct_regs_irq``       2,670   302       49.8    +1,778.2   +6.3        0      0.31   0
+``mct_regs_cpl``       4,399   544       52.4    +1,528.0   +14.5       0      1.05   1
+=====================  ======  ========  ======  =========  ==========  =====  =====  =======
+
+The arbiter and the flush unit are second attempts, which repair hold with a
+20 ps margin (``HOLD_SLACK_MARGIN``) after first attempts that missed hold by
+1.0 ps and 6.1 ps on outputs driven straight from a flop. The flush unit took
+2 minutes and the interrupt unit 7. The ring unit took an hour and misses
+setup at WC by 1.8 ps (TNS −1.8 ps, one endpoint). Its failing path starts at
+``pstrb[0]``, which gets the budget of a few gates of APB decode (785 ps at
+WC), and runs through the unit's page decode to ``error``, which gets the
+budget of the register file's read multiplexer (1,090 ps before the edge).
+That leaves the unit 1,250 ps, and the routed path takes 1,251.8 ps. Its
+``config.mk`` now repairs setup with a 20 ps margin (``SETUP_SLACK_MARGIN``)
+for the second attempt, which has not run.
+
+The completion writer was laid out on the RTL that carries the job's code
+beside the completion record, for the statistics unit to count 2N decoded bits
+for a duo-binary block, with the new ``ctx_regs_cpl_code`` port budgeted as a
+flop of the context unit. It took 12 minutes. The statistics unit's layout on
+the same RTL, with ``done_code`` budgeted as a flop of the completion writer,
+reached detailed routing and was stopped in its first pass, unfinished, so
+that the SISO engine's route and gate-level run had the machine.
 
 The encoder's selection stage (44,515 cells after the flow's synthesis) first
 stopped in pin placement, because its 4,297 pins did not fit the edge of a
@@ -2037,8 +2143,8 @@ tree that reaches the flop early, in both builds. No second attempt was made.
 The runs shared the eight cores with each other, with the mutant and coverage
 runs and with the first runs of the QPP unit and setup stage that measured the
 insertion delay. The SISO engine took about 1 hour 40 minutes from synthesis
-to the end, the QPP unit about 50 minutes, and the encoder stages 10 to 30
-minutes each.
+to the end, the QPP unit about 50 minutes (1 hour 32 minutes with its ARP
+mode, beside other layouts), and the encoder stages 10 to 30 minutes each.
 
 
 Not laid out
@@ -2133,13 +2239,15 @@ netlist                                               unit bench            rese
 ``mct_qpp_agu``, 16 lanes, ``make pnr`` synthesis     6 passed, 0 failed    passed
 ``mct_siso``, routed ``6_final.v``                    72 passed, 0 failed   passed
 ``mct_qpp_agu``, 16 lanes, routed ``6_final.v``       6 passed, 0 failed    passed
+``mct_qpp_agu`` with ARP, routed ``6_final.v``        12 passed, 0 failed   passed
+``mct_siso`` with duo-binary, routed ``6_final.v``    168 passed, 0 failed  passed
 ====================================================  ====================  ===========
 
-Each SISO bench run made all its 72 tests with 18,530 checks. The QPP bench
-ran its 16-lane build, which covers every P from 1 to 16. Its 4-lane build
-(the small build) was not run, because the target covers the large build
-only. The tail beta bench and the RAM wrapper bench were not run either,
-since their units are not part of these netlists.
+Each SISO bench run before the duo-binary datapath made all its 72 tests with
+18,530 checks. The QPP bench ran its 16-lane build, which covers every P from
+1 to 16. Its 4-lane build (the small build) was not run, because the target
+covers the large build only. The tail beta bench and the RAM wrapper bench
+were not run either, since their units are not part of these netlists.
 
 The routed ``6_final.v`` of both blocks passed ``make gls`` with its default
 netlist. The runs in the table are of the second layouts, made with the
@@ -2150,6 +2258,16 @@ had passed the same runs before (661 s and 361 s).
 To make sure that the bench really runs the netlist, a copy of the flattened
 SISO netlist with one bit of ``out_ext`` inverted was run as well, and all 72
 tests failed. Started without reset, the reset checks of both blocks fail.
+
+The QPP unit's layout with its ARP mode ran the bench's twelve tests, six of
+them on the ARP mode (validation, interleaved and natural order, lane counts,
+the worked examples and an LTE block after an ARP block), in 7.4 minutes
+with a largest process of 1.3 GB.
+The SISO engine's layout with its duo-binary datapath ran all 168 tests of
+its bench, 72 LTE and 96 duo-binary, with 43,697 checks, in 4.1 minutes with
+a largest process of 2.0 GB. Its reset check first had to be brought up to
+the engine's ports, because it still drove no ``cfg_code`` and 8-bit
+extrinsic halves, and it runs with the LTE code.
 
 On this machine, shared with other builds, one ``make gls`` took 6 to 11
 minutes for either block. Most of it is the Verilator build, and the QPP

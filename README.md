@@ -113,8 +113,8 @@ OpenROAD-flow-scripts with its ASAP7 platform and `FLOW_HOME` set to its
 | `make formal JOBS=4` | SymbiYosys proofs of `formal/` and the same properties in Verilator | 7.6 minutes on a quiet machine for the 24 proofs and 24 simulations before the two encoder proofs, all passed; 16.3 minutes with `JOBS=2` on two cores of a loaded machine for all 26 and 26, and 9.5 minutes with `JOBS=3` on four cores of a fresh clone, all passed |
 | `make coverage BUILD=large` (or `small`) | line, branch and named cover point coverage over the CI list | 8 minutes for the large build and 4 for the small one, on a fresh clone beside a layout |
 | `make accuracy` | frame error rates of the C++ models and the FER 1e-2 crossings of the LTE and duo-binary blocks, one thread a core (`ACCURACY_ARGS="--threads N"` limits it, `--code lte` or `--code db` runs one block) | 20 minutes for the LTE block with `--threads 4` on a fresh clone, beside a detailed route, and 29 minutes for the duo-binary block with `--threads 3` beside other jobs |
-| `make synth BUILD=small` (or `large`) | whole-design synthesis, each distinct module mapped once, and timing unit by unit | 19 to 23 minutes for the large build with `SYNTH_JOBS=2` beside layouts, 59 minutes for the small build with `SYNTH_JOBS=2` on a shared machine (41 minutes of mapping, 29 of them in the encoder's input stage alone, and 18 minutes of timing) |
-| `make pnr BUILD=large BLOCK=mct_qpp_agu` | layout of one block (or of several, named in `BLOCK`) with the stock OpenROAD flow; without `BLOCK` every block of the build | 10 to 30 minutes for the small encoder stages, about 50 minutes for the QPP unit, 1 hour 30 minutes for the encoder's selection stage and 1 hour 40 minutes for the SISO engine on a shared machine; one detailed route of the register file and queue manager needs over 20 GB |
+| `make synth BUILD=small` (or `large`) | whole-design synthesis, each distinct module mapped once, and timing unit by unit | 19 to 32 minutes for the large build with `SYNTH_JOBS=2` beside layouts, 59 minutes for the small build with `SYNTH_JOBS=2` on a shared machine (41 minutes of mapping, 29 of them in the encoder's input stage alone, and 18 minutes of timing) |
+| `make pnr BUILD=large BLOCK=mct_qpp_agu` | layout of one block (or of several, named in `BLOCK`) with the stock OpenROAD flow; without `BLOCK` every block of the build | 10 to 30 minutes for the small encoder stages, 2 to 40 minutes for the small register file units and an hour for its ring unit, 50 minutes to 1 hour 30 minutes for the QPP unit, 1 hour 30 minutes for the encoder's selection stage and 1 hour 40 minutes for the SISO engine on a shared machine; one detailed route of the register file and queue manager needs over 20 GB |
 | `make gls BLOCK=mct_qpp_agu` (or `mct_siso`) | the block's unit bench on the routed netlist of a finished `make pnr BUILD=large BLOCK=...` run, or on the netlist given by `NETLIST=`, and a reset check from X in Icarus | 6 to 11 minutes once a netlist exists |
 | `make gls-top` | the top-level tests `decode_harq` and `encode` with each of the eight units of the small build's synthesized netlist in turn in place of its RTL, and a reset check from X on the whole netlist in Icarus, once `make synth BUILD=small` has run | 2 to 5 minutes a unit on a loaded machine, 21 minutes for rate recovery and 25 minutes and 8.2 GB for the decoder, almost all of it the Verilator build (the encoder's build was stopped unfinished after 50 minutes), and 5.3 minutes and 11 GB for the Icarus reset check |
 | `make synth-smu`, `make synth-qpp` | synthesis and timing of the state metric engine and the QPP address unit | minutes on a quiet machine |
@@ -199,25 +199,28 @@ design review edits after that run touch no source file.
 | duo-binary, same block: Max-Log-MAP, scale 0.75, gap at FER 1e-2 | 0.195 dB (95 % interval 0.168 to 0.200) | same model | 0.4 dB | `make accuracy` (`--code db`) |
 | state metric loop slack, ASAP7 slow corner, 3,125 ps, after synthesis | +714.5 ps with the duo-binary neighbour select (+441.4 ps before it) | same unit | 0 | `make synth-smu` |
 | QPP address unit worst slack, same conditions | +975.0 ps (every path, with the ARP mode), +967 ps before it | not run | 0 | `make synth-qpp` |
-| whole design, worst register-to-register slack, same conditions, before placement | +685.1 ps between units, +1,090.5 ps inside them, TNS 0 (the same counting the top's ports) | +1,336.0 ps, TNS 0 (+912.2 ps counting the top's ports), on the RTL before this release's boundary store, stability compare, RAM wrapper rule and duo-binary units | 0 | `make synth BUILD=large`, `BUILD=small` |
-| whole design, cells and area before placement | 3,593,057 cells, 536,404 µm², 401 macros (4,986,390 cells, 667,274 µm² and 97 macros before the boundary store, stability compare and RAM wrapper changes) | 1,885,181 cells, 355,454 µm², 398 macros, on the older RTL as above | none | `make synth BUILD=large`, `BUILD=small` |
-| iteration control, cells before placement | 104,721 cells, 13,674 µm² (135,028 before the stability compare moved into the CRC read) | not run on this RTL | none | `make synth BUILD=large` |
-| boundary store, cells before placement | 120,447 cells, 15,555 µm², 32 macros (508,640 cells before its rebuild) | not run on this RTL | none | `make synth BUILD=large` |
-| QPP address unit layout (16 lanes), after detailed routing | 28,819 cells, 3,284 µm², 45.1 % utilization, setup +362.3 ps and TNS 0 (WC), hold +37.3 ps (BC), 0 DRC, 25.4 mW (WC), 17 hold buffers | 4 lanes: 12,188 cells, 1,395 µm², 45.4 %, setup +465.0 ps, hold +20.6 ps, 0 DRC, 7.79 mW, 1 hold buffer | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_qpp_agu`, `BUILD=small` |
+| whole design, worst register-to-register slack, same conditions, before placement | +11.4 ps between units, +1,090.1 ps inside them, TNS 0 (the same counting the top's ports), on the RTL that first decoded duo-binary blocks at the top, before the statistics sideband and the engines' registered code select (+685.1 ps between units before that RTL) | +1,336.0 ps, TNS 0 (+912.2 ps counting the top's ports), on the RTL before this release's boundary store, stability compare, RAM wrapper rule and duo-binary units | 0 | `make synth BUILD=large`, `BUILD=small` |
+| whole design, cells and area before placement | 3,627,280 cells, 540,016 µm², 401 macros on the same RTL (3,593,057 cells and 536,404 µm² before it, 4,986,390 cells, 667,274 µm² and 97 macros before the boundary store, stability compare and RAM wrapper changes) | 1,885,181 cells, 355,454 µm², 398 macros, on the older RTL as above | none | `make synth BUILD=large`, `BUILD=small` |
+| iteration control, cells before placement | 104,626 cells, 13,723 µm², on the same RTL (135,028 before the stability compare moved into the CRC read) | not run on this RTL | none | `make synth BUILD=large` |
+| boundary store, cells before placement | 131,461 cells, 16,761 µm², 32 macros, with the tail-biting wrap (120,447 cells before it, 508,640 before its rebuild) | not run on this RTL | none | `make synth BUILD=large` |
+| QPP address unit layout (16 lanes), after detailed routing | with the ARP mode: 33,625 cells, 3,845 µm², 45.3 % utilization, setup +404.3 ps and TNS 0 (WC), hold +45.6 ps (BC), 0 DRC, 25.6 mW (WC), 30 hold buffers. With the code and ARP seed ports timed after routing, hold is +35.3 ps (see the known issues) | 4 lanes: 12,188 cells, 1,395 µm², 45.4 %, setup +465.0 ps, hold +20.6 ps, 0 DRC, 7.79 mW, 1 hold buffer | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_qpp_agu`, `BUILD=small` |
 | encoder setup stage layout, after detailed routing | 4,492 cells, 511 µm², 49.9 % utilization, setup +1,600.5 ps and TNS 0 (WC), hold +17.8 ps (BC), 0 DRC, 1.64 mW (WC), 1 hold buffer | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_setup` |
-| QPP address unit, routed netlist through the QPP unit bench (every P from 1 to 16) | 6 passed, 0 failed, reset check from X passes | not run | bit-exact | `make gls BLOCK=mct_qpp_agu` |
-| SISO engine layout, after detailed routing | 50,453 cells, 6,764 µm², 47.0 % utilization, setup +693.5 ps and TNS 0 (WC), hold +8.0 ps (BC), 0 DRC, 43.5 mW (WC), 2,264 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_siso` |
+| QPP address unit, routed netlist through the QPP unit bench (every P from 1 to 16) | with the ARP mode, 12 passed (6 of them ARP tests), 0 failed, reset check from X passes | not run | bit-exact | `make gls BLOCK=mct_qpp_agu` |
+| SISO engine layout, after detailed routing | with the duo-binary datapath and 5 macros: 57,693 cells, 7,477 µm², 47.0 % utilization, setup +582.9 ps and TNS 0 (WC), hold +24.6 ps (BC), 0 DRC, 44.8 mW (WC), 3,419 hold buffers (50,453 cells, +693.5 ps and +8.0 ps before the mode) | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_siso` |
 | DMA master layout (22 macros), after detailed routing, second attempt | 46,813 cells, 9,809 µm², 38.7 % utilization, setup +1,079.9 ps and TNS 0 (WC), hold −15.4 ps (BC, missed), 0 DRC, 51.1 mW (WC), 5,024 hold buffers. The third attempt (BC budget 180 ps) stopped in CTS at the hold buffer limit, 8,359 buffers with −94.6 ps left | first attempt, 6 macros, before the RAM wrapper change: 53,708 cells, 8,915 µm², 37.3 %, setup +1,233.0 ps, hold −24.0 ps (missed), 0 DRC, 24.5 mW, 2,102 hold buffers. The second attempt (12 macros, BC budget 180 ps) was stopped in detailed routing, unfinished | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_axi_dma`, `BUILD=small` |
 | register file table unit layout (`mct_regs_tables`), after detailed routing | 5,034 cells, 551 µm², 50.4 % utilization, setup +631.9 ps and TNS 0 (WC), hold +23.3 ps (BC), 0 DRC, 0.40 mW (WC), 43 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_tables` |
 | register file performance counters layout (`mct_regs_perf`), after detailed routing | 1,896 cells, 219 µm², 53.2 % utilization, setup +1,373.6 ps and TNS 0 (WC), hold +22.9 ps (BC), 0 DRC, 0.13 mW (WC), 2 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_perf` |
 | queue arbiter layout (`mct_regs_wrr`), after detailed routing, second attempt | 363 cells, 33 µm², 53.1 % utilization, setup +1,248.7 ps and TNS 0 (WC), hold +13.0 ps (BC), 0 DRC, 0.06 mW (WC), 2 hold buffers. The first attempt, without a hold margin, missed hold by 1.0 ps | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_wrr` |
-| queue flush unit layout (`mct_regs_flush`), after detailed routing, first attempt | 909 cells, 90 µm², 65.5 % utilization, setup +501.1 ps and TNS 0 (WC), hold −6.1 ps (BC, missed), 0 DRC, 0.04 mW (WC), 11 hold buffers. The second attempt, with a 20 ps hold margin, was stopped in synthesis, unfinished | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_flush` |
+| queue flush unit layout (`mct_regs_flush`), after detailed routing, second attempt | 975 cells, 95 µm², 69.0 % utilization, setup +455.3 ps and TNS 0 (WC), hold +14.2 ps (BC), 0 DRC, 0.04 mW (WC), 18 hold buffers. The first attempt, without a hold margin, missed hold by 6.1 ps | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_flush` |
+| queue ring unit layout (`mct_regs_ring`), after detailed routing, first attempt | 24,772 cells, 2,825 µm², 49.4 % utilization, setup −1.8 ps and TNS −1.8 ps (WC, missed), hold +37.7 ps (BC), 0 DRC, 2.91 mW (WC), 9 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_ring` |
+| interrupt coalescing unit layout (`mct_regs_irq`), after detailed routing | 2,670 cells, 302 µm², 49.8 % utilization, setup +1,778.2 ps and TNS 0 (WC), hold +6.3 ps (BC), 0 DRC, 0.31 mW (WC), 0 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_irq` |
+| completion writer layout (`mct_regs_cpl`), after detailed routing | 4,399 cells, 544 µm², 52.4 % utilization, setup +1,528.0 ps and TNS 0 (WC), hold +14.5 ps (BC), 0 DRC, 1.05 mW (WC), 1 hold buffer, with the completion code sideband | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_cpl` |
 | encoder trellis stage layout, after detailed routing | 6,903 cells, 811 µm², 47.9 % utilization, setup +1,322.7 ps and TNS 0 (WC), hold +24.9 ps (BC), 0 DRC, 3.04 mW (WC), 43 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_trellis` |
 | encoder staging stage layout (4 macros), after detailed routing | 3,603 cells, 1,543 µm², 47.3 % utilization, setup +1,644.0 ps and TNS 0 (WC), hold +3.5 ps (BC), 0 DRC, 7.88 mW (WC), 263 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_staging` |
 | encoder output stage layout (7 macros), after detailed routing | 7,173 cells, 1,572 µm², 50.1 % utilization, setup +1,107.3 ps and TNS 0 (WC), hold +0.8 ps (BC), 0 DRC, 14.0 mW (WC), 908 hold buffers | 4 macros: 4,099 cells, 884 µm², 49.7 %, setup +1,247.6 ps, hold +8.6 ps, 0 DRC, 7.99 mW, 416 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_output`, `BUILD=small` |
 | encoder selection stage layout, after detailed routing, second attempt | 46,105 cells, 4,726 µm², 38.9 % utilization, setup +230.2 ps and TNS 0 (WC), hold +39.4 ps (BC), 0 DRC, 30.7 mW (WC), 928 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_select` |
 | synthesized netlist, top-level `decode_harq` and `encode` with each unit in turn as netlist, and the reset check from X on the whole netlist | not run | reset synchronizer, code block buffer, DMA master, register file, context unit, rate recovery and decoder pass both tests with the RTL cycle counts (15,364 and 5,814), and the encoder has not run (its build was stopped). The reset check passes (520 checks). The netlist predates the duo-binary wiring at the top (see the known issues). | bit-exact, control outputs known after reset | `make gls-top` |
-| SISO engine, routed netlist through the SISO unit bench | 72 passed, 0 failed, reset check from X passes | same module | bit-exact | `make gls BLOCK=mct_siso` |
+| SISO engine, routed netlist through the SISO unit bench | with the duo-binary datapath, 168 passed (96 of them duo-binary), 0 failed, reset check from X passes | same module | bit-exact | `make gls BLOCK=mct_siso` |
 | line and branch coverage over the CI list, after the last RTL change | 94.1 % lines, 95.1 % branches, all 149 checks passed (143 of them cover points) | 94.0 %, 95.1 %, 149 passed | 90 % | `make coverage BUILD=large`, `BUILD=small` |
 
 The idle time with the next block not yet loaded comes from short blocks in
@@ -226,9 +229,10 @@ one behind a 100-cycle memory. The specification reports it separately from
 the reconfiguration figure. The accuracy figures come from one run of
 `make accuracy` with at least 100 frame errors at every point that brackets
 a crossing, and the verification plan gives every point. The synthesis
-figures are before placement, and both builds were synthesized on the RTL of
-this release, the small one after the one-bit LLR count fix that widened rate
-recovery's count of LLR beats. The layout figures are after detailed routing,
+figures are before placement. The large build was last synthesized on the
+RTL that first decoded duo-binary blocks at the top, before the statistics
+sideband and the later context unit changes, and the small build on the older
+RTL its rows name. The layout figures are after detailed routing,
 timed with extracted parasitics at each corner.
 
 ## Known issues
@@ -256,8 +260,7 @@ and whose decoder bench cases are not written.
   in every completion and output, and fail at their end on QSTAT_BITS. In
   the small build `db_throughput_864` and `db_throughput_2400` also report a
   half-iteration above M + L + 14. No decoder bench case of the mode exists
-  yet, the mode has no mutant rows of its own, and the SISO engine and
-  address unit have not been laid out again with the mode's logic.
+  yet, and the mode has no mutant rows of its own.
 - Rate recovery stores the mode's LLR stream only after the previous job's
   deinterleave, so behind the 100-cycle memory with stalls a job of
   N = 2,400 at rate 1/3 takes 898 cycles in the large build and 2,271 in the
@@ -284,12 +287,18 @@ and whose decoder bench cases are not written.
   flush unit missed hold on their first attempts, by 1.0 ps on `accept_valid`
   and by 6.1 ps on `pause[1]`, both outputs driven straight from a flop. Their
   second attempts repair hold with a 20 ps margin (`HOLD_SLACK_MARGIN` in
-  their `config.mk`), as the SISO engine does. The arbiter then meets every
-  target with +13.0 ps, and the flush unit's second attempt was stopped in
-  synthesis. The ring and statistics units were stopped in detailed and
-  global routing of their first attempts, and the completion and interrupt
-  units in or before synthesis. These four have a configuration
-  and are listed in `syn/pnr/not_laid_out.txt` until they are laid out. The
+  their `config.mk`), as the SISO engine does, and then meet every target,
+  the arbiter with +13.0 ps and the flush unit with +14.2 ps. The interrupt
+  unit meets every target on its first attempt. The ring unit's first
+  attempt misses setup at WC by 1.8 ps, on the access error path from
+  `pstrb[0]` through the page decode to the `error` output, which has the
+  input budget of a few gates and the output budget of a share of the
+  period. Its `config.mk` now repairs setup with a 20 ps margin
+  (`SETUP_SLACK_MARGIN`) for the second attempt, which has not run yet.
+  The completion writer meets every target on the RTL that carries the
+  job's code beside the record. The statistics unit's layout on that RTL
+  reached detailed routing and was stopped there, unfinished, so it stays in
+  `syn/pnr/not_laid_out.txt`. The
   context unit (71,973 cells), the encoder's input stage (90,447) and its
   matrices stage (83,018 Yosys generic cells) are over the limit, and rate
   recovery, the code block buffer, boundary store, extrinsic memory and
@@ -313,7 +322,7 @@ and whose decoder bench cases are not written.
   after CTS). The flow reads one SDC for both corners, so the hold check at WC
   sees the BC figure on every input, and a block whose own tree is deeper than
   the figures pads its inputs for the difference. The SISO engine still takes
-  2,264 hold buffers (4.5 % of its cells). The DMA master's tree is 360 to 539
+  3,419 hold buffers (5.9 % of its cells). The DMA master's tree is 360 to 539
   ps at WC, and its first layout ran out of hold buffers in CTS with the
   shared figures (8,358 inserted, −191.8 ps left). Its second attempt budgets
   against its own tree (355 ps at WC and 260 ps at BC, from CTS with placement
@@ -342,12 +351,21 @@ and whose decoder bench cases are not written.
   take 1,207 cycles in a stream. At the half-iteration target of 190 cycles
   for that block in the large build (P = 15), the encoder keeps up with the
   array only when blocks take four iterations or more.
-- The SISO engine's layout and gate-level run predate its duo-binary
-  datapath. Its ports have changed since (`cfg_code` and 12-bit extrinsic
-  halves), so `make gls BLOCK=mct_siso` builds again only on a new layout.
-- The QPP address unit's layout and its gate-level run are of the RTL
-  before its ARP mode for the duo-binary code. The old netlist has no code select, so the ARP cases of
-  `make gls BLOCK=mct_qpp_agu` need a new layout of the unit.
+- The SISO engine's layout with the duo-binary datapath meets every target,
+  but its CTS step needs 3,419 hold buffers, against 2,264 before. Which
+  pins they serve was not counted. Its gate-level reset check in `dv/gls`
+  still had the old ports (no `cfg_code`, 8-bit extrinsic halves) and now
+  has the new ones.
+- The QPP address unit was laid out with its ARP mode under an SDC that gave
+  `cfg_code` and `cfg_arp` no input delay, so synthesis, placement and
+  timing repair never saw paths from them. Timed after routing with the flop
+  budget of the iteration control flops that drive them, the routed unit
+  keeps +404.3 ps of setup at WC, and its hold slack at BC falls from
+  +45.6 ps to +35.3 ps (`cfg_arp[6]` into `arp_increment_q[6]`). The SDCs of
+  the QPP unit and the SISO engine now give these ports that budget, as do
+  those of the completion writer and the statistics unit for their new
+  completion code ports, so a new `make pnr` of the QPP unit times them from
+  the start. That run has not been made.
 - `make gls-top` builds its Verilator runs on cell models that Yosys writes
   from the platform's Liberty files, because Verilator 5.052 turns the flop
   UDPs of the platform's Verilog models into blocking assignments, and a
@@ -373,24 +391,29 @@ and whose decoder bench cases are not written.
   alone, with its neighbours as timing models, which is approximate at the
   unit boundaries. Placement, routing and a clock tree have not been run on
   the whole design. Its worst path between units in the large build runs
-  from the fence mask of iteration control into `cmd_init` of the read and
-  parity QPP units (+685.1 ps), and its worst path inside a unit is the
-  encoder's ARP start in the address unit (+1,090.5 ps). The fakeregfile
+  from the code bit of iteration control's configuration into `cfg_code` of
+  the SISO array (+11.4 ps). The array's timing model wants that pin 2,012 ps
+  before the clock, and one unbuffered flop drives the pins of all sixteen
+  engines (133 fF). The engine array now registers its own copy of the code
+  for each engine, and the whole design has not been synthesized since. The
+  next path is the fence mask into `cmd_init` of the read
+  and parity QPP units (+617.2 ps), and the worst path inside a unit is the
+  encoder's ARP start in the address unit (+1,090.1 ps). The fakeregfile
   macros are timed from their Liberty models, which give read data about
   218 ps after the clock at the slow corner. The small build has not been
   synthesized again since the changes of this release.
-- Iteration control (104,721 cells) and the boundary store (120,447 cells,
+- Iteration control (104,626 cells) and the boundary store (131,461 cells,
   mostly its four lane networks) are still far over what one layout takes.
 - The RAM wrappers keep an array in flops unless macros take at most half
   its area, so the code block buffer of the large build (96 banks of
   416 × 6 bits) is still a flop array (1,400,571 cells). Rate recovery's
   buffer tiles by a small margin (561.8 µm² against a limit of 586.7). The
-  SISO engine layout and the small build's first DMA master layout above
-  were run while every array of 4,096 bits or fewer stayed in flops. Since
-  then rate recovery's buffer, the extrinsic and boundary store banks, the
-  SISO input buffers and the small DMA master's 16-word read buffers are
-  macros (see RAM wrappers in the microarchitecture document), and the SISO
-  engine has not been laid out again. The wrapper takes the macros to return
+  small build's first DMA master layout above was run while every array of
+  4,096 bits or fewer stayed in flops. Since then rate recovery's buffer, the
+  extrinsic and boundary store banks, the SISO input buffers and the small
+  DMA master's 16-word read buffers are macros (see RAM wrappers in the
+  microarchitecture document), and the SISO engine's new layout has its
+  input buffer in one. The wrapper takes the macros to return
   the old word when one address is read and written in the same cycle, which
   no check proves.
 - CI took 35.5 minutes on two cores when last timed there, with 607 tests,
