@@ -23,7 +23,8 @@ TIME_LIMIT = 1800
 PROOF_LIMIT = 1800
 PROOFS = Path("formal/equiv")
 FAILURE = re.compile(r"^FAIL |Assertion failed", re.M)
-SUITES = [Path("dv/suites/unit.txt"), Path("dv/suites/top.txt")]
+# db.txt holds the duo-binary top-level lists, which make test does not run
+SUITES = [Path("dv/suites/unit.txt"), Path("dv/suites/top.txt"), Path("dv/suites/db.txt")]
 
 
 def suite_command(test):
