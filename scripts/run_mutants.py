@@ -5,6 +5,8 @@ Usage: run_mutants.py TABLE OUTDIR [UNIT ...]
 A surviving mutant fails the run. A build error or a wall-clock time-out is no kill.
 A waived survivor counts as waived only when its eqy script in formal/equiv passes.
 A known survivor stays known, and the run says whether its miter in formal/equiv proved it.
+A test of a list that make test does not run is run on the product first, and only a failure
+that the product does not show kills a row that names it.
 """
 import concurrent.futures
 import os
@@ -23,8 +25,10 @@ TIME_LIMIT = 1800
 PROOF_LIMIT = 1800
 PROOFS = Path("formal/equiv")
 FAILURE = re.compile(r"^FAIL |Assertion failed", re.M)
-# db.txt holds the duo-binary top-level lists, which make test does not run
-SUITES = [Path("dv/suites/unit.txt"), Path("dv/suites/top.txt"), Path("dv/suites/db.txt")]
+# Lists that make test does not run, so nothing keeps them passing on the product
+UNCHECKED_SUITES = [Path("dv/suites/db.txt")]
+SUITES = [Path("dv/suites/unit.txt"), Path("dv/suites/top.txt")] + UNCHECKED_SUITES
+SUMMARY = re.compile(r"^\d+ passed, \d+ failed", re.M)
 
 
 def suite_command(test):
@@ -48,10 +52,39 @@ def suite_position(test):
     return position
 
 
-def run_test(command, copy, log):
-    # Stop the suite at its first failure, which already decides the kill. The benches
-    # write to a pipe here, so stdbuf makes them flush every line, or a failure would only
-    # show when the bench ends, after every later test has hit its watchdog.
+def unchecked(test):
+    return any("|" in line and line.split("|", 1)[0].strip() == test
+               for suite in UNCHECKED_SUITES for line in suite.read_text().splitlines())
+
+
+def copy_tree(copy):
+    shutil.rmtree(copy, ignore_errors=True)
+    copy.mkdir(parents=True)
+    files = subprocess.run(["git", "ls-files", "-z"], capture_output=True, check=True).stdout
+    for name in files.decode().split("\0"):
+        if name:
+            target = copy / name
+            target.parent.mkdir(parents=True, exist_ok=True)
+            shutil.copy2(name, target)
+
+
+def product_failures(test, out):
+    # The failure lines of the product's own run, or None when that run did not finish
+    copy = out / f"product.{test}"
+    copy_tree(copy)
+    log = copy / "test.log"
+    _, timed_out = run_test(suite_command(test), copy, log, None)
+    text = log.read_text(errors="replace")
+    if timed_out or not SUMMARY.search(text):
+        return None
+    return {line for line in text.splitlines() if FAILURE.search(line)}
+
+
+def run_test(command, copy, log, known=frozenset()):
+    # Stop the suite at its first failure outside known, which already decides the kill, or
+    # run it whole when known is None. The benches write to a pipe here, so stdbuf makes them
+    # flush every line, or a failure would only show when the bench ends, after every later
+    # test has hit its watchdog.
     process = subprocess.Popen(["stdbuf", "-oL", "bash", "-c", command], cwd=copy,
                                stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True, errors="replace",
@@ -73,7 +106,7 @@ def run_test(command, copy, log):
     with log.open("w") as handle:
         for line in process.stdout:
             handle.write(line)
-            if FAILURE.search(line):
+            if known is not None and FAILURE.search(line) and line.rstrip("\n") not in known:
                 handle.flush()
                 stop()
                 break
@@ -111,17 +144,14 @@ def prove_equivalent(ident, copy):
     return False, f"eqy did not prove equivalence (exit {status})"
 
 
-def run_one(row, out, waivers=()):
+def run_one(row, out, waivers=(), products=None):
     ident, unit, kind, path, line, test, old, new = row
+    judged = products is not None and test in products
+    known = products[test] if judged else frozenset()
+    if judged and known is None:
+        return ident, "survived", f"no verdict, the product's run of {test} did not finish"
     copy = out / ident
-    shutil.rmtree(copy, ignore_errors=True)
-    copy.mkdir(parents=True)
-    files = subprocess.run(["git", "ls-files", "-z"], capture_output=True, check=True).stdout
-    for name in files.decode().split("\0"):
-        if name:
-            target = copy / name
-            target.parent.mkdir(parents=True, exist_ok=True)
-            shutil.copy2(name, target)
+    copy_tree(copy)
     lines = (copy / path).read_text().split("\n")
     # The drawn line is found by its text, nearest to where it was drawn, because
     # later edits above it shift its number
@@ -144,16 +174,17 @@ def run_one(row, out, waivers=()):
     if command is None:
         return ident, "survived", f"no test named {test}"
     log = copy / "test.log"
-    status, timed_out = run_test(command, copy, log)
+    status, timed_out = run_test(command, copy, log, known)
     if timed_out:
         return ident, "survived", f"wall-clock time-out in {test}, which is no kill"
     text = log.read_text(errors="replace")
-    if FAILURE.search(text):
-        return ident, "killed", f"killed by {test}"
+    failures = [entry for entry in text.splitlines() if FAILURE.search(entry) and entry not in known]
+    if failures:
+        return ident, "killed", f"killed by {test}" + (f" ({failures[0][:100]})" if judged else "")
     if status != 0 and not re.search(r"^PASS ", text, re.M) and re.search(
             r"%Error(-[A-Z]+)?: \S+\.sv:\d+:\d+:|error: ", text):
         return ident, "broken", "does not build"
-    if status != 0:
+    if status != 0 and not (judged and SUMMARY.search(text)):
         return ident, "killed", f"killed by {test} (simulation stopped)"
     if ident in waivers:
         proved, text = prove_equivalent(ident, copy)
@@ -202,11 +233,17 @@ def main():
             entry = entry.split("#")[0].strip()
             if entry.startswith("mutants/"):
                 known.add(entry.split("/", 1)[1])
+    # Product runs of the unchecked lists that the rows name, one at a time before the rows
+    products = {}
+    for test in sorted({r[5] for r in rows if unchecked(r[5])}):
+        products[test] = product_failures(test, out)
+        found = "did not finish" if products[test] is None else f"{len(products[test])} failure lines"
+        print(f"product run of {test}: {found}", flush=True)
     counts = {"killed": 0, "survived": 0, "broken": 0, "gone": 0, "waived": 0, "known": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         started = {}
         for row in sorted(rows, key=lambda r: suite_position(r[5])):
-            started[row[0]] = pool.submit(run_one, row, out, waivers)
+            started[row[0]] = pool.submit(run_one, row, out, waivers, products)
         for row in rows:
             ident, verdict, text = started[row[0]].result()
             if verdict == "proved" and ident in waivers:
