@@ -704,6 +704,11 @@ slot, cb_base  as for an LTE job
 llr_addr       the descriptor's in address
 =============  ============================================================
 
+Nothing in rate recovery derives n_Y again, and the Y and W sections are split
+by ``y_kept`` alone. The bound checker ``mct_rate_recovery_checker`` therefore
+compares it with the Y pairs that the rows have consumed when the last row is
+read, leaving out the couples of that row at or past N.
+
 **Throughput.** The rate recovery bench runs eight jobs back to back behind
 the 100-cycle memory with 25 % stalls on the read data, and checks each size
 against three iterations of the array at the half-iteration target of
@@ -1034,18 +1039,26 @@ of a clear is therefore the first one counted after it, and a snapshot taken
 in that cycle does not hold it. This is the cycle behaviour of the earlier
 design with one set of adders per queue, so software sees no difference.
 
+A decode record with status OK adds its K to the bit sum, or 2N for a
+duo-binary job, whose record holds N in the k field. The record has no room
+for the code, so the context unit gives it beside the record
+(``ctx_regs_cpl_code``), and the completion writer keeps it with the counted
+fields in its list of outstanding writes until the B response. The fetch
+stage doubles k for a duo-binary record.
+
 Each adder runs from the update flops to the live counters, with only the
 clear gating in front and the write select behind, so no path holds two adds
 in a row. The queue multiplexer of the fetch stage ends in flops. A generic
 Yosys synthesis of the module with eight queues, run outside the make
-targets, gives 15,710 cells, against 20,010 with an adder set per queue. Most
+targets, gives 15,726 cells, against 20,010 with an adder set per queue. Most
 of the rest is the 5,376 flops of the live counters and snapshots and the two
 read multiplexers.
 
 The bound checker ``mct_regs_stats_checker`` asserts that the operand of
-every update equals the live counters of its queue, and that every record of
-a defined status raises the sum of its queue's status counters by exactly
-one.
+every update equals the live counters of its queue, that every record of a
+defined status raises the sum of its queue's status counters by exactly one,
+and that the bit sum rises by K or 2N exactly when a decode record with
+status OK is counted.
 
 Unit interfaces
 ---------------
@@ -1079,6 +1092,9 @@ regs_ctx_accept_queue           to ctx     queue index (QueueIdW bits)
 ctx_regs_cpl_valid/ready        to regs    completion handshake
 ctx_regs_cpl_queue              to regs    queue of the completion
 ctx_regs_cpl                    to regs    ``cpl_t`` record
+ctx_regs_cpl_code               to regs    ``code_e`` of the record's job, CODE_LTE for a refused,
+                                           unreadable or flushed head. It is not part of the
+                                           record and is not written to memory
 ctx_regs_idle                   to regs    no job in the context unit, rate recovery, decoder or
                                            encoder
 ==============================  =========  ============================================================
