@@ -87,6 +87,16 @@ struct AbortCase {
   bool stale_verdict = false;
 };
 
+// A first block reset a number of cycles after its commit, once for every delay of a range,
+// and each time a next block that must decode exactly
+struct ResetCase {
+  std::string name;
+  Case first;
+  Case next;
+  unsigned from = 0;
+  unsigned span = 1;
+};
+
 // Extrinsic writes of the block in flight, sorted into half-iterations by position
 struct ExtTracker {
   bool active = false;
@@ -177,6 +187,7 @@ class Bench {
 
   void run(const Case& c);
   void run_abort(const AbortCase& a);
+  void run_reset(const ResetCase& r);
 
  private:
   std::unique_ptr<Vmct_decoder_tb_top> top_;
@@ -986,6 +997,155 @@ void Bench::run_abort(const AbortCase& a) {
   std::fflush(stdout);
 }
 
+void Bench::run_reset(const ResetCase& r) {
+  std::ostringstream problems;
+  unsigned failing = 0;
+  int first_failing = -1;
+  for (unsigned delay = r.from; delay < r.from + r.span && !stuck_; ++delay) {
+    Prepared first = prepare(r.first);
+    Prepared next = prepare(r.next);
+    next.slot = (first.slot + 1) % kJobSlots;
+    if (!load(first)) return;
+
+    // First block, reset in mid-decode
+    start_tracker(first);
+    memory_.clear();
+    requests_.clear();
+    responses_.clear();
+    beats_.clear();
+    drive_cfg(first);
+    top_->cfg_valid = 1;
+    top_->cfg_pending = 0;
+    serve_output(0);
+    uint64_t commit_cycle = 0;
+    bool committed = false;
+    const uint64_t start = cycle;
+    while (!committed || cycle - commit_cycle < delay) {
+      if (cycle - start > kCaseCycleLimit) {
+        stuck_ = true;
+        fail(r.first, "first block never committed");
+        return;
+      }
+      top_->clk = 0;
+      top_->eval();
+      const bool commit_now = top_->commit && top_->cfg_valid;
+      if (commit_now) {
+        committed = true;
+        commit_cycle = cycle;
+      }
+      step(0);
+      if (commit_now) top_->cfg_valid = 0;
+    }
+    clear_inputs();
+    top_->rst_n = 0;
+    for (int i = 0; i < 3; ++i) tick();
+    top_->rst_n = 1;
+    tick();
+
+    // Next block from a clean bench
+    if (!load(next)) return;
+    start_tracker(next);
+    memory_.clear();
+    requests_.clear();
+    responses_.clear();
+    beats_.clear();
+    responses_sent_ = 0;
+    protocol_errors_ = 0;
+    drive_cfg(next);
+    top_->cfg_valid = 1;
+    serve_output(0);
+    bool have_result = false, released = false;
+    unsigned iterations = 0, release_words = 0;
+    bool aborted = false, crc_checked = false, crc_pass = false;
+    const uint64_t next_start = cycle;
+    bool timed_out = false;
+    while (!(have_result && released && responses_.empty())) {
+      if (cycle - next_start > kCaseCycleLimit) {
+        timed_out = true;
+        break;
+      }
+      top_->clk = 0;
+      top_->eval();
+      const bool commit_now = top_->commit && top_->cfg_valid;
+      if (top_->release_valid) {
+        released = true;
+        release_words = top_->release_words;
+      }
+      if (top_->result_valid) {
+        have_result = true;
+        iterations = top_->result_iterations;
+        aborted = top_->result_aborted;
+        crc_checked = top_->result_crc_checked;
+        crc_pass = top_->result_crc_pass;
+      }
+      step(0);
+      if (commit_now) top_->cfg_valid = 0;
+    }
+    for (int i = 0; i < 40 && !timed_out; ++i) step(0);
+    tracker.active = false;
+    top_->out_req_ready = 0;
+    top_->out_ready = 0;
+
+    std::ostringstream found;
+    const Expect expect = [&](bool ok, const std::string& text) {
+      if (!ok) found << text << "; ";
+    };
+    if (timed_out) {
+      expect(false, "no result");
+      stuck_ = true;
+    } else {
+      expect(!aborted, "reported aborted");
+      expect(iterations == next.expected.iterations, "iterations expected " +
+                                                         std::to_string(next.expected.iterations) +
+                                                         " seen " + std::to_string(iterations));
+      expect(crc_checked == next.expected.crc_checked && crc_pass == next.expected.crc_pass,
+             "CRC flags differ");
+      expect(release_words == next.words, "release of " + std::to_string(release_words) + " words");
+      expect(protocol_errors_ == 0, first_protocol_error_);
+      check_output(next, expect);
+      check_extrinsics(next, tracker, expect);
+    }
+    for (int i = 0; i < 8; ++i) tick();
+    if (!found.str().empty()) {
+      if (failing++ == 0) {
+        first_failing = static_cast<int>(delay);
+        problems << found.str();
+      }
+    }
+  }
+
+  char figures[200];
+  std::snprintf(figures, sizeof figures, "first K=%u, next K=%u, reset %u to %u cycles after commit",
+                r.first.k, r.next.k, r.from, r.from + r.span - 1);
+  if (failing == 0 && !stuck_) {
+    ++passed;
+    std::printf("PASS %s (%s)\n", r.name.c_str(), figures);
+  } else {
+    ++failed;
+    std::printf("FAIL %s (%s): %u delays fail, first at %d cycles: %s\n", r.name.c_str(), figures, failing,
+                first_failing, problems.str().c_str());
+  }
+  std::fflush(stdout);
+}
+
+std::vector<ResetCase> reset_cases() {
+  std::vector<ResetCase> list;
+  ResetCase r;
+  r.name = "reset_mid_block";
+  r.first.group = r.next.group = "reset";
+  r.first.name = r.next.name = r.name;
+  r.first.k = 512;
+  r.first.seed = 7000;
+  r.next.k = 40;
+  r.next.algo = kAlgoMaxLog;
+  r.next.scale = 12;
+  r.next.seed = 7001;
+  r.from = 0;
+  r.span = 64;
+  list.push_back(r);
+  return list;
+}
+
 std::vector<Case> all_cases() {
   std::vector<Case> cases;
   auto add = [&](const std::string& group, const std::string& name, unsigned k) -> Case& {
@@ -1342,6 +1502,12 @@ int main(int argc, char** argv) {
       continue;
     }
     bench.run_abort(a);
+  }
+  for (const ResetCase& r : reset_cases()) {
+    if (!wanted.empty() && !wanted.count("all") && !wanted.count("reset") && !wanted.count(r.name)) {
+      continue;
+    }
+    bench.run_reset(r);
   }
   for (const auto& line : bench.half_lengths) std::printf("timing %s\n", line.c_str());
   for (const auto& line : bench.abort_gaps) std::printf("abort %s\n", line.c_str());
