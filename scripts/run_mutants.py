@@ -191,11 +191,14 @@ def run_one(row, out, waivers=(), products=None):
         if proved:
             return ident, "proved", f"SURVIVED {test}, {text}"
         return ident, "survived", f"SURVIVED {test}, {text}"
-    if (PROOFS / f"{ident}.sby").exists():
-        # A survivor with a miter is "unproved" until the miter passes, and the text
-        # says whether it ran
+    if (PROOFS / f"{ident}.eqy").exists() or (PROOFS / f"{ident}.sby").exists():
+        # A survivor with an eqy script or a miter is "unproved" until the proof passes,
+        # and the text says whether it ran
         if os.environ.get("MUTANT_MITERS", "1") == "0":
-            return ident, "unproved", f"SURVIVED {test}, miter not run (MUTANT_MITERS=0)"
+            return ident, "unproved", f"SURVIVED {test}, proof not run (MUTANT_MITERS=0)"
+        if (PROOFS / f"{ident}.eqy").exists():
+            proved, text = prove_equivalent(ident, copy)
+            return ident, "proved" if proved else "unproved", f"SURVIVED {test}, {text}"
         proved, text = run_miter.prove(ident, copy, (copy / "miter").resolve())
         return ident, "proved" if proved else "unproved", f"SURVIVED {test}, {text}"
     return ident, "survived", f"SURVIVED {test}"
@@ -205,14 +208,17 @@ def main():
     table, out = Path(sys.argv[1]), Path(sys.argv[2])
     units = set(sys.argv[3:])
     rows = [r.split("\t") for r in table.read_text().splitlines() if r and not r.startswith("#")]
-    # MUTANT_LAST=Mnn keeps the rows up to that one, the part of the table that CI runs
+    # MUTANT_LAST=Mnn keeps the rows up to that one, and MUTANT_ALSO adds the rows it names
+    # after it, which together are the part of the table that CI runs
     last = os.environ.get("MUTANT_LAST")
-    if last:
-        ids = [r[0] for r in rows]
-        if last not in ids:
-            print(f"mutants: MUTANT_LAST={last} names no row of the table")
+    also = os.environ.get("MUTANT_ALSO", "").split()
+    ids = [r[0] for r in rows]
+    for ident in ([last] if last else []) + also:
+        if ident not in ids:
+            print(f"mutants: {ident} names no row of the table")
             return 1
-        rows = rows[: ids.index(last) + 1]
+    if last:
+        rows = rows[: ids.index(last) + 1] + [r for r in rows[ids.index(last) + 1:] if r[0] in also]
     rows = [r for r in rows if not units or r[1] in units or r[0] in units]
     out.mkdir(parents=True, exist_ok=True)
     jobs = int(os.environ.get("MUTANT_JOBS", "2"))
