@@ -64,13 +64,15 @@ test-top:
 	@mkdir -p $(OUT)/logs
 	scripts/run_suite.sh top $(OUT)/logs
 
-# CI runs the first draw of the table, the later draws run in mutants-long
+# CI runs the first draw of the table and the duo-binary rows of the unit benches, the other
+# later draws run in mutants-long
 MUTANT_CI_LAST := M37
+MUTANT_CI_ALSO := $(shell seq -f M%02g 72 92)
 
-# CI leaves out the miters of the listed survivors, which take up to half an hour each and
+# CI leaves out the miters and eqy proofs of the listed survivors, which take up to half an hour each and
 # cannot change the verdict of a listed row; make mutants-long runs them
 mutants:
-	MUTANT_LAST=$(MUTANT_CI_LAST) MUTANT_MITERS=0 scripts/run_mutants.py dv/mutants/mutants.tsv $(OUT)/mutants $(MUTANT_UNITS)
+	MUTANT_LAST=$(MUTANT_CI_LAST) MUTANT_ALSO="$(MUTANT_CI_ALSO)" MUTANT_MITERS=0 scripts/run_mutants.py dv/mutants/mutants.tsv $(OUT)/mutants $(MUTANT_UNITS)
 
 mutants-long:
 	scripts/run_mutants.py dv/mutants/mutants.tsv $(OUT)/mutants $(MUTANT_UNITS)

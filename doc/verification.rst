@@ -620,13 +620,24 @@ SQ_TAIL check of the ring unit, because no drawn row had made the queues
 checker's ``a_accept_nonempty`` fire. M36 was drawn on a line that went away
 when bit selection moved to the generated row table of its low ports, and it
 was rewritten by hand to make the same fault on the table (port 1 two rows
-deeper). M51 only moved to its line's new number.
+deeper). M51 only moved to its line's new number. Rows M68 to M92 were drawn
+with seed 7 over the units that the duo-binary mode changed: 6 in the
+decoder, boundary store and iteration control (4 of them on the mode's lines),
+4 in the SISO's duo-binary datapath, 3 on the ARP lines of the address unit,
+3 in rate recovery's duo-binary files, 4 in the context unit's duo-binary
+checks and 5 in the encoder. The decoder bench does not decode duo-binary
+blocks yet, so the 4 decoder rows on the mode's lines name the small build's
+duo-binary top-level list.
 
 ``make mutants`` applies each row of the first draws (M01 to M37, which hold
-the 30 faults spread over every unit) to a copy of the tree and runs the named
-suite, which stops at its first failure. The later draws (M38 onward) run in
-``make mutants-long`` outside CI, because the whole table with its miters
-would push CI past its time budget on two cores. A slang failure counts as not
+the 30 faults spread over every unit) and of the duo-binary rows that name a
+unit bench (M72 to M92) to a copy of the tree and runs the named suite, which
+stops at its first failure. The other later draws run in ``make
+mutants-long`` outside CI, because the whole table with its miters would push
+CI past its time budget on two cores. The duo-binary top-level list is not
+part of ``make test`` and need not pass, so a row that names it is judged
+against the product's own run of the list and is killed only by a failure
+line that the product does not print. A slang failure counts as not
 built, and an assertion, a failing test or a stopped simulation counts as a
 kill, which includes the cycle watchdog of a bench. A survivor needs a new
 test that kills it or a proof that it is equivalent to the design. At
@@ -649,7 +660,19 @@ M01 to M37  37     30      3          1       2         1
 M38 to M61  24     21      1          1       1         0
 M62 to M66  5      5       0          0       0         0
 M67         1      1       0          0       0         0
+M68 to M92  25     21      1          0       3         0
 ==========  =====  ======  =========  ======  ========  ====
+
+The M68 to M92 row counts come from their own run and the rerun of their
+survivors after a merge, and the mutant table's own document gives every row.
+Three of them stay listed in ``dv/known_failures.txt``. M77 and M90 run a loop
+one index past the end of an array, which changes nothing, and eqy proves
+both equivalent. M78 lets the ARP registers of the address unit load in LTE
+mode, which no user of the unit can see, but it has no proof or test yet.
+M72 (``valid_s1`` of the decoder's read pipeline reset to one) survived the
+decoder bench, and the bench's new ``reset_mid_block`` case kills it. That
+case resets the decoder 0 to 63 cycles after a block's commit and decodes a
+second block against the model after each reset.
 
 The two waivers carry eqy proofs with the ``sby`` strategy. M05 (the
 extrinsic saturation compare made ``>=``) was proved on ``mct_llr_ext`` in 209
@@ -735,6 +758,18 @@ their job arithmetic (k0, its wrap, region and index, the K rule and the
 blocks relation) into a small package, ``mct_fv_walk_pkg``, and both proofs
 and their simulations passed again on their own (the table gives those
 times).
+
+The whole target then ran once more with the two ARP proofs of the address
+unit in it, 28 proofs and 28 Verilator runs with ``JOBS=3``, on an eight-core
+machine whose one-minute load stayed between 17.8 and 22.1 from other builds.
+It took 13.8 minutes (829 s) and passed 55 of the 56. Both ARP proofs passed
+unbounded with abc pdr (``arp_agu_n24`` in 43 s and ``arp_agu_n64`` in 25 s),
+and so did their simulations. ``dma_read_credits`` ended in ERROR before any
+solving, because Yosys defines ``SYNTHESIS``, so the RAM wrapper puts two
+client buffers of the read engine into register file macros, and the harness
+did not read their models. With ``dv/gls/mct_macro_models.sv`` added to its files,
+the proof passed alone by k-induction at depth 2 in 95 s and its simulation
+passed too. The whole target has not run again since that change.
 
 ========================  ==============================================  ==============  ====================  ======  =====
 module                    properties                                      size            proof                 result  time

@@ -93,7 +93,8 @@ suites listed in `dv/suites/` side by side, for both builds (it takes no
 one build alone run with `make -C dv/tb ci BUILD=small` (or `large`). `make elab` elaborates both builds with Yosys and
 fails on a latch, a combinational loop, an undriven or a multiply driven net.
 `make mutants` applies the first draws of the deliberate test bugs in
-`dv/mutants/mutants.tsv` (rows M01 to M37) to copies of the tree and fails if
+`dv/mutants/mutants.tsv` (rows M01 to M37) and the duo-binary rows that name a
+unit bench (M72 to M92) to copies of the tree and fails if
 one survives that is neither waived with a proof nor listed in
 `dv/known_failures.txt`. Verilator 5.052, slang, Yosys with `read_slang`,
 Verible, ccache and g++ are needed, and `.ci/run` installs what Debian
@@ -401,15 +402,24 @@ top-level cases wait for the mode at the top.
   `make synth`, `make pnr`, `make gls` and `make gls-top` are not part of CI
   because of their run time. On a heavily loaded machine a proof of `make formal` can hit its
   15-minute limit and fail (`regs_wrr_3` did once), so run it on a quiet one.
-  `make formal` has not run whole since the ARP proofs (`arp_agu` at N = 24
-  with P = 1 and N = 64 with P = 4, unbounded with abc pdr) were added. They,
-  the QPP proofs and their Verilator twins ran alone and passed.
-- CI runs the first mutant draws only (M01 to M37), without the miters of the
-  listed survivors. `make mutants-long` ran all 67 rows once on the RTL of
+  The last run of the whole `make formal` (`JOBS=3`, 13.8 minutes beside
+  other builds) passed 55 of 56, the ARP proofs (`arp_agu` at N = 24 with
+  P = 1 and N = 64 with P = 4, unbounded with abc pdr) among them. The read
+  engine proof `dma_read_credits` did not elaborate, because its harness did
+  not read the models of the RAM macros that the wrapper picks under Yosys.
+  With them it passes alone, and the whole target has not run since.
+- CI runs the first mutant draws (M01 to M37) and the duo-binary rows of the
+  unit benches (M72 to M92), without the miters and eqy proofs of the listed
+  survivors. `make mutants-long` ran rows M01 to M67 once on the RTL of
   release 1.0: 57 killed, 2 waived, 3 listed survivors whose miters passed,
-  4 rejected by slang and 1 with its line gone (M15). It has not run since the
-  units changed in this tree, and no rows have been drawn for the changed
-  units yet.
+  4 rejected by slang and 1 with its line gone (M15). Those rows have not run
+  since the units changed in this tree. Rows M68 to M92 were drawn over the
+  units that the duo-binary mode changed and ran on this tree: 21 killed,
+  1 rejected by slang and 3 listed survivors. M77 and M90 are proved
+  equivalent by eqy. M78 (the ARP registers of the address unit loading in
+  LTE mode, where no user of the unit can see them) has no proof or test.
+  With those rows CI is expected to take about 34 minutes on eight cores and
+  about 17 minutes more than before on two, where it has not been timed.
   M05 and M49 are waived with eqy proofs, which uses the two waivers the
   requirements allow. Three more survivors stay listed in
   `dv/known_failures.txt`, each proved equivalent by its sequential miter but
