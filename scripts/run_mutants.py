@@ -5,8 +5,8 @@ Usage: run_mutants.py TABLE OUTDIR [UNIT ...]
 A surviving mutant fails the run. A build error or a wall-clock time-out is no kill.
 A waived survivor counts as waived only when its eqy script in formal/equiv passes.
 A known survivor stays known, and the run says whether its miter in formal/equiv proved it.
-A test of a list that make test does not run is run on the product first, and only a failure
-that the product does not show kills a row that names it.
+A test of dv/mutants/suites.txt, which make test does not run, is run on the product first, and
+only a failure that the product does not show kills a row that names it.
 """
 import concurrent.futures
 import os
@@ -25,8 +25,8 @@ TIME_LIMIT = 1800
 PROOF_LIMIT = 1800
 PROOFS = Path("formal/equiv")
 FAILURE = re.compile(r"^FAIL |Assertion failed", re.M)
-# Lists that make test does not run, so nothing keeps them passing on the product
-UNCHECKED_SUITES = [Path("dv/suites/db.txt")]
+# Lists that only mutant rows name, so nothing keeps them passing on the product
+UNCHECKED_SUITES = [Path("dv/mutants/suites.txt")]
 SUITES = [Path("dv/suites/unit.txt"), Path("dv/suites/top.txt")] + UNCHECKED_SUITES
 SUMMARY = re.compile(r"^\d+ passed, \d+ failed", re.M)
 
