@@ -659,9 +659,14 @@ most two survivors are waived, and the runner counts a waiver only when the
 row's script in ``formal/equiv`` proves equivalence. A survivor with neither
 is listed in ``dv/known_failures.txt``.
 
-The table below counts the rows of one ``make mutants-long`` run over the
-whole table on this RTL (``MUTANT_JOBS=3``, 17 minutes on a shared
-eight-core machine). M67 is killed by ``a_accept_nonempty`` in
+The table below counts rows M01 to M67 from one ``make mutants-long`` run on
+the RTL of release 1.0 (``MUTANT_JOBS=3``, 17 minutes on a shared
+eight-core machine), and rows M68 to M92 from their runs on this tree.
+``make mutants`` then ran the CI part (M01 to M37 and M72 to M92) on this
+tree with ``MUTANT_JOBS=3``, beside other builds and without ccache, in 18.3
+minutes: 46 killed, M05 waived, 5 listed survivors (M20, M36, M77, M78, M90),
+4 not built and 2 with their line gone. M19 had lost its line since the
+release, when the boundary store moved to a denser bank layout. M67 is killed by ``a_accept_nonempty`` in
 ``reg_doorbell`` of the small build's top-level suite, and the mutant table's
 own document gives the case. M56 keeps the back stage of rate recovery busy after an error or an abort, so
 the rate recovery bench now ends a run after 100,000 cycles without a

@@ -413,14 +413,16 @@ and whose decoder bench cases are not written.
   unit benches (M72 to M92), without the miters and eqy proofs of the listed
   survivors. `make mutants-long` ran rows M01 to M67 once on the RTL of
   release 1.0: 57 killed, 2 waived, 3 listed survivors whose miters passed,
-  4 rejected by slang and 1 with its line gone (M15). Those rows have not run
-  since the units changed in this tree. Rows M68 to M92 were drawn over the
+  4 rejected by slang and 1 with its line gone (M15). Of them only the CI
+  part (M01 to M37) ran again on this tree, where M19 has lost its line too. Rows M68 to M92 were drawn over the
   units that the duo-binary mode changed and ran on this tree: 21 killed,
   1 rejected by slang and 3 listed survivors. M77 and M90 are proved
   equivalent by eqy. M78 (the ARP registers of the address unit loading in
   LTE mode, where no user of the unit can see them) has no proof or test.
-  With those rows CI is expected to take about 34 minutes on eight cores and
-  about 17 minutes more than before on two, where it has not been timed.
+  `make mutants` ran the CI part on this tree in 18.3 minutes with
+  `MUTANT_JOBS=3`, beside other builds and without ccache. The new rows add
+  about 5 minutes of it on eight cores and about 13 on two, where CI has not
+  been timed.
   M05 and M49 are waived with eqy proofs, which uses the two waivers the
   requirements allow. Three more survivors stay listed in
   `dv/known_failures.txt`, each proved equivalent by its sequential miter but
