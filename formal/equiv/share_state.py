@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Give the mutant side of a flattened miter the product's registers.
 
-Usage: share_state.py IN.il OUT.il
+Usage: share_state.py IN.il OUT.il [KEEP ...]
 
 Every flop of the mutant side (u_gate_*) is removed, its output is driven by
 the product's flop of the same name (u_gold_*), and an assertion checks that
@@ -9,7 +9,9 @@ both sides compute the same next value. Once the sides share their state, the
 logic that is the same on both sides merges, so the solver only sees where the
 mutant differs. Proving every such assertion, with the miter's own invariants,
 is the induction step of the miter whose invariant is that both sides hold
-equal registers.
+equal registers. A mutant flop whose name contains one of the KEEP words keeps
+its own state, for registers that may really differ and that the miter's own
+invariants cover.
 """
 import re
 import sys
@@ -18,7 +20,7 @@ CELL = re.compile(r"^  cell (\$dff|\$ff) (\S+)$")
 
 
 def main():
-    source, target = sys.argv[1], sys.argv[2]
+    source, target, keep = sys.argv[1], sys.argv[2], sys.argv[3:]
     lines = open(source).read().split("\n")
 
     # Flops by name, with their D and Q and the lines they take
@@ -50,7 +52,7 @@ def main():
             index = end
         index += 1
 
-    gate = [name for name in flops if "u_gate_" in name]
+    gate = [name for name in flops if "u_gate_" in name and not any(word in name for word in keep)]
     if not gate:
         sys.exit("share_state: no flop of the mutant side")
     drop = set()
