@@ -687,7 +687,9 @@ survivors after a merge, and the mutant table's own document gives every row.
 Three of them stay listed in ``dv/known_failures.txt``. M77 and M90 run a loop
 one index past the end of an array, which changes nothing, and eqy proves
 both equivalent. M78 lets the ARP registers of the address unit load in LTE
-mode, which no user of the unit can see, but it has no proof or test yet.
+mode. A miter of the unit proves it equivalent with the ARP outputs compared
+only once a walk has started with an init or a load, which is how the
+decoder and the encoder use them.
 M72 (``valid_s1`` of the decoder's read pipeline reset to one) survived the
 decoder bench, and the bench's new ``reset_mid_block`` case kills it. That
 case resets the decoder 0 to 63 cycles after a block's commit and decodes a

@@ -414,11 +414,14 @@ and whose decoder bench cases are not written.
   survivors. `make mutants-long` ran rows M01 to M67 once on the RTL of
   release 1.0: 57 killed, 2 waived, 3 listed survivors whose miters passed,
   4 rejected by slang and 1 with its line gone (M15). Of them only the CI
-  part (M01 to M37) ran again on this tree, where M19 has lost its line too. Rows M68 to M92 were drawn over the
-  units that the duo-binary mode changed and ran on this tree: 21 killed,
+  part (M01 to M37) ran again on this tree, where M19 has lost its line
+  too. Rows M68 to M92 were drawn over the units that the duo-binary mode
+  changed and ran on this tree: 21 killed,
   1 rejected by slang and 3 listed survivors. M77 and M90 are proved
   equivalent by eqy. M78 (the ARP registers of the address unit loading in
-  LTE mode, where no user of the unit can see them) has no proof or test.
+  LTE mode) is proved by a miter of the unit that compares the ARP outputs
+  only once a walk has started with an init or a load, which is how the
+  decoder and the encoder use the unit, though no proof covers that rule.
   `make mutants` ran the CI part on this tree in 18.3 minutes with
   `MUTANT_JOBS=3`, beside other builds and without ccache. The new rows add
   about 5 minutes of it on eight cores and about 13 on two, where CI has not
