@@ -790,7 +790,10 @@ solving, because Yosys defines ``SYNTHESIS``, so the RAM wrapper puts two
 client buffers of the read engine into register file macros, and the harness
 did not read their models. With ``dv/gls/mct_macro_models.sv`` added to its files,
 the proof passed alone by k-induction at depth 2 in 95 s and its simulation
-passed too. The whole target has not run again since that change.
+passed too. The whole target then ran again with ``JOBS=3`` (one-minute load
+11.6 to 18.3) and passed all 56 in 7.6 minutes (457 s), with
+``dma_read_credits`` in 85 s, ``enc_low_bound`` in 213 s and the ARP proofs
+in 32 s and 23 s. Its Verilator runs reused the builds of the run before.
 
 ========================  ==============================================  ==============  ====================  ======  =====
 module                    properties                                      size            proof                 result  time

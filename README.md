@@ -403,12 +403,12 @@ and whose decoder bench cases are not written.
   `make synth`, `make pnr`, `make gls` and `make gls-top` are not part of CI
   because of their run time. On a heavily loaded machine a proof of `make formal` can hit its
   15-minute limit and fail (`regs_wrr_3` did once), so run it on a quiet one.
-  The last run of the whole `make formal` (`JOBS=3`, 13.8 minutes beside
-  other builds) passed 55 of 56, the ARP proofs (`arp_agu` at N = 24 with
-  P = 1 and N = 64 with P = 4, unbounded with abc pdr) among them. The read
-  engine proof `dma_read_credits` did not elaborate, because its harness did
-  not read the models of the RAM macros that the wrapper picks under Yosys.
-  With them it passes alone, and the whole target has not run since.
+  A run of the whole `make formal` (`JOBS=3`, 13.8 minutes beside other
+  builds) passed 55 of 56, the ARP proofs (`arp_agu` at N = 24 with P = 1
+  and N = 64 with P = 4, unbounded with abc pdr) among them. The read engine
+  proof `dma_read_credits` did not elaborate, because its harness did not
+  read the models of the RAM macros that the wrapper picks under Yosys. With
+  them the next run passed all 56 in 7.6 minutes.
 - CI runs the first mutant draws (M01 to M37) and the duo-binary rows of the
   unit benches (M72 to M92), without the miters and eqy proofs of the listed
   survivors. `make mutants-long` ran rows M01 to M67 once on the RTL of
