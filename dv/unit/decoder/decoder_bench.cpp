@@ -2231,10 +2231,7 @@ int main(int argc, char** argv) {
     if (selected(a.group, a.name)) bench.run_abort(a);
   }
   for (const ResetCase& r : reset_cases()) {
-    if (!wanted.empty() && !wanted.count("all") && !wanted.count("reset") && !wanted.count(r.name)) {
-      continue;
-    }
-    bench.run_reset(r);
+    if (selected(r.first.group, r.name)) bench.run_reset(r);
   }
   for (const auto& line : bench.half_lengths) std::printf("timing %s\n", line.c_str());
   for (const auto& line : bench.abort_gaps) std::printf("abort %s\n", line.c_str());
