@@ -645,9 +645,9 @@ with seed 7 over the units that the duo-binary mode changed: 6 in the
 decoder, boundary store and iteration control (4 of them on the mode's lines),
 4 in the SISO's duo-binary datapath, 3 on the ARP lines of the address unit,
 3 in rate recovery's duo-binary files, 4 in the context unit's duo-binary
-checks and 5 in the encoder. The decoder bench does not decode duo-binary
-blocks yet, so the 4 decoder rows on the mode's lines name the small build's
-duo-binary top-level tests.
+checks and 5 in the encoder. The decoder bench did not decode duo-binary
+blocks when they were drawn, so the 4 decoder rows on the mode's lines name
+the small build's duo-binary top-level tests.
 
 ``make mutants`` applies each row of the first draws (M01 to M37, which hold
 the 30 faults spread over every unit) and of the duo-binary rows that name a
