@@ -433,8 +433,11 @@ and whose decoder bench cases are not written.
   M36 (low column port 1 of bit selection built two rows past its bound) and
   M51 (parity rows that no low column port reaches read as one). The proof
   `enc_low_bound` of `make formal` is why M36 and M51 are equivalent: no walk
-  takes a row of a low port past its bound. Rows M04 and M31 are the same
-  fault on the same line (both rejected by slang).
+  takes a row of a low port past its bound. On this tree, where bit
+  selection gained the duo-binary row reads, the M36 miter's induction step
+  did not finish in 25 minutes beside other builds, and the M51 miter has not
+  run. Rows M04 and M31 are the same fault on the same line (both rejected
+  by slang).
 - The proof that bit selection's low column ports never take a row past
   their bound (`enc_low_bound`, with `enc_setup_walk` for the walk start)
   assumes the K and Ncb rules of descriptor validation, which the validation
