@@ -434,9 +434,9 @@ and whose decoder bench cases are not written.
   M51 (parity rows that no low column port reaches read as one). The proof
   `enc_low_bound` of `make formal` is why M36 and M51 are equivalent: no walk
   takes a row of a low port past its bound. On this tree, where bit
-  selection gained the duo-binary row reads, the M36 miter's induction step
-  did not finish in 25 minutes beside other builds, and the M51 miter has not
-  run. Rows M04 and M31 are the same fault on the same line (both rejected
+  selection gained the duo-binary row reads, the M51 miter passed again, and
+  the M36 miter's induction step hit the runner's 30-minute limit beside
+  other builds. Rows M04 and M31 are the same fault on the same line (both rejected
   by slang).
 - The proof that bit selection's low column ports never take a row past
   their bound (`enc_low_bound`, with `enc_setup_walk` for the walk start)
