@@ -716,9 +716,9 @@ the row's test (CI's ``make mutants`` leaves the miters out). A miter runs
 product and mutant side by side from reset on the same inputs, compares their
 outputs and is proved by k-induction. All three miters passed on the RTL
 of release 1.0. On this tree the M51 miter passed again and the M36 miter
-hit the runner's 30-minute limit in its induction step, beside other builds. The M36 and
-M51 miters only finished after bit selection moved to the generated row
-table of the low ports. Before that the M36 induction step timed out after
+hit the runner's 30-minute limit in its induction step, beside other builds.
+The M36 and M51 miters only finished after bit selection moved to the
+generated row table of the low ports. Before that the M36 induction step timed out after
 30 minutes and the M51 miter did not finish. The times are listed in the
 Miters section of the mutant table's own document.
 
