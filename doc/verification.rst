@@ -579,16 +579,16 @@ db_throughput_864      back-to-back N = 864 blocks at six iterations, bits per c
 db_throughput_2400     the same for N = 2,400
 =====================  ===============================================================
 
-Every completion, output buffer and QSTAT count is compared with the model
-as in the rest of the CI list, and aborts and flushes follow the same rules,
-with the retiring allowance taken over 2N decisions. The throughput tests
-measure the half-iteration at the top from PERF_BUSY alone. They run three
-blocks at three iterations and three at six, each block alone and waited for,
-and take the difference in busy cycles per block over the six extra
-half-iterations, so the block's fill and drain drop out. An earlier version
-took both figures from back-to-back streams with the clear after the first
-record. Its result moved by a few cycles from run to run, because the clear
-cut a block and a block's busy cycles in a stream also depend on its
+Every completion, output buffer and QSTAT count is compared with the model as
+in the rest of the CI list, and aborts and flushes follow the same rules, with
+the retiring allowance taken over 2N decisions. The throughput tests measure
+the half-iteration at the top from PERF_BUSY alone. They run three blocks at
+three iterations and three at six, each block alone and waited for, and take
+the difference in busy cycles per block over the six extra half-iterations, so
+the block's fill and drain drop out. An earlier version took both figures from
+back-to-back streams with the clear after the first record. Its result for
+N = 864 moved by up to 20 cycles with the iteration counts chosen, because the
+clear cut a block and a block's busy cycles in a stream also depend on its
 neighbours (the retiring block ahead and the next block's load). Bits per
 clock still come from a back-to-back stream at six iterations, counted from
 its first record.
@@ -1123,6 +1123,13 @@ all 149 checks passed. The new lines are mostly the mode's paths, which the
 CI list did not reach, because the context unit held the mode back at the top
 in that tree and the mode's own tests are outside CI.
 The per-unit table was not regenerated for that run.
+
+With the mode wired at the top and its 16 tests in the CI list (100 tests),
+a run of both builds gave 95.8 % of lines (1288/1344) and 97.9 % of branches
+(2028/2072) in the large build and 95.8 % (1287/1344) and 97.8 % (2027/2072)
+in the small one, with all 191 checks passed. With ``COVERAGE_JOBS=3``
+beside other jobs, the large build took 10.9 minutes (3.8 of them to build)
+and the small one 5.9 minutes (2.2 to build).
 
 =======================  ===================  ===================  ===================  ===================
 unit                     large line           large branch         small line           small branch
