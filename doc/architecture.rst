@@ -1355,7 +1355,12 @@ the in_last of window i-1, so the backward passes and output windows run back
 to back without overlap. Lanes of one pass have equal window lengths, so the
 sequencer only inserts idle cycles between passes when the last window is
 longer than the first. ``cfg_algo``, ``cfg_scale`` and ``cfg_code`` must not
-change while the engine is busy.
+change while the engine is busy. The array gives each engine a registered copy
+of the code select of its own, because the select reaches most of an engine's
+datapath and the shared path from iteration control came out at +11.4 ps in
+the first whole-design synthesis with the mode. The engines are idle at every
+commit and get a block's first step several cycles later, which the decoder
+checker's assertion on the code select relies on.
 
 A duo-binary job runs one couple per radix-4 step with the arithmetic of the
 interface specification (Duo-binary decoder arithmetic), and the windows keep

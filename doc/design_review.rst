@@ -77,10 +77,7 @@ that is open is also a known issue in the README.
        divide f2.
      - top ``validation`` (K=6,136, f1=1, f2=2) and ``validation_qpp``;
        ``ctx`` bench ``reasons`` (the same case) and ``qpp_pairs``
-     - covered, passes, except that top ``validation`` now fails on a later
-       line: its descriptor with bit 13 set is a duo-binary one, and the
-       block gives rule 16 where the test expects RESERVED. The K=6,136
-       completion before it matches the model
+     - covered, passes
    * - R6
      - A reset in mid-burst with an unreset memory side would let stale beats
        complete old bursts.
@@ -248,10 +245,7 @@ that is open is also a known issue in the README.
        and a check that every accepted N, encoded from its circulation state,
        ends in that state (model self-test, ``encoder`` bench,
        ``db_encode_every_n``)
-     - open: ``db_validation`` gets both INVALID completions with rule 14 as
-       the model does, but fails at its end because QSTAT_BITS counts N
-       instead of 2N for each OK duo-binary decode record. The model
-       self-test, the ``encoder`` bench and ``db_encode_every_n`` pass.
+     - covered, passes in both builds
    * - D2
      - N = 3,036 would need 198 words a bank, more than the stores of the LTE
        layout hold.
@@ -260,14 +254,11 @@ that is open is also a known issue in the README.
        that size every layout-indexed store keeps its LTE depth (at most 160
        extrinsic words, 16 boundary words and 5,120 decision bits a bank set
        in the large build, and 600, 40 and 4,864 in the small one).
-     - decoder bench cases at the deepest sizes, N = 2,368 (P = 16) in the
-       large build and N = 2,384 in the small one, and a top-level error
-       completion at N = 2,404
-     - open: the decoder bench cases are not written. At the top
-       ``db_decode_sizes`` decodes both sizes as the model does and
-       ``db_validation`` rejects N = 2,404 with rule 14, but both tests fail
-       on QSTAT_BITS as under D1. The ``ctx`` bench sets up both sizes and
-       rejects N = 2,404, and passes.
+     - decoder bench group ``db_large`` (N = 2,368 with P = 16 in the large
+       build, N = 2,384 and 2,400 in both), top ``db_decode_sizes`` at the
+       same sizes, and a top-level error completion at N = 2,404
+       (``db_validation``)
+     - covered, passes in both builds
    * - D3
      - N = 48 with P0 = 13, P1 = 24, P2 = 0 and P3 = 24 gives π(0..3) = 1, 14,
        27, 40. An exchange keyed on odd j exchanges natural couples 14 and 40
@@ -279,14 +270,13 @@ that is open is also a known issue in the README.
        and 10 exchanged), the extrinsic write and the hard decisions. The
        decoder takes the parity of π(j) from the address units, one bit a
        cycle for all lanes.
-     - encoder output against positions worked by hand for one small N, the
-       mode's accuracy run, and a decode at N = 48 with these parameters
-     - open: the ``encoder`` bench cases ``db_n48_d3`` and ``db_n48_hand``
-       (ten output bits worked by hand) and the model self-test pass, and
-       ``db_n48_d3`` fails with the exchange keyed on j. ``make accuracy``
-       gives the mode's gaps within their limits (0.106 dB Log-MAP and
-       0.195 dB Max-Log-MAP). The decode at N = 48 is in ``db_decode_sizes``,
-       which matches the model but fails on QSTAT_BITS as under D1.
+     - ``encoder`` bench cases ``db_n48_d3`` and ``db_n48_hand`` (ten output
+       bits worked by hand), the mode's accuracy run (``make accuracy``), and
+       a decode at N = 48 with these parameters (decoder bench ``db_n48``,
+       top ``db_decode_sizes``)
+     - covered, passes in both builds. ``db_n48_d3`` fails with the exchange
+       keyed on j, and the decoder checker asserts that the exchange only
+       happens in constituent 2 of a duo-binary block
    * - D4
      - N = 864 in the large build has P = 12 and M = 72, so a sub-block splits
        into windows of 16, 16, 16 and 24 couples, and a target stated for
@@ -297,9 +287,9 @@ that is open is also a known issue in the README.
        cycles, with L the last window's length, so 110 cycles for this block.
      - ``db_throughput_864``, which reports the half-iteration against
        M + L + 14 and fails above it
-     - open: ``db_throughput_864`` and ``db_throughput_2400`` report a
-       half-iteration within M + L + 14 in the large build and above it in
-       the small one. Both fail in both builds, on QSTAT_BITS as under D1.
+     - covered, passes in both builds: 109.0 and 189.0 cycles against 110
+       and 190 in the large build, 253.0 and 637.0 against 254 and 638 in
+       the small one
    * - D5
      - N = 36 with P0 = 2 and (P1, P2, P3) = (1, 2, 3) is a permutation, but a
        check of gcd(P0, N) = 1 would reject it, because gcd(2, 36) = 2.
@@ -310,8 +300,8 @@ that is open is also a known issue in the README.
      - ``ctx`` bench case ``db_sizes``, which accepts this descriptor and
        rejects it with P0 = 3 (gcd 3) and with P2 = 0 (two equal class
        values)
-     - covered, passes in both builds. ``db_validation`` has the same cases
-       at the top and fails only on QSTAT_BITS, as under D1.
+     - covered, passes in both builds, and ``db_validation`` has the same
+       cases at the top and passes
    * - D6
      - A duo-binary step holds two systematic, two parity and three a-priori
        values, 48 bits, and the window buffers hold 40 bits a step.

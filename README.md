@@ -39,16 +39,13 @@ them. The same units run the duo-binary tail-biting turbo code of DVB-RCS.
      +--fence, counters----->+------------------+
 ```
 
-This is release 1.0 of the LTE block, with the duo-binary tail-biting mode
-of the interface specification built through the whole data path. Every LTE
-feature of the specification is built in both builds and passes its tests,
-apart from one case of `validation` that still reads the code bit as
-reserved. Duo-binary jobs are validated, decoded and encoded at the top, and
-the mode's top-level tests, which run outside CI, still fail on the points
-listed under known issues. The figures below are of this RTL unless a row
-says otherwise, and the known issues at the end list every missed target,
-every check that is not in CI or has not run, and every weakness found so
-far.
+This is release 1.0 of the LTE block with the duo-binary tail-biting mode
+of the interface specification built through the whole data path. Every
+feature of the specification, LTE and duo-binary, is built in both builds and
+passes its tests, and LTE and duo-binary jobs mix in every queue and on the
+array. The figures below are of this RTL unless a row says otherwise, and the
+known issues at the end list every missed target, every check that is not in
+CI or has not run, and every weakness found so far.
 
 ## Builds
 
@@ -109,7 +106,7 @@ OpenROAD-flow-scripts with its ASAP7 platform and `FLOW_HOME` set to its
 | command | what it does | time on this machine |
 |---|---|---|
 | `make -C dv/tb long BUILD=large` (or `small`) | longer top-level tests | 8 minutes for the large build, 80 s for the small one, after `make test` has built the testbench |
-| `make -C dv/tb db BUILD=small` (or `large`) | the duo-binary mode's top-level tests, with the model's duo-binary rules on (see the known issues for those that fail) | one run of the small build's 14 tests after `make test` |
+| `make -C dv/tb db BUILD=small` (or `large`) | the duo-binary tests of the CI list alone | a part of the CI list's time (1.5 minutes for the small build's whole list and 4.4 for the large one, after `make test` has built the testbench) |
 | `make mutants-long` | every row of the mutant table, with the eqy proofs of the two waivers and the miters of the listed survivors | 13.5 minutes with `MUTANT_JOBS=3` on six cores of a fresh clone, miters included (the last run, all 67 rows) |
 | `make formal JOBS=4` | SymbiYosys proofs of `formal/` and the same properties in Verilator | 7.6 minutes on a quiet machine for the 24 proofs and 24 simulations before the two encoder proofs, all passed; 16.3 minutes with `JOBS=2` on two cores of a loaded machine for all 26 and 26, and 9.5 minutes with `JOBS=3` on four cores of a fresh clone, all passed |
 | `make coverage BUILD=large` (or `small`) | line, branch and named cover point coverage over the CI list | 8 minutes for the large build and 4 for the small one, on a fresh clone beside a layout |
@@ -153,19 +150,20 @@ OpenROAD-flow-scripts with its ASAP7 platform and `FLOW_HOME` set to its
   a cycle with null skipping, limited buffers and repetition. The next job
   encodes while the previous one selects.
 
-- Duo-binary tail-biting turbo code of DVB-RCS. Built and tested in
-  unit benches against the model: validation of the mode's descriptors and
-  the setup of every derived value (P, M, windows, ARP seeds, N mod 7, E),
-  the address unit's ARP mode for the decoder lanes and the encoder, the SISO
-  engine's duo-binary gammas with the spread clip, trellis select, symbol
-  metrics, extrinsics and decisions, rate recovery's depuncturing into the
-  decoder layout, and the encoder's two passes with circulation states, ARP
-  order, puncturing and the stream order. In the decoder the boundary store
-  wraps lane 0 and lane P-1 for the tail-biting code, the extrinsic banks
-  hold the three values of a couple in 12 bits a half, the level-1 swap is
-  applied between the networks and the engines, and the CRC and stability
-  stops run over the 2N decisions. At the top the mode's tests decode every
-  block as the model does (see the known issues).
+- Duo-binary tail-biting turbo code of DVB-RCS, N = 24 to 2,400 couples,
+  decode and encode, in the same units as the LTE code. Validation of the
+  mode's descriptors and setup of every derived value (P, M, windows, ARP
+  seeds, N mod 7, E), the address unit's ARP mode for the decoder lanes and
+  the encoder, the SISO engine's duo-binary gammas with the spread clip,
+  trellis select, symbol metrics, extrinsics and decisions, rate recovery's
+  depuncturing into the decoder layout, and the encoder's two passes with
+  circulation states, ARP order, puncturing and the stream order. In the
+  decoder the boundary store wraps lane 0 and lane P-1 for the tail-biting
+  code, the extrinsic banks hold the three values of a couple in 12 bits a
+  half, the level-1 swap is applied between the networks and the engines, and
+  the CRC and stability stops run over the 2N decisions. Abort, flush, fence,
+  the defined points and completion order apply to the mode's jobs as to LTE
+  jobs, and QSTAT_BITS counts 2N for them.
 
 ## Test status
 
@@ -193,6 +191,9 @@ design review edits after that run touch no source file.
 | duo-binary encoder, rate 1/3, 100-cycle memory without stalls | 1,207 cycles a job back to back at N=2,400, 383 at N=752 | 1,207 and 383 | keep up with the array | `make test` (`encoder`) |
 | encoder bit selection, slowest block size (K=40, E=3·(K+4)) | 32.4 values a cycle | 32.6 | 24 | `make test` (`encoder`) |
 | half-iteration, K=6,144, 6 iterations | 221.7 cycles (P=16) | 797.7 cycles (P=4) | 222 / 798 | `make test` (`decoder_smoke_large`, `decoder_smoke_small`) |
+| duo-binary half-iteration, one block at a time, 6 against 3 iterations | 109.0 cycles at N=864 (P=12), 189.0 at N=2,400 (P=15) | 253.0 at N=864, 637.0 at N=2,400 (P=4) | M + L + 14: 110 and 190 / 254 and 638 | `make test` (top `db_throughput_864`, `db_throughput_2400`) |
+| duo-binary throughput, back-to-back blocks, rate 1/3, 6 iterations, 100-cycle memory with 25 % stalls | 1.285 bits/clock at N=864, 2.109 at N=2,400 | 0.564 and 0.628 | reported | `make test` (top `db_throughput_864`, `db_throughput_2400`) |
+| array idle per block boundary with the next block ready, LTE and duo-binary blocks alternating | 1 cycle (largest), 1.1 (mean) | 1 cycle (largest), 1.1 (mean) | at most 64 | `make test` (top `db_reconfig`) |
 | rate recovery, back-to-back K=6,144 combine jobs, 100-cycle memory with 25 % stalls | 1,728 cycles a job | 3,734 cycles a job | inside the block's decode time | `make test` (`rr`) |
 | fixed-point Log-MAP gap to double-precision Log-MAP at FER 1e-2 | 0.121 dB (95 % interval 0.107 to 0.125) | same model | 0.25 dB | `make accuracy` |
 | Max-Log-MAP, scale 0.75, gap at FER 1e-2 | 0.248 dB (95 % interval 0.227 to 0.250) | same model | 0.4 dB | `make accuracy` |
@@ -200,13 +201,13 @@ design review edits after that run touch no source file.
 | duo-binary, same block: Max-Log-MAP, scale 0.75, gap at FER 1e-2 | 0.195 dB (95 % interval 0.168 to 0.200) | same model | 0.4 dB | `make accuracy` (`--code db`) |
 | state metric loop slack, ASAP7 slow corner, 3,125 ps, after synthesis | +714.5 ps with the duo-binary neighbour select (+441.4 ps before it) | same unit | 0 | `make synth-smu` |
 | QPP address unit worst slack, same conditions | +975.0 ps (every path, with the ARP mode), +967 ps before it | not run | 0 | `make synth-qpp` |
-| whole design, worst register-to-register slack, same conditions, before placement | +685.1 ps between units, +1,090.5 ps inside them, TNS 0 (the same counting the top's ports) | +1,336.0 ps, TNS 0 (+912.2 ps counting the top's ports), on the RTL before this release's boundary store, stability compare, RAM wrapper rule and duo-binary units | 0 | `make synth BUILD=large`, `BUILD=small` |
-| whole design, cells and area before placement | 3,593,057 cells, 536,404 µm², 401 macros (4,986,390 cells, 667,274 µm² and 97 macros before the boundary store, stability compare and RAM wrapper changes) | 1,885,181 cells, 355,454 µm², 398 macros, on the older RTL as above | none | `make synth BUILD=large`, `BUILD=small` |
-| iteration control, cells before placement | 104,721 cells, 13,674 µm² (135,028 before the stability compare moved into the CRC read) | not run on this RTL | none | `make synth BUILD=large` |
-| boundary store, cells before placement | 120,447 cells, 15,555 µm², 32 macros (508,640 cells before its rebuild) | not run on this RTL | none | `make synth BUILD=large` |
-| QPP address unit layout (16 lanes), after detailed routing | 28,819 cells, 3,284 µm², 45.1 % utilization, setup +362.3 ps and TNS 0 (WC), hold +37.3 ps (BC), 0 DRC, 25.4 mW (WC), 17 hold buffers | 4 lanes: 12,188 cells, 1,395 µm², 45.4 %, setup +465.0 ps, hold +20.6 ps, 0 DRC, 7.79 mW, 1 hold buffer | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_qpp_agu`, `BUILD=small` |
+| whole design, worst register-to-register slack, same conditions, before placement | +659.0 ps between units, +1,090.1 ps inside them, TNS 0 (the same counting the top's ports) | +1,357.2 ps between units (+930.4 ps counting the top's ports), +1,070.2 ps inside them, TNS 0, on the RTL before the duo-binary mode was wired at the top | 0 | `make synth BUILD=large`, `BUILD=small` |
+| whole design, cells and area before placement | 3,648,107 cells, 541,950 µm², 401 macros | 1,114,671 cells, 293,582 µm², 600 macros, on the older RTL as above | none | `make synth BUILD=large`, `BUILD=small` |
+| iteration control, cells before placement | 105,923 cells, 13,733 µm² (135,028 before the stability compare moved into the CRC read) | not run on this RTL | none | `make synth BUILD=large` |
+| boundary store, cells before placement | 131,521 cells, 16,788 µm², 32 macros, with the tail-biting wrap registers (508,640 cells before its rebuild) | not run on this RTL | none | `make synth BUILD=large` |
+| QPP address unit layout (16 lanes), after detailed routing, with the ARP mode | 33,625 cells, 3,845 µm², 45.3 % utilization, setup +404.3 ps and TNS 0 (WC), hold +45.6 ps (BC), 0 DRC, 25.6 mW (WC), 30 hold buffers | 4 lanes, before the ARP mode: 12,188 cells, 1,395 µm², 45.4 %, setup +465.0 ps, hold +20.6 ps, 0 DRC, 7.79 mW, 1 hold buffer | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_qpp_agu`, `BUILD=small` |
 | encoder setup stage layout, after detailed routing | 4,492 cells, 511 µm², 49.9 % utilization, setup +1,600.5 ps and TNS 0 (WC), hold +17.8 ps (BC), 0 DRC, 1.64 mW (WC), 1 hold buffer | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_setup` |
-| QPP address unit, routed netlist through the QPP unit bench (every P from 1 to 16) | 6 passed, 0 failed, reset check from X passes | not run | bit-exact | `make gls BLOCK=mct_qpp_agu` |
+| QPP address unit, routed netlist through the QPP unit bench, ARP cases included | 13 passed, 0 failed, reset check from X passes | not run | bit-exact | `make gls BLOCK=mct_qpp_agu` |
 | SISO engine layout, after detailed routing | 50,453 cells, 6,764 µm², 47.0 % utilization, setup +693.5 ps and TNS 0 (WC), hold +8.0 ps (BC), 0 DRC, 43.5 mW (WC), 2,264 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_siso` |
 | DMA master layout (22 macros), after detailed routing, second attempt | 46,813 cells, 9,809 µm², 38.7 % utilization, setup +1,079.9 ps and TNS 0 (WC), hold −15.4 ps (BC, missed), 0 DRC, 51.1 mW (WC), 5,024 hold buffers. The third attempt (BC budget 180 ps) stopped in CTS at the hold buffer limit, 8,359 buffers with −94.6 ps left | first attempt, 6 macros, before the RAM wrapper change: 53,708 cells, 8,915 µm², 37.3 %, setup +1,233.0 ps, hold −24.0 ps (missed), 0 DRC, 24.5 mW, 2,102 hold buffers. The second attempt (12 macros, BC budget 180 ps) was stopped in detailed routing, unfinished | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_axi_dma`, `BUILD=small` |
 | register file table unit layout (`mct_regs_tables`), after detailed routing | 5,034 cells, 551 µm², 50.4 % utilization, setup +631.9 ps and TNS 0 (WC), hold +23.3 ps (BC), 0 DRC, 0.40 mW (WC), 43 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_tables` |
@@ -219,7 +220,7 @@ design review edits after that run touch no source file.
 | encoder selection stage layout, after detailed routing, second attempt | 46,105 cells, 4,726 µm², 38.9 % utilization, setup +230.2 ps and TNS 0 (WC), hold +39.4 ps (BC), 0 DRC, 30.7 mW (WC), 928 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_select` |
 | synthesized netlist, top-level `decode_harq` and `encode` with each unit in turn as netlist, and the reset check from X on the whole netlist | not run | reset synchronizer, code block buffer, DMA master, register file, context unit, rate recovery and decoder pass both tests with the RTL cycle counts (15,364 and 5,814), and the encoder has not run (its build was stopped). The reset check passes (520 checks). The netlist predates the duo-binary wiring at the top (see the known issues). | bit-exact, control outputs known after reset | `make gls-top` |
 | SISO engine, routed netlist through the SISO unit bench | 72 passed, 0 failed, reset check from X passes | same module | bit-exact | `make gls BLOCK=mct_siso` |
-| line and branch coverage over the CI list, after the last RTL change | 94.1 % lines, 95.1 % branches, all 149 checks passed (143 of them cover points) | 94.0 %, 95.1 %, 149 passed | 90 % | `make coverage BUILD=large`, `BUILD=small` |
+| line and branch coverage over the CI list, duo-binary tests included | 95.8 % lines, 97.9 % branches, all 191 checks passed | 95.8 %, 97.8 %, 191 passed | 90 % | `make coverage BUILD=large`, `BUILD=small` |
 
 The idle time with the next block not yet loaded comes from short blocks in
 the mixed sequence, which decode faster than rate recovery can load the next
@@ -227,38 +228,26 @@ one behind a 100-cycle memory. The specification reports it separately from
 the reconfiguration figure. The accuracy figures come from one run of
 `make accuracy` with at least 100 frame errors at every point that brackets
 a crossing, and the verification plan gives every point. The synthesis
-figures are before placement, and both builds were synthesized on the RTL of
-this release, the small one after the one-bit LLR count fix that widened rate
-recovery's count of LLR beats. The layout figures are after detailed routing,
+figures are before placement. The large build was synthesized on this RTL,
+and the small one on the RTL just before the duo-binary mode was wired at the
+top (the decoder, context unit, statistics unit and completion writer have
+changed since). The first synthesis of the large build with the mode wired
+put the code select's path from iteration control into the engines at
++11.4 ps, so each engine now takes a registered copy of it, which gave the
++659.0 ps of the table. The layout figures are after detailed routing,
 timed with extracted parasitics at each corner.
 
 ## Known issues
 
 Each line is a feature not yet built, a failing test that stays in the
-suites, a missed target, a check not run or a weakness found so far. Every
-row of the design review record is closed with its covering test or run
-except D1 to D4 of the duo-binary mode, whose top-level tests fail as below
-and whose decoder bench cases are not written.
+suites, a missed target, a check not run or a weakness found so far. No CI
+test fails. Every row of the design review record is closed with its
+covering test or run.
 
-- The CI test `validation` fails in both builds (`make -C dv/tb ci`). Its
-  descriptor with bit 13 of word 0 set is now a duo-binary descriptor, which
-  the block rejects by rule 16, while the test still expects RESERVED.
-- QSTAT_BITS adds N instead of 2N for an OK duo-binary decode record, against
-  the interface specification.
-- Line and branch coverage fell from 96.9 % and 98.4 % to 94.1 % and 95.1 %
-  in the large build and 94.0 % and 95.1 % in the small one
-  (`make coverage`), because the duo-binary paths of the context unit,
-  address unit, SISO engine, rate recovery and encoder are not reached by the
-  CI list, which has no valid duo-binary job. Coverage has not been taken
-  again since the decoder runs the mode.
-- Of the mode's 14 top-level tests (`make -C dv/tb db BUILD=small` or
-  `large`, outside CI), `db_validation_order`, `db_encode` and
-  `db_encode_every_n` pass in both builds. The other eleven match the model
-  in every completion and output, and fail at their end on QSTAT_BITS. In
-  the small build `db_throughput_864` and `db_throughput_2400` also report a
-  half-iteration above M + L + 14. No decoder bench case of the mode exists
-  yet, the mode has no mutant rows of its own, and the SISO engine and
-  address unit have not been laid out again with the mode's logic.
+- Coverage (`make coverage`) was last taken with the duo-binary tests in the
+  CI list but before the last two RTL commits (the engines' registered copy
+  of the code select and its assertion) and before the decoder bench's
+  duo-binary cases, which are unit tests outside the coverage run.
 - Rate recovery stores the mode's LLR stream only after the previous job's
   deinterleave, so behind the 100-cycle memory with stalls a job of
   N = 2,400 at rate 1/3 takes 898 cycles in the large build and 2,271 in the
@@ -375,12 +364,12 @@ and whose decoder bench cases are not written.
   unit boundaries. Placement, routing and a clock tree have not been run on
   the whole design. Its worst path between units in the large build runs
   from the fence mask of iteration control into `cmd_init` of the read and
-  parity QPP units (+685.1 ps), and its worst path inside a unit is the
-  encoder's ARP start in the address unit (+1,090.5 ps). The fakeregfile
+  parity QPP units (+659.0 ps), and its worst path inside a unit is the
+  encoder's ARP start in the address unit (+1,090.1 ps). The fakeregfile
   macros are timed from their Liberty models, which give read data about
-  218 ps after the clock at the slow corner. The small build has not been
-  synthesized again since the changes of this release.
-- Iteration control (104,721 cells) and the boundary store (120,447 cells,
+  218 ps after the clock at the slow corner. The small build was last
+  synthesized before the duo-binary mode was wired at the top.
+- Iteration control (105,923 cells) and the boundary store (131,521 cells,
   mostly its four lane networks) are still far over what one layout takes.
 - The RAM wrappers keep an array in flops unless macros take at most half
   its area, so the code block buffer of the large build (96 banks of
@@ -435,8 +424,12 @@ and whose decoder bench cases are not written.
   takes a row of a low port past its bound. On this tree, where bit
   selection gained the duo-binary row reads, the M51 miter passed again, and
   the M36 miter's induction step hit the runner's 30-minute limit beside
-  other builds. Rows M04 and M31 are the same fault on the same line (both rejected
-  by slang).
+  other builds, so M36's proof on this tree is open. Rows M04 and M31 are the
+  same fault on the same line (both rejected by slang).
+- The mutant runner counts any nonzero exit of a row's test without a
+  recognised build-error line as a kill (the simulation stopped). A broken
+  environment, such as a ccache setting on a machine without ccache, can
+  therefore look like a kill. One such run was seen and discarded.
 - The proof that bit selection's low column ports never take a row past
   their bound (`enc_low_bound`, with `enc_setup_walk` for the walk start)
   assumes the K and Ncb rules of descriptor validation, which the validation
