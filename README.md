@@ -168,14 +168,14 @@ OpenROAD-flow-scripts with its ASAP7 platform and `FLOW_HOME` set to its
 ## Test status
 
 A run of `.ci/run` on a fresh clone of this tree with an empty HOME, on eight
-cores while whole-design synthesis, two coverage builds and layouts used the
-same cores, passed in 27.7 minutes: `make lint`, `make test` with 865 passed,
-0 failed and no known failing test, `make elab` on both builds, and
-`make mutants` over rows M01 to M37 of the table. Of those 37 rows, 29 were
-killed, 3 are rejected by slang (not built), 1 is waived with an eqy proof of
-equivalence (M05), 2 are listed survivors (M20, M36) and 2 have their line
-gone (M15, and M19 since the boundary store was rebuilt). The README and
-design review edits after that run touch no source file.
+cores while two layouts used the same cores, passed in 16.5 minutes:
+`make lint`, `make test` with 1,075 passed, 0 failed and no known failing
+test, `make elab` on both builds, and `make mutants` over rows M01 to M37 and
+M72 to M92 of the table. Of those 58 rows, 46 were killed, 4 are rejected by
+slang (not built), 1 is waived with an eqy proof of equivalence (M05), 5 are
+listed survivors with their proofs named (M20, M36, M77, M78, M90) and 2 have
+their line gone (M15, M19). The README, review record and microarchitecture
+edits after that run touch no source file.
 
 ## Measured results
 
@@ -385,8 +385,9 @@ covering test or run.
   no check proves.
 - CI took 35.5 minutes on two cores when last timed there, with 607 tests,
   inside the 90-minute budget but over the requirements' aim of half an hour.
-  It now runs 865 tests and took 27.7 minutes on eight loaded cores, and it
-  has not been timed on two cores since the tests were added.
+  It now runs 1,075 tests and 58 mutant rows and took 16.5 minutes on eight
+  cores beside two layouts, and it has not been timed on two cores since the
+  tests were added.
 - `make formal`, `make coverage`, `make mutants-long`, `make accuracy`,
   `make synth`, `make pnr`, `make gls` and `make gls-top` are not part of CI
   because of their run time. On a heavily loaded machine a proof of `make formal` can hit its
