@@ -585,16 +585,16 @@ db_throughput_864      back-to-back N = 864 blocks at six iterations, bits per c
 db_throughput_2400     the same for N = 2,400
 =====================  ===============================================================
 
-Every completion, output buffer and QSTAT count is compared with the model
-as in the rest of the CI list, and aborts and flushes follow the same rules,
-with the retiring allowance taken over 2N decisions. The throughput tests
-measure the half-iteration at the top from PERF_BUSY alone. They run three
-blocks at three iterations and three at six, each block alone and waited for,
-and take the difference in busy cycles per block over the six extra
-half-iterations, so the block's fill and drain drop out. An earlier version
-took both figures from back-to-back streams with the clear after the first
-record. Its result moved by a few cycles from run to run, because the clear
-cut a block and a block's busy cycles in a stream also depend on its
+Every completion, output buffer and QSTAT count is compared with the model as
+in the rest of the CI list, and aborts and flushes follow the same rules, with
+the retiring allowance taken over 2N decisions. The throughput tests measure
+the half-iteration at the top from PERF_BUSY alone. They run three blocks at
+three iterations and three at six, each block alone and waited for, and take
+the difference in busy cycles per block over the six extra half-iterations, so
+the block's fill and drain drop out. An earlier version took both figures from
+back-to-back streams with the clear after the first record. Its result for
+N = 864 moved by up to 20 cycles with the iteration counts chosen, because the
+clear cut a block and a block's busy cycles in a stream also depend on its
 neighbours (the retiring block ahead and the next block's load). Bits per
 clock still come from a back-to-back stream at six iterations, counted from
 its first record.
@@ -640,13 +640,24 @@ SQ_TAIL check of the ring unit, because no drawn row had made the queues
 checker's ``a_accept_nonempty`` fire. M36 was drawn on a line that went away
 when bit selection moved to the generated row table of its low ports, and it
 was rewritten by hand to make the same fault on the table (port 1 two rows
-deeper). M51 only moved to its line's new number.
+deeper). M51 only moved to its line's new number. Rows M68 to M92 were drawn
+with seed 7 over the units that the duo-binary mode changed: 6 in the
+decoder, boundary store and iteration control (4 of them on the mode's lines),
+4 in the SISO's duo-binary datapath, 3 on the ARP lines of the address unit,
+3 in rate recovery's duo-binary files, 4 in the context unit's duo-binary
+checks and 5 in the encoder. The decoder bench did not decode duo-binary
+blocks when they were drawn, so the 4 decoder rows on the mode's lines name
+the small build's duo-binary top-level tests.
 
 ``make mutants`` applies each row of the first draws (M01 to M37, which hold
-the 30 faults spread over every unit) to a copy of the tree and runs the named
-suite, which stops at its first failure. The later draws (M38 onward) run in
-``make mutants-long`` outside CI, because the whole table with its miters
-would push CI past its time budget on two cores. A slang failure counts as not
+the 30 faults spread over every unit) and of the duo-binary rows that name a
+unit bench (M72 to M92) to a copy of the tree and runs the named suite, which
+stops at its first failure. The other later draws run in ``make
+mutants-long`` outside CI, because the whole table with its miters would push
+CI past its time budget on two cores. A row that names the duo-binary
+top-level tests alone (``make -C dv/tb db``) is judged against the product's
+own run of them and is killed only by a failure line that the product does
+not print, because nothing else keeps that run passing. A slang failure counts as not
 built, and an assertion, a failing test or a stopped simulation counts as a
 kill, which includes the cycle watchdog of a bench. A survivor needs a new
 test that kills it or a proof that it is equivalent to the design. At
@@ -654,9 +665,14 @@ most two survivors are waived, and the runner counts a waiver only when the
 row's script in ``formal/equiv`` proves equivalence. A survivor with neither
 is listed in ``dv/known_failures.txt``.
 
-The table below counts the rows of one ``make mutants-long`` run over the
-whole table on this RTL (``MUTANT_JOBS=3``, 17 minutes on a shared
-eight-core machine). M67 is killed by ``a_accept_nonempty`` in
+The table below counts rows M01 to M67 from one ``make mutants-long`` run on
+the RTL of release 1.0 (``MUTANT_JOBS=3``, 17 minutes on a shared
+eight-core machine), and rows M68 to M92 from their runs on this tree.
+``make mutants`` then ran the CI part (M01 to M37 and M72 to M92) on this
+tree with ``MUTANT_JOBS=3``, beside other builds and without ccache, in 18.3
+minutes: 46 killed, M05 waived, 5 listed survivors (M20, M36, M77, M78, M90),
+4 not built and 2 with their line gone. M19 had lost its line since the
+release, when the boundary store moved to a denser bank layout. M67 is killed by ``a_accept_nonempty`` in
 ``reg_doorbell`` of the small build's top-level suite, and the mutant table's
 own document gives the case. M56 keeps the back stage of rate recovery busy after an error or an abort, so
 the rate recovery bench now ends a run after 100,000 cycles without a
@@ -669,7 +685,21 @@ M01 to M37  37     30      3          1       2         1
 M38 to M61  24     21      1          1       1         0
 M62 to M66  5      5       0          0       0         0
 M67         1      1       0          0       0         0
+M68 to M92  25     21      1          0       3         0
 ==========  =====  ======  =========  ======  ========  ====
+
+The M68 to M92 row counts come from their own run and the rerun of their
+survivors after a merge, and the mutant table's own document gives every row.
+Three of them stay listed in ``dv/known_failures.txt``. M77 and M90 run a loop
+one index past the end of an array, which changes nothing, and eqy proves
+both equivalent. M78 lets the ARP registers of the address unit load in LTE
+mode. A miter of the unit proves it equivalent with the ARP outputs compared
+only once a walk has started with an init or a load, which is how the
+decoder and the encoder use them.
+M72 (``valid_s1`` of the decoder's read pipeline reset to one) survived the
+decoder bench, and the bench's new ``reset_mid_block`` case kills it. That
+case resets the decoder 0 to 63 cycles after a block's commit and decodes a
+second block against the model after each reset.
 
 The two waivers carry eqy proofs with the ``sby`` strategy. M05 (the
 extrinsic saturation compare made ``>=``) was proved on ``mct_llr_ext`` in 209
@@ -684,9 +714,11 @@ cap is reached, so they stay listed in ``dv/known_failures.txt``, each with a
 sequential miter in ``formal/equiv`` that ``make mutants-long`` runs after
 the row's test (CI's ``make mutants`` leaves the miters out). A miter runs
 product and mutant side by side from reset on the same inputs, compares their
-outputs and is proved by k-induction. All three miters pass. The M36 and
-M51 miters only finished after bit selection moved to the generated row
-table of the low ports. Before that the M36 induction step timed out after
+outputs and is proved by k-induction. All three miters passed on the RTL
+of release 1.0. On this tree the M51 miter passed again and the M36 miter
+hit the runner's 30-minute limit in its induction step, beside other builds.
+The M36 and M51 miters only finished after bit selection moved to the
+generated row table of the low ports. Before that the M36 induction step timed out after
 30 minutes and the M51 miter did not finish. The times are listed in the
 Miters section of the mutant table's own document.
 
@@ -755,6 +787,21 @@ their job arithmetic (k0, its wrap, region and index, the K rule and the
 blocks relation) into a small package, ``mct_fv_walk_pkg``, and both proofs
 and their simulations passed again on their own (the table gives those
 times).
+
+The whole target then ran once more with the two ARP proofs of the address
+unit in it, 28 proofs and 28 Verilator runs with ``JOBS=3``, on an eight-core
+machine whose one-minute load stayed between 17.8 and 22.1 from other builds.
+It took 13.8 minutes (829 s) and passed 55 of the 56. Both ARP proofs passed
+unbounded with abc pdr (``arp_agu_n24`` in 43 s and ``arp_agu_n64`` in 25 s),
+and so did their simulations. ``dma_read_credits`` ended in ERROR before any
+solving, because Yosys defines ``SYNTHESIS``, so the RAM wrapper puts two
+client buffers of the read engine into register file macros, and the harness
+did not read their models. With ``dv/gls/mct_macro_models.sv`` added to its files,
+the proof passed alone by k-induction at depth 2 in 95 s and its simulation
+passed too. The whole target then ran again with ``JOBS=3`` (one-minute load
+11.6 to 18.3) and passed all 56 in 7.6 minutes (457 s), with
+``dma_read_credits`` in 85 s, ``enc_low_bound`` in 213 s and the ARP proofs
+in 32 s and 23 s. Its Verilator runs reused the builds of the run before.
 
 ========================  ==============================================  ==============  ====================  ======  =====
 module                    properties                                      size            proof                 result  time
@@ -1129,6 +1176,13 @@ all 149 checks passed. The new lines are mostly the mode's paths, which the
 CI list did not reach, because the context unit held the mode back at the top
 in that tree and the mode's own tests are outside CI.
 The per-unit table was not regenerated for that run.
+
+With the mode wired at the top and its 16 tests in the CI list (100 tests),
+a run of both builds gave 95.8 % of lines (1288/1344) and 97.9 % of branches
+(2028/2072) in the large build and 95.8 % (1287/1344) and 97.8 % (2027/2072)
+in the small one, with all 191 checks passed. With ``COVERAGE_JOBS=3``
+beside other jobs, the large build took 10.9 minutes (3.8 of them to build)
+and the small one 5.9 minutes (2.2 to build).
 
 =======================  ===================  ===================  ===================  ===================
 unit                     large line           large branch         small line           small branch
