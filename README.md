@@ -207,7 +207,7 @@ edits after that run touch no source file.
 | boundary store, cells before placement | 131,521 cells, 16,788 µm², 32 macros, with the tail-biting wrap registers (508,640 cells before its rebuild) | not run on this RTL | none | `make synth BUILD=large` |
 | QPP address unit layout (16 lanes), after detailed routing, with the ARP mode | 33,625 cells, 3,845 µm², 45.3 % utilization, setup +404.3 ps and TNS 0 (WC), hold +45.6 ps (BC), 0 DRC, 25.6 mW (WC), 30 hold buffers. With the code and ARP seed ports timed after routing, hold is +35.3 ps (see the known issues) | 4 lanes, before the ARP mode: 12,188 cells, 1,395 µm², 45.4 %, setup +465.0 ps, hold +20.6 ps, 0 DRC, 7.79 mW, 1 hold buffer | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_qpp_agu`, `BUILD=small` |
 | encoder setup stage layout, after detailed routing | 4,492 cells, 511 µm², 49.9 % utilization, setup +1,600.5 ps and TNS 0 (WC), hold +17.8 ps (BC), 0 DRC, 1.64 mW (WC), 1 hold buffer | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_setup` |
-| QPP address unit, routed netlist through the QPP unit bench, ARP cases included | 13 passed, 0 failed, reset check from X passes | not run | bit-exact | `make gls BLOCK=mct_qpp_agu` |
+| QPP address unit, routed netlist through the QPP unit bench, ARP cases included | 12 passed (6 of them ARP), 0 failed, reset check from X passes | not run | bit-exact | `make gls BLOCK=mct_qpp_agu` |
 | SISO engine layout, after detailed routing | with the duo-binary datapath and 5 macros: 57,693 cells, 7,477 µm², 47.0 % utilization, setup +582.9 ps and TNS 0 (WC), hold +24.6 ps (BC), 0 DRC, 44.8 mW (WC), 3,419 hold buffers (50,453 cells, +693.5 ps and +8.0 ps before the mode) | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_siso` |
 | DMA master layout (22 macros), after detailed routing, second attempt | 46,813 cells, 9,809 µm², 38.7 % utilization, setup +1,079.9 ps and TNS 0 (WC), hold −15.4 ps (BC, missed), 0 DRC, 51.1 mW (WC), 5,024 hold buffers. The third attempt (BC budget 180 ps) stopped in CTS at the hold buffer limit, 8,359 buffers with −94.6 ps left | first attempt, 6 macros, before the RAM wrapper change: 53,708 cells, 8,915 µm², 37.3 %, setup +1,233.0 ps, hold −24.0 ps (missed), 0 DRC, 24.5 mW, 2,102 hold buffers. The second attempt (12 macros, BC budget 180 ps) was stopped in detailed routing, unfinished | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_axi_dma`, `BUILD=small` |
 | register file table unit layout (`mct_regs_tables`), after detailed routing | 5,034 cells, 551 µm², 50.4 % utilization, setup +631.9 ps and TNS 0 (WC), hold +23.3 ps (BC), 0 DRC, 0.40 mW (WC), 43 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_tables` |
