@@ -1946,6 +1946,17 @@ std::vector<AbortCase> abort_cases() {
   };
   const uint32_t half_engines = (1u << (kNumSiso / 2)) - 1;
 
+  // Abort while the next constituent-1 half-iteration runs ahead of a verdict that stays owed
+  auto stale_verdict_abort = [](AbortCase& a, unsigned half) {
+    a.point = AbortPoint::kHalfWrites;
+    a.half = half;
+    a.share_num = 1;
+    a.share_den = 1;
+    a.delay = 30;
+    a.running_half = half + 1;
+    a.stale_verdict = true;
+  };
+
   // In the first half-iteration, and a few cycles after commit, still in setup
   {
     Case first = block("first", 6144, kAlgoLogMap, kCrcPoly1);
@@ -2031,14 +2042,7 @@ std::vector<AbortCase> abort_cases() {
     next.stop = kStopCrc;
     next.it_max = 6;
     next.ebn0_db = 0.5;
-    AbortCase& a = add("abort_verdict", first, next);
-    a.point = AbortPoint::kHalfWrites;
-    a.half = 1;
-    a.share_num = 1;
-    a.share_den = 1;
-    a.delay = 30;
-    a.running_half = 2;
-    a.stale_verdict = true;
+    stale_verdict_abort(add("abort_verdict", first, next), 1);
   }
 
   // The same with a stability verdict, which is first owed after iteration 2
@@ -2051,14 +2055,7 @@ std::vector<AbortCase> abort_cases() {
     next.stop = kStopStability;
     next.it_max = 6;
     next.ebn0_db = 0.5;
-    AbortCase& a = add("abort_verdict_stability", first, next);
-    a.point = AbortPoint::kHalfWrites;
-    a.half = 3;
-    a.share_num = 1;
-    a.share_den = 1;
-    a.delay = 30;
-    a.running_half = 4;
-    a.stale_verdict = true;
+    stale_verdict_abort(add("abort_verdict_stability", first, next), 3);
   }
 
   // LTE and duo-binary blocks back to back in both orders, each offered as soon as the one
@@ -2164,14 +2161,7 @@ std::vector<AbortCase> abort_cases() {
     next.stop = kStopCrc;
     next.it_max = 6;
     next.ebn0_db = 0.5;
-    AbortCase& a = db_abort("db_abort_verdict", first, next);
-    a.point = AbortPoint::kHalfWrites;
-    a.half = 1;
-    a.share_num = 1;
-    a.share_den = 1;
-    a.delay = 30;
-    a.running_half = 2;
-    a.stale_verdict = true;
+    stale_verdict_abort(db_abort("db_abort_verdict", first, next), 1);
   }
   {
     Case first = db_block("first", 1020, kAlgoMaxLog, kCrcPoly2);
@@ -2182,14 +2172,7 @@ std::vector<AbortCase> abort_cases() {
     next.stop = kStopStability;
     next.it_max = 6;
     next.ebn0_db = 0.5;
-    AbortCase& a = db_abort("db_abort_verdict_stability", first, next);
-    a.point = AbortPoint::kHalfWrites;
-    a.half = 3;
-    a.share_num = 1;
-    a.share_den = 1;
-    a.delay = 30;
-    a.running_half = 4;
-    a.stale_verdict = true;
+    stale_verdict_abort(db_abort("db_abort_verdict_stability", first, next), 3);
   }
   return list;
 }
