@@ -174,8 +174,11 @@ test, `make elab` on both builds, and `make mutants` over rows M01 to M37 and
 M72 to M92 of the table. Of those 58 rows, 46 were killed, 4 are rejected by
 slang (not built), 1 is waived with an eqy proof of equivalence (M05), 5 are
 listed survivors with their proofs named (M20, M36, M77, M78, M90) and 2 have
-their line gone (M15, M19). The README, review record and microarchitecture
-edits after that run touch no source file.
+their line gone (M15, M19). After that run only documents, layout
+configurations and SDCs, the SISO gate-level reset bench and the decoder
+bench's setup of four abort cases changed. The decoder bench was rerun after
+the last (small build, 67 and 70 passed, and the four cases in the large
+build).
 
 ## Measured results
 
