@@ -10,6 +10,7 @@ TIMING = {
     "setup_ws": r"^corner WC setup worst slack (-?[0-9.]+)$",
     "setup_tns": r"^corner WC setup tns (-?[0-9.]+)$",
     "hold_ws": r"^corner BC hold worst slack (-?[0-9.]+)$",
+    "untimed": r"^ports and endpoints without delays ([01])$",
 }
 
 
@@ -120,7 +121,11 @@ def main():
             lines.append(f"  {unit:<18}{count}  {reason}")
 
     misses = [row["block"] for row in rows
-              if row["setup_ws"] < 0 or row["hold_ws"] < 0 or row["drc"] > 0]
+              if row["setup_ws"] < 0 or row["hold_ws"] < 0 or row["drc"] > 0 or row["untimed"]]
+    untimed = [row["block"] for row in rows if row["untimed"]]
+    if untimed:
+        lines.append("Ports or endpoints without delays (listed in timing.log): "
+                     + " ".join(untimed))
     lines.append("Targets met" if not misses else "Targets missed: " + " ".join(misses))
     text = "\n".join(lines) + "\n"
     (build_dir / "report.txt").write_text(text)

@@ -9,6 +9,11 @@ if { ![file exists $spef] } {
 read_spef $spef
 set_propagated_clock [all_clocks]
 
+# The flow times nothing from an input without an input delay, nor into an output without
+# an output delay, and says nothing of it, so such ports are listed here and fail the block
+set constrained [check_setup -verbose -no_input_delay -unconstrained_endpoints]
+puts "ports and endpoints without delays [expr {$constrained ? 0 : 1}]"
+
 puts "corner WC setup worst slack [format %.1f [sta::worst_slack -scene WC -max]]"
 puts "corner WC setup tns [format %.1f [sta::total_negative_slack -scene WC -max]]"
 puts "corner BC hold worst slack [format %.1f [sta::worst_slack -scene BC -min]]"
