@@ -1689,8 +1689,62 @@ limit, so the default is now 8,000 MB. That last run, which kept the other
 15 shares, and the timing took 1,379 s. On a machine with free cores the
 large build's shares took 2 to 4 minutes each.
 
-``make synth BUILD=small`` on the current design gave this table, where a
-unit's slack is its worst register-to-register path inside it:
+``make synth BUILD=small`` on the current RTL, with the duo-binary mode
+wired at the top, gave this table, where a unit's slack is its worst
+register-to-register path inside it. It took 444 s with ``SYNTH_JOBS=3``
+beside two layouts and a Verilator build (32 s of elaboration, 305 s of
+mapping with a largest process of 2.4 GB, and the timing, whose largest
+process took 1.2 GB).
+
+=============================  =========  ===========  ======  ==================
+unit                           cells      area (µm²)   macros  worst slack (ps)
+=============================  =========  ===========  ======  ==================
+``mct_axi_dma``                27,767     6,029        12      +2,175.8
+``mct_cb_buffer``              10,768     87,026       312     +2,302.5
+``mct_desc_ctx``               82,069     11,668       0       +1,649.2
+``mct_encoder``                332,210    41,878       8       +1,056.2
+``mct_rate_recovery``          191,322    74,241       192     +1,521.5
+``mct_regs_queues``            40,852     5,239        0       +1,354.7
+``mct_reset_sync``             5          1            0       +2,986.3
+``mct_decoder``                438,779    68,536       76      +1,406.1
+total                          1,123,772  294,617      600     +1,056.2
+=============================  =========  ===========  ======  ==================
+
+No path fails, and the TNS is 0 everywhere. The worst path inside a unit is
+the encoder's ARP start in its address unit (+1,056.2 ps, from
+``u_trellis/k_q`` into ``enc_step_q``), between units +1,324.2 ps on the
+fence mask of iteration control into ``cmd_init`` of the read and parity QPP
+units, and +925.3 ps once the top's ports are counted. Within the decoder,
+iteration control takes 104,415 cells, the boundary store 23,922 cells and
+8 macros, the SISO array 245,576 cells and 20 macros, and the extrinsic
+memory 1,480 cells and 48 macros. The netlist of this run is the one that
+``make gls-top`` simulates.
+
+``make synth BUILD=large`` on the current RTL (the engines' registered code
+select included) gave the table below in 1,002 s (658 s of mapping, largest
+process 1.2 GB) beside two layouts.
+
+=============================  =========  ===========  ======  ==================
+unit                           cells      area (µm²)   macros  worst slack (ps)
+=============================  =========  ===========  ======  ==================
+``mct_axi_dma``                38,471     9,112        22      +2,192.3
+``mct_cb_buffer``              1,399,905  193,873      0       +2,341.9
+``mct_desc_ctx``               98,259     13,825       0       +1,451.6
+``mct_encoder``                338,781    42,721       11      +1,090.1
+``mct_rate_recovery``          261,426    82,682       192     +1,438.2
+``mct_regs_queues``            70,024     9,028        0       +1,226.2
+``mct_reset_sync``             5          1            0       +2,986.3
+``mct_decoder``                1,441,236  190,707      176     +1,391.8
+total                          3,648,107  541,950      401     +659.0
+=============================  =========  ===========  ======  ==================
+
+No path fails, and the TNS is 0 inside and between units. The worst path
+inside a unit is the encoder's ARP start (+1,090.1 ps), and between units
+the fence mask into ``cmd_init`` of the read and parity QPP units
+(+659.0 ps). The code select path of the run below is gone.
+
+The earlier small build run below predates the duo-binary mode at the top.
+``make synth BUILD=small`` on that design gave this table:
 
 =============================  =========  ===========  ======  ==================
 unit                           cells      area (µm²)   macros  worst slack (ps)
@@ -1759,8 +1813,7 @@ and the one flop drives the 133 fF of the sixteen engines' pins with no buffer,
 since this netlist is not placed. The next worst path is the fence mask into
 ``cmd_init`` of the read and parity QPP units, at +617.2 ps (+685.1 ps in the
 run below). The engine array has since been given a registered copy of the
-code for each engine, which takes this path out, and the whole design has not
-been synthesized again since.
+code for each engine, which takes this path out (see the run above).
 
 The run before that one gave the table below. It was made after the
 boundary store was rebuilt, the stability compare moved into the CRC read,
