@@ -346,9 +346,6 @@ void CommandRunner::run_line(const std::string& raw, TestOutcome& outcome) {
     sweep_map();
   } else if (command == "apb") {
     env_.apb_prot = static_cast<unsigned>(get(args, "pprot", 0)) & 7;
-  } else if (command == "mode") {
-    if (!has(args, "db") || (args.at("db") != "on" && args.at("db") != "off")) throw TestAbort("mode needs db=on or db=off");
-    env_.duo_binary_built = args.at("db") == "on";
   } else if (command == "watchdog") {
     env_.watchdog_limit = number(words.at(1));
   } else if (command == "print") {
@@ -466,7 +463,7 @@ void CommandRunner::submit(const std::vector<std::string>& words, const Args& ar
     pending.queue = q;
     pending.job = job;
     pending.words = descriptor;
-    pending.reason = mct::validate_descriptor(descriptor, env_.duo_binary_built);
+    pending.reason = mct::validate_descriptor(descriptor, /*with_duobinary=*/true);
 
     // Expected kind
     std::string expect = has(args, "expect") ? args.at("expect") : "model";
@@ -520,7 +517,7 @@ void CommandRunner::submit(const std::vector<std::string>& words, const Args& ar
       }
     }
     pending.expected = mct::expect_job(descriptor, images.in, images.harq_in, env_.live_tables,
-                                       env_.build.num_siso, env_.duo_binary_built);
+                                       env_.build.num_siso, /*with_duobinary=*/true);
     if (pending.reason == 0 && pending.kind == Expect::kModel && pending.expected.writes_harq_out) {
       auto earlier = env_.harq_images.find(job.harq_out_addr);
       if (earlier != env_.harq_images.end()) pending.harq_old = earlier->second;

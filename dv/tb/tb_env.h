@@ -237,8 +237,6 @@ class Env {
   unsigned stat_error[8] = {};
   uint64_t watchdog_limit = 2000000;
   unsigned apb_prot = 0;  // PPROT driven on every access
-  // The block decodes and encodes code = 1 jobs, so the model validates and runs them as the mode does
-  bool duo_binary_built = true;
   uint64_t next_serial = 1;
 
  private:
