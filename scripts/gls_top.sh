@@ -14,6 +14,10 @@ jobs=${GLS_JOBS:-2}
 units=${GLS_UNITS:-mct_reset_sync mct_cb_buffer mct_axi_dma mct_regs_queues mct_desc_ctx
   mct_rate_recovery mct_encoder mct_decoder}
 reset_check=${GLS_RESET:-1}
+# Units whose netlist Yosys flattens with the same cell models before Verilator reads it.
+# Verilator's front end had not finished the encoder's 332,142 cell instances after 50
+# minutes, and takes about 8 minutes for the flat netlist.
+flatten_units=${GLS_FLATTEN:-mct_encoder}
 export TMPDIR=/tmp
 
 if [ ! -f "$netlist" ]; then
@@ -68,12 +72,27 @@ for unit in $units; do
     echo "FAIL gls_top.$unit: the unit is not in the netlist"
     continue
   fi
+  netlist_sources="$dir/unit.v ${verilator_models[*]}"
+  if grep -qw "$unit" <<< "$flatten_units"; then
+    if [ "$dir/unit.v" -nt "$dir/flat.v" ] || [ "$out/cells.v" -nt "$dir/flat.v" ]; then
+      if ! nice yosys -q -l "$dir/flat.log" -p "read_verilog $out/cells.v;
+          read_verilog -sv -lib $root/syn/macros/asap7_macros_blackbox.sv;
+          read_verilog $dir/unit.v; hierarchy -top $unit; proc; flatten; opt_clean -purge;
+          write_verilog -noattr $dir/flat.v" > /dev/null 2>&1; then
+        rm -f "$dir/flat.v"
+        echo "FAIL gls_top.$unit: Yosys did not flatten the netlist, see $dir/flat.log"
+        continue
+      fi
+    fi
+    netlist_sources="$dir/flat.v $cells/empty.v $root/dv/gls/mct_macro_models.sv"
+  fi
   sources="$params $(grep -v -x "rtl/$unit.sv" <<< "$rtl" | paste -sd' ')"
   sources+=" $(grep -v -x "rtl/sva/${unit}_checker.sv" <<< "$checkers" | paste -sd' ')"
-  sources+=" $dir/unit.v ${verilator_models[*]}"
+  sources+=" $netlist_sources"
   make_args=(-C "$root/dv/tb" BUILD=small BUILD_DIR="$dir/sim" VERILATOR_JOBS="$jobs"
     DUT_SOURCES="$sources" EXTRA_VERILATOR_FLAGS="-Wno-SPECIFYIGN -Wno-PINNOTFOUND")
-  if [ "$dir/unit.v" -nt "$dir/sim/Vmct_top" ] || [ "$out/cells.v" -nt "$dir/sim/Vmct_top" ]; then
+  if [ "$dir/unit.v" -nt "$dir/sim/Vmct_top" ] || [ "$out/cells.v" -nt "$dir/sim/Vmct_top" ] ||
+    [ "$dir/flat.v" -nt "$dir/sim/Vmct_top" ]; then
     rm -f "$dir/sim/Vmct_top"
   fi
   if ! /usr/bin/time -v -o "$dir/build.time" nice make "${make_args[@]}" build \
