@@ -75,7 +75,7 @@ for unit in $units; do
   netlist_sources="$dir/unit.v ${verilator_models[*]}"
   if grep -qw "$unit" <<< "$flatten_units"; then
     if [ "$dir/unit.v" -nt "$dir/flat.v" ] || [ "$out/cells.v" -nt "$dir/flat.v" ]; then
-      if ! nice yosys -q -l "$dir/flat.log" -p "read_verilog $out/cells.v;
+      if ! /usr/bin/time -v -o "$dir/flat.time" nice yosys -q -l "$dir/flat.log" -p "read_verilog $out/cells.v;
           read_verilog -sv -lib $root/syn/macros/asap7_macros_blackbox.sv;
           read_verilog $dir/unit.v; hierarchy -top $unit; proc; flatten; opt_clean -purge;
           write_verilog -noattr $dir/flat.v" > /dev/null 2>&1; then
@@ -141,7 +141,7 @@ elif [ "$reset_check" != 0 ]; then
 fi
 
 # Run times and the largest process of each step
-for file in "$out"/*/build.time "$out"/*/bench.time "$out"/iverilog.time "$out"/reset.time; do
+for file in "$out"/*/flat.time "$out"/*/build.time "$out"/*/bench.time "$out"/iverilog.time "$out"/reset.time; do
   if [ -f "$file" ]; then
     wall=$(sed -n 's/.*Elapsed (wall clock) time (h:mm:ss or m:ss): //p' "$file")
     peak=$(sed -n 's/.*Maximum resident set size (kbytes): //p' "$file")
