@@ -2181,7 +2181,7 @@ unit                   cells   area      util.   WC WNS     BC hold     DRC    W
 ``mct_regs_perf``      1,896   219       53.2    +1,373.6   +22.9       0      0.13   2
 ``mct_regs_wrr``       363     33        53.1    +1,248.7   +13.0       0      0.06   2
 ``mct_regs_flush``     975     95        69.0    +455.3     +14.2       0      0.04   18
-``mct_regs_ring``      24,772  2,825     49.4    −1.8       +37.7       0      2.91   9
+``mct_regs_ring``      24,777  2,825     49.4    +13.7      +37.5       0      2.91   9
 ``mct_regs_irq``       2,670   302       49.8    +1,778.2   +6.3        0      0.31   0
 ``mct_regs_cpl``       4,399   544       52.4    +1,528.0   +14.5       0      1.05   1
 =====================  ======  ========  ======  =========  ==========  =====  =====  =======
@@ -2194,9 +2194,12 @@ setup at WC by 1.8 ps (TNS −1.8 ps, one endpoint). Its failing path starts at
 ``pstrb[0]``, which gets the budget of a few gates of APB decode (785 ps at
 WC), and runs through the unit's page decode to ``error``, which gets the
 budget of the register file's read multiplexer (1,090 ps before the edge).
-That leaves the unit 1,250 ps, and the routed path takes 1,251.8 ps. Its
-``config.mk`` now repairs setup with a 20 ps margin (``SETUP_SLACK_MARGIN``)
-for the second attempt, which has not run.
+That leaves the unit 1,250 ps, and the routed path took 1,251.8 ps. The
+second attempt, in the table, repairs setup with a 20 ps margin
+(``SETUP_SLACK_MARGIN`` in its ``config.mk``) and meets every target with
++13.7 ps at WC (24,777 cells). It took 53 minutes beside two other layouts,
+a synthesis and gate-level builds, with a detailed route of 41 minutes that
+peaked at 7.0 GB. Its timing step found no port without a delay.
 
 The completion writer was laid out on the RTL that carries the job's code
 beside the completion record, for the statistics unit to count 2N decoded bits

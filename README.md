@@ -217,7 +217,7 @@ build).
 | register file performance counters layout (`mct_regs_perf`), after detailed routing | 1,896 cells, 219 µm², 53.2 % utilization, setup +1,373.6 ps and TNS 0 (WC), hold +22.9 ps (BC), 0 DRC, 0.13 mW (WC), 2 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_perf` |
 | queue arbiter layout (`mct_regs_wrr`), after detailed routing, second attempt | 363 cells, 33 µm², 53.1 % utilization, setup +1,248.7 ps and TNS 0 (WC), hold +13.0 ps (BC), 0 DRC, 0.06 mW (WC), 2 hold buffers. The first attempt, without a hold margin, missed hold by 1.0 ps | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_wrr` |
 | queue flush unit layout (`mct_regs_flush`), after detailed routing, second attempt | 975 cells, 95 µm², 69.0 % utilization, setup +455.3 ps and TNS 0 (WC), hold +14.2 ps (BC), 0 DRC, 0.04 mW (WC), 18 hold buffers. The first attempt, without a hold margin, missed hold by 6.1 ps | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_flush` |
-| queue ring unit layout (`mct_regs_ring`), after detailed routing, first attempt | 24,772 cells, 2,825 µm², 49.4 % utilization, setup −1.8 ps and TNS −1.8 ps (WC, missed), hold +37.7 ps (BC), 0 DRC, 2.91 mW (WC), 9 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_ring` |
+| queue ring unit layout (`mct_regs_ring`), after detailed routing, second attempt | 24,777 cells, 2,825 µm², 49.4 % utilization, setup +13.7 ps and TNS 0 (WC), hold +37.5 ps (BC), 0 DRC, 2.91 mW (WC), 9 hold buffers. The first attempt, without a setup margin, missed setup by 1.8 ps | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_ring` |
 | interrupt coalescing unit layout (`mct_regs_irq`), after detailed routing | 2,670 cells, 302 µm², 49.8 % utilization, setup +1,778.2 ps and TNS 0 (WC), hold +6.3 ps (BC), 0 DRC, 0.31 mW (WC), 0 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_irq` |
 | completion writer layout (`mct_regs_cpl`), after detailed routing | 4,399 cells, 544 µm², 52.4 % utilization, setup +1,528.0 ps and TNS 0 (WC), hold +14.5 ps (BC), 0 DRC, 1.05 mW (WC), 1 hold buffer, with the completion code sideband | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_cpl` |
 | encoder trellis stage layout, after detailed routing | 6,903 cells, 811 µm², 47.9 % utilization, setup +1,322.7 ps and TNS 0 (WC), hold +24.9 ps (BC), 0 DRC, 3.04 mW (WC), 43 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_trellis` |
@@ -283,11 +283,12 @@ covering test or run.
   their `config.mk`), as the SISO engine does, and then meet every target,
   the arbiter with +13.0 ps and the flush unit with +14.2 ps. The interrupt
   unit meets every target on its first attempt. The ring unit's first
-  attempt misses setup at WC by 1.8 ps, on the access error path from
+  attempt missed setup at WC by 1.8 ps, on the access error path from
   `pstrb[0]` through the page decode to the `error` output, which has the
   input budget of a few gates and the output budget of a share of the
-  period. Its `config.mk` now repairs setup with a 20 ps margin
-  (`SETUP_SLACK_MARGIN`) for the second attempt, which has not run yet.
+  period. Its second attempt repairs setup with a 20 ps margin
+  (`SETUP_SLACK_MARGIN` in its `config.mk`) and meets every target, with
+  +13.7 ps at WC.
   The completion writer meets every target on the RTL that carries the
   job's code beside the record. The statistics unit's layout on that RTL
   reached detailed routing and was stopped there, unfinished, so it stays in
