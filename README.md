@@ -405,11 +405,12 @@ covering test or run.
   input buffer in one. The wrapper takes the macros to return
   the old word when one address is read and written in the same cycle, which
   no check proves.
-- CI took 35.5 minutes on two cores when last timed there, with 607 tests,
-  inside the 90-minute budget but over the requirements' aim of half an hour.
-  It now runs 1,075 tests and 58 mutant rows and took 16.5 minutes on eight
-  cores beside two layouts, and it has not been timed on two cores since the
-  tests were added.
+- `.ci/run` on a fresh clone with an empty HOME, held to two cores of this
+  machine with `taskset` (so `nproc` gave 2), passed in 33.7 minutes with
+  1,075 tests and 58 mutant rows, while layouts and gate-level builds ran on
+  the other six cores. That is inside the 90-minute budget but over the
+  requirements' aim of half an hour. On eight cores beside two layouts it
+  took 16.5 minutes.
 - `make formal`, `make coverage`, `make mutants-long`, `make accuracy`,
   `make synth`, `make pnr`, `make gls` and `make gls-top` are not part of CI
   because of their run time. On a heavily loaded machine a proof of `make formal` can hit its
