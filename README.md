@@ -111,7 +111,7 @@ OpenROAD-flow-scripts with its ASAP7 platform and `FLOW_HOME` set to its
 | `make formal JOBS=4` | SymbiYosys proofs of `formal/` and the same properties in Verilator | 7.6 minutes on a quiet machine for the 24 proofs and 24 simulations before the two encoder proofs, all passed; 16.3 minutes with `JOBS=2` on two cores of a loaded machine for all 26 and 26, and 9.5 minutes with `JOBS=3` on four cores of a fresh clone, all passed |
 | `make coverage BUILD=large` (or `small`) | line, branch and named cover point coverage over the CI list | 8 minutes for the large build and 4 for the small one, on a fresh clone beside a layout |
 | `make accuracy` | frame error rates of the C++ models and the FER 1e-2 crossings of the LTE and duo-binary blocks, one thread a core (`ACCURACY_ARGS="--threads N"` limits it, `--code lte` or `--code db` runs one block) | 20 minutes for the LTE block with `--threads 4` on a fresh clone, beside a detailed route, and 29 minutes for the duo-binary block with `--threads 3` beside other jobs |
-| `make synth BUILD=small` (or `large`) | whole-design synthesis, each distinct module mapped once, and timing unit by unit | 19 to 32 minutes for the large build with `SYNTH_JOBS=2` beside layouts, 59 minutes for the small build with `SYNTH_JOBS=2` on a shared machine (41 minutes of mapping, 29 of them in the encoder's input stage alone, and 18 minutes of timing) |
+| `make synth BUILD=small` (or `large`) | whole-design synthesis, each distinct module mapped once, and timing unit by unit | 19 to 32 minutes for the large build with `SYNTH_JOBS=2` beside layouts, 7.4 minutes for the small build with `SYNTH_JOBS=3` beside two layouts (59 minutes with `SYNTH_JOBS=2` on a more heavily loaded machine, when the encoder's input stage alone took 29 minutes to map) |
 | `make pnr BUILD=large BLOCK=mct_qpp_agu` | layout of one block (or of several, named in `BLOCK`) with the stock OpenROAD flow; without `BLOCK` every block of the build | 10 to 30 minutes for the small encoder stages, 2 to 40 minutes for the small register file units and an hour for its ring unit, 50 minutes to 1 hour 30 minutes for the QPP unit, 1 hour 30 minutes for the encoder's selection stage and 1 hour 40 minutes for the SISO engine on a shared machine; one detailed route of the register file and queue manager needs over 20 GB |
 | `make gls BLOCK=mct_qpp_agu` (or `mct_siso`) | the block's unit bench on the routed netlist of a finished `make pnr BUILD=large BLOCK=...` run, or on the netlist given by `NETLIST=`, and a reset check from X in Icarus | 6 to 11 minutes once a netlist exists |
 | `make gls-top` | the top-level tests `decode_harq` and `encode` with each of the eight units of the small build's synthesized netlist in turn in place of its RTL, and a reset check from X on the whole netlist in Icarus, once `make synth BUILD=small` has run | 2 to 5 minutes a unit on a loaded machine, 21 minutes for rate recovery and 25 minutes and 8.2 GB for the decoder, almost all of it the Verilator build (the encoder's build was stopped unfinished after 50 minutes), and 5.3 minutes and 11 GB for the Icarus reset check |
@@ -204,10 +204,10 @@ build).
 | duo-binary, same block: Max-Log-MAP, scale 0.75, gap at FER 1e-2 | 0.195 dB (95 % interval 0.168 to 0.200) | same model | 0.4 dB | `make accuracy` (`--code db`) |
 | state metric loop slack, ASAP7 slow corner, 3,125 ps, after synthesis | +714.5 ps with the duo-binary neighbour select (+441.4 ps before it) | same unit | 0 | `make synth-smu` |
 | QPP address unit worst slack, same conditions | +975.0 ps (every path, with the ARP mode), +967 ps before it | not run | 0 | `make synth-qpp` |
-| whole design, worst register-to-register slack, same conditions, before placement | +659.0 ps between units, +1,090.1 ps inside them, TNS 0 (the same counting the top's ports) | +1,357.2 ps between units (+930.4 ps counting the top's ports), +1,070.2 ps inside them, TNS 0, on the RTL before the duo-binary mode was wired at the top | 0 | `make synth BUILD=large`, `BUILD=small` |
-| whole design, cells and area before placement | 3,648,107 cells, 541,950 µm², 401 macros | 1,114,671 cells, 293,582 µm², 600 macros, on the older RTL as above | none | `make synth BUILD=large`, `BUILD=small` |
-| iteration control, cells before placement | 105,923 cells, 13,733 µm² (135,028 before the stability compare moved into the CRC read) | not run on this RTL | none | `make synth BUILD=large` |
-| boundary store, cells before placement | 131,521 cells, 16,788 µm², 32 macros, with the tail-biting wrap registers (508,640 cells before its rebuild) | not run on this RTL | none | `make synth BUILD=large` |
+| whole design, worst register-to-register slack, same conditions, before placement | +659.0 ps between units, +1,090.1 ps inside them, TNS 0 (the same counting the top's ports) | +1,324.2 ps between units (+925.3 ps counting the top's ports), +1,056.2 ps inside them, TNS 0 | 0 | `make synth BUILD=large`, `BUILD=small` |
+| whole design, cells and area before placement | 3,648,107 cells, 541,950 µm², 401 macros | 1,123,772 cells, 294,617 µm², 600 macros | none | `make synth BUILD=large`, `BUILD=small` |
+| iteration control, cells before placement | 105,923 cells, 13,733 µm² (135,028 before the stability compare moved into the CRC read) | 104,415 cells, 13,482 µm² | none | `make synth BUILD=large`, `BUILD=small` |
+| boundary store, cells before placement | 131,521 cells, 16,788 µm², 32 macros, with the tail-biting wrap registers (508,640 cells before its rebuild) | 23,922 cells, 4,901 µm², 8 macros | none | `make synth BUILD=large`, `BUILD=small` |
 | QPP address unit layout (16 lanes), after detailed routing, with the ARP mode | 33,625 cells, 3,845 µm², 45.3 % utilization, setup +404.3 ps and TNS 0 (WC), hold +45.6 ps (BC), 0 DRC, 25.6 mW (WC), 30 hold buffers. With the code and ARP seed ports timed after routing, hold is +35.3 ps (see the known issues) | 4 lanes, before the ARP mode: 12,188 cells, 1,395 µm², 45.4 %, setup +465.0 ps, hold +20.6 ps, 0 DRC, 7.79 mW, 1 hold buffer | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_qpp_agu`, `BUILD=small` |
 | encoder setup stage layout, after detailed routing | 4,492 cells, 511 µm², 49.9 % utilization, setup +1,600.5 ps and TNS 0 (WC), hold +17.8 ps (BC), 0 DRC, 1.64 mW (WC), 1 hold buffer | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_setup` |
 | QPP address unit, routed netlist through the QPP unit bench, ARP cases included | 12 passed (6 of them ARP), 0 failed, reset check from X passes | not run | bit-exact | `make gls BLOCK=mct_qpp_agu` |
@@ -234,10 +234,7 @@ one behind a 100-cycle memory. The specification reports it separately from
 the reconfiguration figure. The accuracy figures come from one run of
 `make accuracy` with at least 100 frame errors at every point that brackets
 a crossing, and the verification plan gives every point. The synthesis
-figures are before placement. The large build was synthesized on this RTL,
-and the small one on the RTL just before the duo-binary mode was wired at the
-top (the decoder, context unit, statistics unit and completion writer have
-changed since). The first synthesis of the large build with the mode wired
+figures are before placement. Both builds were synthesized on this RTL. The first synthesis of the large build with the mode wired
 put the code select's path from iteration control into the engines at
 +11.4 ps, so each engine now takes a registered copy of it, which gave the
 +659.0 ps of the table. The layout figures are after detailed routing,
@@ -389,8 +386,8 @@ covering test or run.
   parity QPP units (+659.0 ps), and its worst path inside a unit is the
   encoder's ARP start in the address unit (+1,090.1 ps). The fakeregfile
   macros are timed from their Liberty models, which give read data about
-  218 ps after the clock at the slow corner. The small build was last
-  synthesized before the duo-binary mode was wired at the top.
+  218 ps after the clock at the slow corner. The small build's worst
+  paths are the same two, at +1,324.2 ps and +1,056.2 ps.
 - Iteration control (105,923 cells) and the boundary store (131,521 cells,
   mostly its four lane networks) are still far over what one layout takes.
 - The RAM wrappers keep an array in flops unless macros take at most half
