@@ -2184,6 +2184,7 @@ unit                   cells   area      util.   WC WNS     BC hold     DRC    W
 ``mct_regs_ring``      24,777  2,825     49.4    +13.7      +37.5       0      2.91   9
 ``mct_regs_irq``       2,670   302       49.8    +1,778.2   +6.3        0      0.31   0
 ``mct_regs_cpl``       4,399   544       52.4    +1,528.0   +14.5       0      1.05   1
+``mct_regs_stats``     37,699  4,796     49.0    +320.9     +32.9       0      3.49   196
 =====================  ======  ========  ======  =========  ==========  =====  =====  =======
 
 The arbiter and the flush unit are second attempts, which repair hold with a
@@ -2204,10 +2205,14 @@ peaked at 7.0 GB. Its timing step found no port without a delay.
 The completion writer was laid out on the RTL that carries the job's code
 beside the completion record, for the statistics unit to count 2N decoded bits
 for a duo-binary block, with the new ``ctx_regs_cpl_code`` port budgeted as a
-flop of the context unit. It took 12 minutes. The statistics unit's layout on
-the same RTL, with ``done_code`` budgeted as a flop of the completion writer,
-reached detailed routing and was stopped in its first pass, unfinished, so
-that the SISO engine's route and gate-level run had the machine.
+flop of the context unit. It took 12 minutes. The statistics unit's first
+layout on the same RTL, with ``done_code`` budgeted as a flop of the
+completion writer, reached detailed routing and was stopped in its first
+pass, unfinished, so that the SISO engine's route and gate-level run had the
+machine. Its next layout, in the table, meets every target. It took 69
+minutes beside another layout, a synthesis and gate-level builds, with a
+detailed route of 55 minutes that peaked at 10.2 GB, and its timing step
+found no port without a delay.
 
 The encoder's selection stage (44,515 cells after the flow's synthesis) first
 stopped in pin placement, because its 4,297 pins did not fit the edge of a

@@ -220,6 +220,7 @@ build).
 | queue ring unit layout (`mct_regs_ring`), after detailed routing, second attempt | 24,777 cells, 2,825 µm², 49.4 % utilization, setup +13.7 ps and TNS 0 (WC), hold +37.5 ps (BC), 0 DRC, 2.91 mW (WC), 9 hold buffers. The first attempt, without a setup margin, missed setup by 1.8 ps | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_ring` |
 | interrupt coalescing unit layout (`mct_regs_irq`), after detailed routing | 2,670 cells, 302 µm², 49.8 % utilization, setup +1,778.2 ps and TNS 0 (WC), hold +6.3 ps (BC), 0 DRC, 0.31 mW (WC), 0 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_irq` |
 | completion writer layout (`mct_regs_cpl`), after detailed routing | 4,399 cells, 544 µm², 52.4 % utilization, setup +1,528.0 ps and TNS 0 (WC), hold +14.5 ps (BC), 0 DRC, 1.05 mW (WC), 1 hold buffer, with the completion code sideband | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_cpl` |
+| per-queue statistics unit layout (`mct_regs_stats`), after detailed routing | 37,699 cells, 4,796 µm², 49.0 % utilization, setup +320.9 ps and TNS 0 (WC), hold +32.9 ps (BC), 0 DRC, 3.49 mW (WC), 196 hold buffers, with the completion code sideband | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_stats` |
 | encoder trellis stage layout, after detailed routing | 6,903 cells, 811 µm², 47.9 % utilization, setup +1,322.7 ps and TNS 0 (WC), hold +24.9 ps (BC), 0 DRC, 3.04 mW (WC), 43 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_trellis` |
 | encoder staging stage layout (4 macros), after detailed routing | 3,603 cells, 1,543 µm², 47.3 % utilization, setup +1,644.0 ps and TNS 0 (WC), hold +3.5 ps (BC), 0 DRC, 7.88 mW (WC), 263 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_staging` |
 | encoder output stage layout (7 macros), after detailed routing | 7,173 cells, 1,572 µm², 50.1 % utilization, setup +1,107.3 ps and TNS 0 (WC), hold +0.8 ps (BC), 0 DRC, 14.0 mW (WC), 908 hold buffers | 4 macros: 4,099 cells, 884 µm², 49.7 %, setup +1,247.6 ps, hold +8.6 ps, 0 DRC, 7.99 mW, 416 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_output`, `BUILD=small` |
@@ -286,10 +287,9 @@ covering test or run.
   period. Its second attempt repairs setup with a 20 ps margin
   (`SETUP_SLACK_MARGIN` in its `config.mk`) and meets every target, with
   +13.7 ps at WC.
-  The completion writer meets every target on the RTL that carries the
-  job's code beside the record. The statistics unit's layout on that RTL
-  reached detailed routing and was stopped there, unfinished, so it stays in
-  `syn/pnr/not_laid_out.txt`. The
+  The completion writer and the statistics unit meet every target on the
+  RTL that carries the job's code beside the record, so all eight units of
+  the register file are laid out and meet every target. The
   context unit (71,973 cells), the encoder's input stage (90,447) and its
   matrices stage (83,018 Yosys generic cells) are over the limit, and rate
   recovery, the code block buffer, boundary store, extrinsic memory and
