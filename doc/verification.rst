@@ -802,6 +802,8 @@ passed too. The whole target then ran again with ``JOBS=3`` (one-minute load
 11.6 to 18.3) and passed all 56 in 7.6 minutes (457 s), with
 ``dma_read_credits`` in 85 s, ``enc_low_bound`` in 213 s and the ARP proofs
 in 32 s and 23 s. Its Verilator runs reused the builds of the run before.
+On the current tree, a fresh clone held to two cores with ``JOBS=2`` (so its
+Verilator runs built from nothing) passed all 56 in 10.0 minutes (602 s).
 
 ========================  ==============================================  ==============  ====================  ======  =====
 module                    properties                                      size            proof                 result  time

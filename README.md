@@ -108,7 +108,7 @@ OpenROAD-flow-scripts with its ASAP7 platform and `FLOW_HOME` set to its
 | `make -C dv/tb long BUILD=large` (or `small`) | longer top-level tests | 8 minutes for the large build, 80 s for the small one, after `make test` has built the testbench |
 | `make -C dv/tb db BUILD=small` (or `large`) | the duo-binary tests of the CI list alone | a part of the CI list's time (1.5 minutes for the small build's whole list and 4.4 for the large one, after `make test` has built the testbench) |
 | `make mutants-long` | every row of the mutant table, with the eqy proofs of the two waivers and the miters of the listed survivors | 13.5 minutes with `MUTANT_JOBS=3` on six cores of a fresh clone, miters included (the last run, all 67 rows) |
-| `make formal JOBS=4` | SymbiYosys proofs of `formal/` and the same properties in Verilator | 7.6 minutes on a quiet machine for the 24 proofs and 24 simulations before the two encoder proofs, all passed; 16.3 minutes with `JOBS=2` on two cores of a loaded machine for all 26 and 26, and 9.5 minutes with `JOBS=3` on four cores of a fresh clone, all passed |
+| `make formal JOBS=4` | SymbiYosys proofs of `formal/` and the same properties in Verilator | 10.0 minutes with `JOBS=2` on a fresh clone of the current tree held to two cores, all 56 passed; 7.6 minutes on a quiet machine for all 56 before that |
 | `make coverage BUILD=large` (or `small`) | line, branch and named cover point coverage over the CI list | 8 minutes for the large build and 4 for the small one, on a fresh clone beside a layout |
 | `make accuracy` | frame error rates of the C++ models and the FER 1e-2 crossings of the LTE and duo-binary blocks, one thread a core (`ACCURACY_ARGS="--threads N"` limits it, `--code lte` or `--code db` runs one block) | 20 minutes for the LTE block with `--threads 4` on a fresh clone, beside a detailed route, and 29 minutes for the duo-binary block with `--threads 3` beside other jobs |
 | `make synth BUILD=small` (or `large`) | whole-design synthesis, each distinct module mapped once, and timing unit by unit | 19 to 32 minutes for the large build with `SYNTH_JOBS=2` beside layouts, 7.4 minutes for the small build with `SYNTH_JOBS=3` beside two layouts (59 minutes with `SYNTH_JOBS=2` on a more heavily loaded machine, when the encoder's input stage alone took 29 minutes to map) |
@@ -417,7 +417,8 @@ covering test or run.
   and N = 64 with P = 4, unbounded with abc pdr) among them. The read engine
   proof `dma_read_credits` did not elaborate, because its harness did not
   read the models of the RAM macros that the wrapper picks under Yosys. With
-  them the next run passed all 56 in 7.6 minutes.
+  them the next run passed all 56 in 7.6 minutes, and a run on the current
+  tree, held to two cores with `JOBS=2`, passed all 56 in 10.0 minutes.
 - CI runs the first mutant draws (M01 to M37) and the duo-binary rows of the
   unit benches (M72 to M92), without the miters and eqy proofs of the listed
   survivors. `make mutants-long` ran rows M01 to M67 once on the RTL of
