@@ -2241,6 +2241,7 @@ block (small)        cells   area      util.   macros  WC WNS     BC hold     DR
 ===================  ======  ========  ======  ======  =========  ==========  =====  =====  =======
 ``mct_qpp_agu``      12,188  1,395     45.4    0       +465.0     +20.6       0      7.79   1
 ``mct_axi_dma``      53,708  8,915     37.3    6       +1,233.0   −24.0       0      24.50  2,102
+``mct_axi_dma`` (2)  32,492  6,349     38.7    12      +1,219.2   −3.6        0      29.70  3,378
 ``mct_enc_output``   4,099   884       49.7    4       +1,247.6   +8.6        0      7.99   416
 ===================  ======  ========  ======  ======  =========  ==========  =====  =====  =======
 
@@ -2255,7 +2256,19 @@ its hold budget by 24.0 ps. The large build fails on the same kind of path.
 After CTS, with placement parasitics (``insertion.tcl``), the small build's own
 tree starts at 244.8 ps at BC and 379.5 ps at WC, close to the budgets it used,
 so figures of its own would move the budget by about 15 ps. It is the routed
-tree that reaches the flop early, in both builds. No second attempt was made.
+tree that reaches the flop early, in both builds.
+
+The second attempt, row (2), ran on the RAM wrapper rule that puts its
+read buffers in 12 macros, with the BC budget at 180 ps. It took 69 minutes
+beside other layouts and gate-level builds (its detailed route 36 minutes,
+peak 10.1 GB), and its timing step found no port without a delay. The outputs
+driven from flops now meet hold, and setup keeps +1,219.2 ps at WC, but one
+path inside the block misses hold at BC by 3.6 ps: the read pointer
+``rd_ptr_q[0]`` of client 2's read buffer into ``raddr_in[0]`` of its
+``fakeregfile_128x64``. The routed tree clocks the flop at 149.2 ps and the
+macro's ``rclk`` at 224.9 ps, and the macro's Liberty model asks for 50 ps of
+hold, against 122 ps of data path with one hold buffer. The miss is listed
+in the README with this figure.
 
 The runs shared the eight cores with each other, with the mutant and coverage
 runs and with the first runs of the QPP unit and setup stage that measured the
