@@ -1186,6 +1186,12 @@ in the small one, with all 191 checks passed. With ``COVERAGE_JOBS=3``
 beside other jobs, the large build took 10.9 minutes (3.8 of them to build)
 and the small one 5.9 minutes (2.2 to build).
 
+On the current tree, after the engines' registered code select and its
+assertion, a fresh clone held to two cores gave 95.8 % of lines (1289/1345)
+and 97.9 % of branches (2030/2074) in the large build, in 9.6 minutes, and
+95.8 % (1288/1345) and 97.8 % (2029/2074) in the small one, in 5.7 minutes,
+with all 191 checks passed in each.
+
 =======================  ===================  ===================  ===================  ===================
 unit                     large line           large branch         small line           small branch
 =======================  ===================  ===================  ===================  ===================
@@ -1592,11 +1598,8 @@ completion_ring_full             register checker        flush, flush_one_slot, 
                                                          flush_writes and 3 more             flush_writes and 3 more
 c_same_queue_back_to_back        statistics checker      dma_errors, encode, encode_abort    abort_stages, encode, encode_dma
                                                          and 9 more                          and 12 more
-c_ok_after_ok                    statistics checker      none, because no two OK records of  encode_tables
-                                                         one queue had their B responses in
-                                                         consecutive cycles in this run.
-                                                         The statistics unit bench takes
-                                                         this case.
+c_ok_after_ok                    statistics checker      db_dma_errors, pause_frozen,        db_abort, db_encode_every_n,
+                                                         perf_counters and 5 more            db_validation_order and 5 more
 c_clear_with_update              statistics checker      qstat_clear_race                    qstat_clear_race
 c_clear_with_fetch               statistics checker      qstat_clear_race                    qstat_clear_race
 ===============================  ======================  ==================================  ==================================

@@ -109,7 +109,7 @@ OpenROAD-flow-scripts with its ASAP7 platform and `FLOW_HOME` set to its
 | `make -C dv/tb db BUILD=small` (or `large`) | the duo-binary tests of the CI list alone | a part of the CI list's time (1.5 minutes for the small build's whole list and 4.4 for the large one, after `make test` has built the testbench) |
 | `make mutants-long` | every row of the mutant table, with the eqy proofs of the two waivers and the miters of the listed survivors | 13.5 minutes with `MUTANT_JOBS=3` on six cores of a fresh clone, miters included (the last run, all 67 rows) |
 | `make formal JOBS=4` | SymbiYosys proofs of `formal/` and the same properties in Verilator | 10.0 minutes with `JOBS=2` on a fresh clone of the current tree held to two cores, all 56 passed; 7.6 minutes on a quiet machine for all 56 before that |
-| `make coverage BUILD=large` (or `small`) | line, branch and named cover point coverage over the CI list | 8 minutes for the large build and 4 for the small one, on a fresh clone beside a layout |
+| `make coverage BUILD=large` (or `small`) | line, branch and named cover point coverage over the CI list | 9.6 minutes for the large build and 5.7 for the small one on a fresh clone held to two cores (8 and 4 on more cores beside a layout) |
 | `make accuracy` | frame error rates of the C++ models and the FER 1e-2 crossings of the LTE and duo-binary blocks, one thread a core (`ACCURACY_ARGS="--threads N"` limits it, `--code lte` or `--code db` runs one block) | 20 minutes for the LTE block with `--threads 4` on a fresh clone, beside a detailed route, and 29 minutes for the duo-binary block with `--threads 3` beside other jobs |
 | `make synth BUILD=small` (or `large`) | whole-design synthesis, each distinct module mapped once, and timing unit by unit | 19 to 32 minutes for the large build with `SYNTH_JOBS=2` beside layouts, 7.4 minutes for the small build with `SYNTH_JOBS=3` beside two layouts (59 minutes with `SYNTH_JOBS=2` on a more heavily loaded machine, when the encoder's input stage alone took 29 minutes to map) |
 | `make pnr BUILD=large BLOCK=mct_qpp_agu` | layout of one block (or of several, named in `BLOCK`) with the stock OpenROAD flow; without `BLOCK` every block of the build | 10 to 30 minutes for the small encoder stages, 2 to 40 minutes for the small register file units and an hour for its ring unit, 50 minutes to 1 hour 30 minutes for the QPP unit, 1 hour 30 minutes for the encoder's selection stage and 1 hour 40 minutes for the SISO engine on a shared machine; one detailed route of the register file and queue manager needs over 20 GB |
@@ -248,10 +248,8 @@ suites, a missed target, a check not run or a weakness found so far. No CI
 test fails. Every row of the design review record is closed with its
 covering test or run.
 
-- Coverage (`make coverage`) was last taken with the duo-binary tests in the
-  CI list but before the last two RTL commits (the engines' registered copy
-  of the code select and its assertion) and before the decoder bench's
-  duo-binary cases, which are unit tests outside the coverage run.
+- Coverage (`make coverage`) runs the CI list of the top-level testbench;
+  the decoder bench's duo-binary cases are unit tests outside it.
 - Rate recovery stores the mode's LLR stream only after the previous job's
   deinterleave, so behind the 100-cycle memory with stalls a job of
   N = 2,400 at rate 1/3 takes 898 cycles in the large build and 2,271 in the
