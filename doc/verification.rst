@@ -2273,6 +2273,29 @@ macro's ``rclk`` at 224.9 ps, and the macro's Liberty model asks for 50 ps of
 hold, against 122 ps of data path with one hold buffer. The miss is listed
 in the README with this figure.
 
+The register file of the small build (4 queues) was laid out unit by unit in
+the same way as the large one's, with the same configurations and SDCs, by
+``make pnr BUILD=small BLOCK=<unit>``. Every unit below meets every target,
+each on its first attempt, and each timing step found no port without a
+delay. The six small units took 4 to 16 minutes each, one after another, and
+the ring unit 29 minutes beside them.
+
+=====================  ======  ========  ======  =========  ==========  =====  =====  =======
+unit (small)           cells   area      util.   WC WNS     BC hold     DRC    WC     hold
+                               (µm²)     (%)     (ps)       (ps)               (mW)   buffers
+=====================  ======  ========  ======  =========  ==========  =====  =====  =======
+``mct_regs_tables``    4,834   531       49.6    +591.8     +21.9       0      0.42   18
+``mct_regs_perf``      1,896   219       53.2    +1,373.6   +22.9       0      0.13   2
+``mct_regs_wrr``       219     20        56.8    +1,410.2   +12.6       0      0.03   3
+``mct_regs_flush``     511     48        71.1    +453.9     +12.8       0      0.02   31
+``mct_regs_ring``      12,647  1,434     49.1    +91.5      +23.5       0      1.35   3
+``mct_regs_irq``       1,361   149       51.1    +1,774.1   +0.1        0      0.15   0
+``mct_regs_cpl``       3,292   407       51.4    +1,419.4   +18.8       0      0.84   4
+=====================  ======  ========  ======  =========  ==========  =====  =====  =======
+
+The statistics unit's first small layout stopped in detailed routing when the
+machine's disk filled up, beside the mutant table's builds.
+
 The runs shared the eight cores with each other, with the mutant and coverage
 runs and with the first runs of the QPP unit and setup stage that measured the
 insertion delay. The SISO engine took about 1 hour 40 minutes from synthesis
@@ -2517,7 +2540,7 @@ reset check. The Icarus compile of the whole netlist took 3.7 minutes and
 Not run yet
 -----------
 
-Of the small build only the QPP unit, the DMA master and the output stage
-have been laid out, and the blocks of the large build listed under Not laid out stay out of
+Of the small build only the QPP unit, the DMA master, the output stage and
+seven units of the register file have been laid out, and the blocks of the large build listed under Not laid out stay out of
 layout. Placement, routing and a clock tree have not been run on the whole
 design.

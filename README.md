@@ -213,13 +213,13 @@ build).
 | QPP address unit, routed netlist through the QPP unit bench, ARP cases included | 12 passed (6 of them ARP), 0 failed, reset check from X passes | not run | bit-exact | `make gls BLOCK=mct_qpp_agu` |
 | SISO engine layout, after detailed routing | with the duo-binary datapath and 5 macros: 57,693 cells, 7,477 µm², 47.0 % utilization, setup +582.9 ps and TNS 0 (WC), hold +24.6 ps (BC), 0 DRC, 44.8 mW (WC), 3,419 hold buffers (50,453 cells, +693.5 ps and +8.0 ps before the mode) | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_siso` |
 | DMA master layout (22 macros), after detailed routing, second attempt | 46,813 cells, 9,809 µm², 38.7 % utilization, setup +1,079.9 ps and TNS 0 (WC), hold −15.4 ps (BC, missed), 0 DRC, 51.1 mW (WC), 5,024 hold buffers. The third attempt (BC budget 180 ps) stopped in CTS at the hold buffer limit, 8,359 buffers with −94.6 ps left | second attempt, 12 macros, BC budget 180 ps: 32,492 cells, 6,349 µm², 38.7 %, setup +1,219.2 ps, hold −3.6 ps (missed, a read buffer's pointer into its macro), 0 DRC, 29.7 mW, 3,378 hold buffers. The first attempt, with 6 macros, missed hold by 24.0 ps | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_axi_dma`, `BUILD=small` |
-| register file table unit layout (`mct_regs_tables`), after detailed routing | 5,034 cells, 551 µm², 50.4 % utilization, setup +631.9 ps and TNS 0 (WC), hold +23.3 ps (BC), 0 DRC, 0.40 mW (WC), 43 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_tables` |
-| register file performance counters layout (`mct_regs_perf`), after detailed routing | 1,896 cells, 219 µm², 53.2 % utilization, setup +1,373.6 ps and TNS 0 (WC), hold +22.9 ps (BC), 0 DRC, 0.13 mW (WC), 2 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_perf` |
-| queue arbiter layout (`mct_regs_wrr`), after detailed routing, second attempt | 363 cells, 33 µm², 53.1 % utilization, setup +1,248.7 ps and TNS 0 (WC), hold +13.0 ps (BC), 0 DRC, 0.06 mW (WC), 2 hold buffers. The first attempt, without a hold margin, missed hold by 1.0 ps | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_wrr` |
-| queue flush unit layout (`mct_regs_flush`), after detailed routing, second attempt | 975 cells, 95 µm², 69.0 % utilization, setup +455.3 ps and TNS 0 (WC), hold +14.2 ps (BC), 0 DRC, 0.04 mW (WC), 18 hold buffers. The first attempt, without a hold margin, missed hold by 6.1 ps | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_flush` |
-| queue ring unit layout (`mct_regs_ring`), after detailed routing, second attempt | 24,777 cells, 2,825 µm², 49.4 % utilization, setup +13.7 ps and TNS 0 (WC), hold +37.5 ps (BC), 0 DRC, 2.91 mW (WC), 9 hold buffers. The first attempt, without a setup margin, missed setup by 1.8 ps | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_ring` |
-| interrupt coalescing unit layout (`mct_regs_irq`), after detailed routing | 2,670 cells, 302 µm², 49.8 % utilization, setup +1,778.2 ps and TNS 0 (WC), hold +6.3 ps (BC), 0 DRC, 0.31 mW (WC), 0 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_irq` |
-| completion writer layout (`mct_regs_cpl`), after detailed routing | 4,399 cells, 544 µm², 52.4 % utilization, setup +1,528.0 ps and TNS 0 (WC), hold +14.5 ps (BC), 0 DRC, 1.05 mW (WC), 1 hold buffer, with the completion code sideband | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_cpl` |
+| register file table unit layout (`mct_regs_tables`), after detailed routing | 5,034 cells, 551 µm², 50.4 % utilization, setup +631.9 ps and TNS 0 (WC), hold +23.3 ps (BC), 0 DRC, 0.40 mW (WC), 43 hold buffers | 4,834 cells, 531 µm², 49.6 %, setup +591.8 ps, hold +21.9 ps, 0 DRC, 0.42 mW, 18 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_tables`, `BUILD=small` |
+| register file performance counters layout (`mct_regs_perf`), after detailed routing | 1,896 cells, 219 µm², 53.2 % utilization, setup +1,373.6 ps and TNS 0 (WC), hold +22.9 ps (BC), 0 DRC, 0.13 mW (WC), 2 hold buffers | 1,896 cells, 219 µm², 53.2 %, setup +1,373.6 ps, hold +22.9 ps, 0 DRC, 0.13 mW, 2 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_perf`, `BUILD=small` |
+| queue arbiter layout (`mct_regs_wrr`), after detailed routing, second attempt | 363 cells, 33 µm², 53.1 % utilization, setup +1,248.7 ps and TNS 0 (WC), hold +13.0 ps (BC), 0 DRC, 0.06 mW (WC), 2 hold buffers. The first attempt, without a hold margin, missed hold by 1.0 ps | 219 cells, 20 µm², 56.8 %, setup +1,410.2 ps, hold +12.6 ps, 0 DRC, 0.03 mW, 3 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_wrr`, `BUILD=small` |
+| queue flush unit layout (`mct_regs_flush`), after detailed routing, second attempt | 975 cells, 95 µm², 69.0 % utilization, setup +455.3 ps and TNS 0 (WC), hold +14.2 ps (BC), 0 DRC, 0.04 mW (WC), 18 hold buffers. The first attempt, without a hold margin, missed hold by 6.1 ps | 511 cells, 48 µm², 71.1 %, setup +453.9 ps, hold +12.8 ps, 0 DRC, 0.02 mW, 31 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_flush`, `BUILD=small` |
+| queue ring unit layout (`mct_regs_ring`), after detailed routing, second attempt | 24,777 cells, 2,825 µm², 49.4 % utilization, setup +13.7 ps and TNS 0 (WC), hold +37.5 ps (BC), 0 DRC, 2.91 mW (WC), 9 hold buffers. The first attempt, without a setup margin, missed setup by 1.8 ps | 12,647 cells, 1,434 µm², 49.1 %, setup +91.5 ps, hold +23.5 ps, 0 DRC, 1.35 mW, 3 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_ring`, `BUILD=small` |
+| interrupt coalescing unit layout (`mct_regs_irq`), after detailed routing | 2,670 cells, 302 µm², 49.8 % utilization, setup +1,778.2 ps and TNS 0 (WC), hold +6.3 ps (BC), 0 DRC, 0.31 mW (WC), 0 hold buffers | 1,361 cells, 149 µm², 51.1 %, setup +1,774.1 ps, hold +0.1 ps, 0 DRC, 0.15 mW, 0 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_irq`, `BUILD=small` |
+| completion writer layout (`mct_regs_cpl`), after detailed routing | 4,399 cells, 544 µm², 52.4 % utilization, setup +1,528.0 ps and TNS 0 (WC), hold +14.5 ps (BC), 0 DRC, 1.05 mW (WC), 1 hold buffer, with the completion code sideband | 3,292 cells, 407 µm², 51.4 %, setup +1,419.4 ps, hold +18.8 ps, 0 DRC, 0.84 mW, 4 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_cpl`, `BUILD=small` |
 | per-queue statistics unit layout (`mct_regs_stats`), after detailed routing | 37,699 cells, 4,796 µm², 49.0 % utilization, setup +320.9 ps and TNS 0 (WC), hold +32.9 ps (BC), 0 DRC, 3.49 mW (WC), 196 hold buffers, with the completion code sideband | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_stats` |
 | encoder trellis stage layout, after detailed routing | 6,903 cells, 811 µm², 47.9 % utilization, setup +1,322.7 ps and TNS 0 (WC), hold +24.9 ps (BC), 0 DRC, 3.04 mW (WC), 43 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_trellis` |
 | encoder staging stage layout (4 macros), after detailed routing | 3,603 cells, 1,543 µm², 47.3 % utilization, setup +1,644.0 ps and TNS 0 (WC), hold +3.5 ps (BC), 0 DRC, 7.88 mW (WC), 263 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_staging` |
@@ -292,8 +292,10 @@ covering test or run.
   matrices stage (83,018 Yosys generic cells) are over the limit, and rate
   recovery, the code block buffer, boundary store, extrinsic memory and
   iteration control far over it. `syn/pnr/not_laid_out.txt` lists them all
-  with their counts. Of the small build, the QPP address unit and the
-  encoder's output stage have been laid out and meet every target. Its DMA
+  with their counts. Of the small build, the QPP address unit, the
+  encoder's output stage and seven of the register file's eight units (4
+  queues) have been laid out and meet every target, the statistics unit's
+  layout having stopped when the disk filled up. Its DMA
   master routed with no DRC violation but missed hold at BC by 24.0 ps on its
   first attempt, on `dma_clients_wr_rsp_valid[0]`, an output driven from a
   flop that the routed tree clocks at 181.6 ps, earlier than the 260 ps budget
