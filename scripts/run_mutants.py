@@ -75,6 +75,7 @@ def product_failures(test, out):
     log = copy / "test.log"
     _, timed_out = run_test(suite_command(test), copy, log, None)
     text = log.read_text(errors="replace")
+    prune(copy)
     if timed_out or not SUMMARY.search(text):
         return None
     return {line for line in text.splitlines() if FAILURE.search(line)}
@@ -144,7 +145,31 @@ def prove_equivalent(ident, copy):
     return False, f"eqy did not prove equivalence (exit {status})"
 
 
+def prune(copy):
+    # A row keeps its logs, and its builds and proof work (0.3 to 0.9 GB a row) go once
+    # judged, so that a run of the whole table fits on a runner's disk. The proof folders hold
+    # symbolic links to the product, which are unlinked, never followed.
+    shutil.rmtree(copy / "build", ignore_errors=True)
+    for folder in (copy / "equiv", copy / "miter"):
+        if not folder.is_dir():
+            continue
+        for child in folder.iterdir():
+            if child.suffix == ".log":
+                continue
+            if child.is_dir() and not child.is_symlink():
+                shutil.rmtree(child, ignore_errors=True)
+            else:
+                child.unlink()
+
+
 def run_one(row, out, waivers=(), products=None):
+    try:
+        return judge(row, out, waivers, products)
+    finally:
+        prune(out / row[0])
+
+
+def judge(row, out, waivers=(), products=None):
     ident, unit, kind, path, line, test, old, new = row
     judged = products is not None and test in products
     known = products[test] if judged else frozenset()
