@@ -2460,9 +2460,9 @@ descriptor fetch beside the DMA master's netlist (see the results below). For
 the Verilator builds the target therefore writes cell models from the
 platform's Liberty files (RVT, typical corner) with Yosys, one module per
 cell, whose flops use nonblocking assignments as the RTL does. The netlist
-itself is not flattened.
+keeps its hierarchy, except the encoder's (see below).
 
-Verilator cannot build the whole netlist on our machine. It holds 862,840
+Verilator cannot build the whole netlist on our machine. It holds 871,267
 distinct cells, and Verilator needed about 20 kB a cell on a single module
 (950 MB for the 46,607 cells of bit selection). We tried Verilator's
 hierarchical blocks, but every block's run reads the whole netlist again. The
@@ -2488,9 +2488,19 @@ so it is X until the first write beat, which AXI allows while WVALID is low.
 WLAST is therefore checked only while WVALID is asserted. A first run that
 checked WLAST in every cycle failed on it.
 
-The netlist of these runs came from ``make synth BUILD=small`` on the RTL
-before the duo-binary mode was wired at the top. The decoder, the context unit
-and the register file have changed since, so their rows are of the older RTL.
+Verilator's front end had not finished the encoder's part of the netlist
+(332,142 cell instances in 13 modules, in the netlist before this one) after
+50 minutes at 3.2 GB. The target therefore has
+Yosys read the same Liberty cell models and the encoder's part, run ``proc``
+and ``flatten``, drop unused wires and write it as one module
+(``GLS_FLATTEN`` names the units this applies to, the encoder by default).
+The macros stay instances of their models. The cells' logic and flops are
+unchanged, written out as assignments and ``always`` blocks in place of
+cell instances. Yosys takes about 7 minutes and 9.2 GB, and Verilator then
+builds the flat module in 8 to 13 minutes at 4.6 GB.
+
+The netlist of these runs came from ``make synth BUILD=small`` on the current
+RTL, with the duo-binary mode wired at the top.
 
 =========================  ==========================  ==========================
 unit as netlist            ``decode_harq``             ``encode``
@@ -2501,7 +2511,7 @@ unit as netlist            ``decode_harq``             ``encode``
 ``mct_regs_queues``        passed (15,364 cycles)      passed (5,814 cycles)
 ``mct_desc_ctx``           passed (15,364 cycles)      passed (5,814 cycles)
 ``mct_rate_recovery``      passed (15,364 cycles)      passed (5,814 cycles)
-``mct_encoder``            not run (build stopped)     not run (build stopped)
+``mct_encoder``            passed (15,364 cycles)      passed (5,814 cycles)
 ``mct_decoder``            passed (15,364 cycles)      passed (5,814 cycles)
 =========================  ==========================  ==========================
 
@@ -2529,13 +2539,18 @@ the DMA unit bench built by hand on the same netlist passes its 6 tests at
 three random initial states. Every unit in the table was run again on these
 models.
 
-A unit took 2 to 5 minutes to build on a loaded machine, with a largest
-process of 0.5 to 1.8 GB. Rate recovery took 21 minutes and 4.3 GB, and the
-decoder 25 minutes and 8.2 GB. Both tests ran in under 5 s. The build with the
-encoder's netlist (332,142 distinct cells) was stopped after 50 minutes, still
-in Verilator's front end at 3.2 GB, to leave time for the decoder and the
-reset check. The Icarus compile of the whole netlist took 3.7 minutes and
-11.1 GB, and the reset check ran in 1.6 minutes at 4.2 GB.
+The table comes from two runs of the target on this netlist, beside
+layouts and other builds. The first, before the encoder was flattened, ran
+the seven other units and the reset check, and the second ran all eight
+units. In the second the decoder's build stopped when the machine's disk
+filled up before the reset check, so the reset check and the decoder were
+each run on their own again (``GLS_UNITS``). Every unit and the reset check
+passed in each run that finished them. A unit took 0.6 to 2.6 minutes to build,
+with a largest process of 0.4 to 1.9 GB. Rate recovery took 31 to 37 minutes
+and 4.2 GB, the decoder 19 minutes and 8.2 GB, and the encoder 6.7 minutes of
+flattening and 8 to 13 minutes of build. Both tests ran in under 6 s. The
+Icarus compile of the whole netlist took 2.8 to 3.2 minutes and 10.9 GB, and
+the reset check ran in 1.3 to 1.6 minutes at 4.2 GB.
 
 Not run yet
 -----------

@@ -114,7 +114,7 @@ OpenROAD-flow-scripts with its ASAP7 platform and `FLOW_HOME` set to its
 | `make synth BUILD=small` (or `large`) | whole-design synthesis, each distinct module mapped once, and timing unit by unit | 19 to 32 minutes for the large build with `SYNTH_JOBS=2` beside layouts, 7.4 minutes for the small build with `SYNTH_JOBS=3` beside two layouts (59 minutes with `SYNTH_JOBS=2` on a more heavily loaded machine, when the encoder's input stage alone took 29 minutes to map) |
 | `make pnr BUILD=large BLOCK=mct_qpp_agu` | layout of one block (or of several, named in `BLOCK`) with the stock OpenROAD flow; without `BLOCK` every block of the build | 10 to 30 minutes for the small encoder stages, 2 to 40 minutes for the small register file units and an hour for its ring unit, 50 minutes to 1 hour 30 minutes for the QPP unit, 1 hour 30 minutes for the encoder's selection stage and 1 hour 40 minutes for the SISO engine on a shared machine; one detailed route of the register file and queue manager needs over 20 GB |
 | `make gls BLOCK=mct_qpp_agu` (or `mct_siso`) | the block's unit bench on the routed netlist of a finished `make pnr BUILD=large BLOCK=...` run, or on the netlist given by `NETLIST=`, and a reset check from X in Icarus | 6 to 11 minutes once a netlist exists |
-| `make gls-top` | the top-level tests `decode_harq` and `encode` with each of the eight units of the small build's synthesized netlist in turn in place of its RTL, and a reset check from X on the whole netlist in Icarus, once `make synth BUILD=small` has run | 2 to 5 minutes a unit on a loaded machine, 21 minutes for rate recovery and 25 minutes and 8.2 GB for the decoder, almost all of it the Verilator build (the encoder's build was stopped unfinished after 50 minutes), and 5.3 minutes and 11 GB for the Icarus reset check |
+| `make gls-top` | the top-level tests `decode_harq` and `encode` with each of the eight units of the small build's synthesized netlist in turn in place of its RTL, and a reset check from X on the whole netlist in Icarus, once `make synth BUILD=small` has run | 1 to 3 minutes a unit on a loaded machine, 31 to 37 minutes and 4.2 GB for rate recovery, 15 to 20 minutes for the encoder (its flattening peaks at 9.2 GB) and 19 minutes and 8.2 GB for the decoder, almost all of it the Verilator build, and 4.2 minutes and 11 GB for the Icarus reset check; about 1.5 hours in all |
 | `make synth-smu`, `make synth-qpp` | synthesis and timing of the state metric engine and the QPP address unit | minutes on a quiet machine |
 
 ## Features in this release
@@ -225,7 +225,7 @@ build).
 | encoder staging stage layout (4 macros), after detailed routing | 3,603 cells, 1,543 µm², 47.3 % utilization, setup +1,644.0 ps and TNS 0 (WC), hold +3.5 ps (BC), 0 DRC, 7.88 mW (WC), 263 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_staging` |
 | encoder output stage layout (7 macros), after detailed routing | 7,173 cells, 1,572 µm², 50.1 % utilization, setup +1,107.3 ps and TNS 0 (WC), hold +0.8 ps (BC), 0 DRC, 14.0 mW (WC), 908 hold buffers | 4 macros: 4,099 cells, 884 µm², 49.7 %, setup +1,247.6 ps, hold +8.6 ps, 0 DRC, 7.99 mW, 416 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_output`, `BUILD=small` |
 | encoder selection stage layout, after detailed routing, second attempt | 46,105 cells, 4,726 µm², 38.9 % utilization, setup +230.2 ps and TNS 0 (WC), hold +39.4 ps (BC), 0 DRC, 30.7 mW (WC), 928 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_select` |
-| synthesized netlist, top-level `decode_harq` and `encode` with each unit in turn as netlist, and the reset check from X on the whole netlist | not run | reset synchronizer, code block buffer, DMA master, register file, context unit, rate recovery and decoder pass both tests with the RTL cycle counts (15,364 and 5,814), and the encoder has not run (its build was stopped). The reset check passes (520 checks). The netlist predates the duo-binary wiring at the top (see the known issues). | bit-exact, control outputs known after reset | `make gls-top` |
+| synthesized netlist, top-level `decode_harq` and `encode` with each unit in turn as netlist, and the reset check from X on the whole netlist | not run | each of the eight units (reset synchronizer, code block buffer, DMA master, register file, context unit, rate recovery, encoder and decoder) passes both tests with the RTL cycle counts (15,364 and 5,814), bit-exact against the model. The reset check passes (520 checks). | bit-exact, control outputs known after reset | `make gls-top` |
 | SISO engine, routed netlist through the SISO unit bench | with the duo-binary datapath, 168 passed (96 of them duo-binary), 0 failed, reset check from X passes | same module | bit-exact | `make gls BLOCK=mct_siso` |
 | line and branch coverage over the CI list, duo-binary tests included | 95.8 % lines, 97.9 % branches, all 191 checks passed | 95.8 %, 97.8 %, 191 passed | 90 % | `make coverage BUILD=large`, `BUILD=small` |
 
@@ -367,17 +367,16 @@ covering test or run.
   process that reads such a flop later in the same edge sees its new value.
   That is why the DMA master's netlist failed both tests before (the
   descriptor fetch took the next beat of the read buffer). Icarus runs the
-  platform's own models. The netlist of the last runs was synthesized before
-  the duo-binary mode was wired at the top, so the results of the decoder,
-  context unit and register file are of their older RTL.
-- `make gls-top` has not run with the encoder's netlist. Its Verilator
-  build (332,142 distinct cells) was still in Verilator's front end at
-  3.2 GB after 50 minutes and was stopped.
+  platform's own models.
 - Verilator cannot build the whole synthesized netlist within this
-  machine's memory (862,840 distinct cells at about 20 kB each), so
+  machine's memory (871,267 distinct cells at about 20 kB each), so
   `make gls-top` replaces one unit of `mct_top` by its netlist at a time and
   relies on the testbench's port-level checks. Only the reset check runs on
-  the whole netlist, in Icarus, and it needs about 11 GB.
+  the whole netlist, in Icarus, and it needs about 11 GB. Verilator's front
+  end did not finish the encoder's 332,210 cell instances in 50 minutes, so
+  the target has Yosys flatten the encoder's netlist with the same cell
+  models first (about 7 minutes and 9.2 GB), after which Verilator builds it
+  in 8 to 13 minutes.
 - The routed netlists of the SISO engine and the QPP unit have run their
   unit benches. The 4-lane QPP bench, the tail beta and the RAM wrapper
   benches have no netlist run, and no gate-level simulation has delays.
