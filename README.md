@@ -360,7 +360,13 @@ covering test or run.
   the QPP unit and the SISO engine now give these ports that budget, as do
   those of the completion writer and the statistics unit for their new
   completion code ports, so a new `make pnr` of the QPP unit times them from
-  the start. That run has not been made.
+  the start. That run has not been made. The timing step of `make pnr` now
+  lists any input without an input delay and any unconstrained endpoint and
+  fails the block for it; on the QPP unit's routed layout it lists the 129
+  `cfg_code` and `cfg_arp` inputs. Rechecked the same way, the earlier
+  layouts of the SISO engine and the ring, interrupt, flush and completion
+  units have none, and every layout since has passed the check. The other
+  earlier layouts were not rechecked.
 - `make gls-top` builds its Verilator runs on cell models that Yosys writes
   from the platform's Liberty files, because Verilator 5.052 turns the flop
   UDPs of the platform's Verilog models into blocking assignments, and a
