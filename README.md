@@ -107,7 +107,7 @@ OpenROAD-flow-scripts with its ASAP7 platform and `FLOW_HOME` set to its
 |---|---|---|
 | `make -C dv/tb long BUILD=large` (or `small`) | longer top-level tests | 8 minutes for the large build, 80 s for the small one, after `make test` has built the testbench |
 | `make -C dv/tb db BUILD=small` (or `large`) | the duo-binary tests of the CI list alone | a part of the CI list's time (1.5 minutes for the small build's whole list and 4.4 for the large one, after `make test` has built the testbench) |
-| `make mutants-long` | every row of the mutant table, with the eqy proofs of the two waivers and the miters of the listed survivors | 13.5 minutes with `MUTANT_JOBS=3` on six cores of a fresh clone, miters included (the last run, all 67 rows) |
+| `make mutants-long` | every row of the mutant table, with the eqy proofs of the two waivers and the miters of the listed survivors | 38.7 minutes for all 92 rows with `MUTANT_JOBS=3` on a fresh clone beside CI and layouts, miters included, half an hour of it the M36 miter's time-out |
 | `make formal JOBS=4` | SymbiYosys proofs of `formal/` and the same properties in Verilator | 10.0 minutes with `JOBS=2` on a fresh clone of the current tree held to two cores, all 56 passed; 7.6 minutes on a quiet machine for all 56 before that |
 | `make coverage BUILD=large` (or `small`) | line, branch and named cover point coverage over the CI list | 9.6 minutes for the large build and 5.7 for the small one on a fresh clone held to two cores (8 and 4 on more cores beside a layout) |
 | `make accuracy` | frame error rates of the C++ models and the FER 1e-2 crossings of the LTE and duo-binary blocks, one thread a core (`ACCURACY_ARGS="--threads N"` limits it, `--code lte` or `--code db` runs one block) | 20 minutes for the LTE block with `--threads 4` on a fresh clone, beside a detailed route, and 29 minutes for the duo-binary block with `--threads 3` beside other jobs |
@@ -430,21 +430,16 @@ covering test or run.
   tree, held to two cores with `JOBS=2`, passed all 56 in 10.0 minutes.
 - CI runs the first mutant draws (M01 to M37) and the duo-binary rows of the
   unit benches (M72 to M92), without the miters and eqy proofs of the listed
-  survivors. `make mutants-long` ran rows M01 to M67 once on the RTL of
-  release 1.0: 57 killed, 2 waived, 3 listed survivors whose miters passed,
-  4 rejected by slang and 1 with its line gone (M15). Of them only the CI
-  part (M01 to M37) ran again on this tree, where M19 has lost its line
-  too. Rows M68 to M92 were drawn over the units that the duo-binary mode
-  changed and ran on this tree: 21 killed,
-  1 rejected by slang and 3 listed survivors. M77 and M90 are proved
+  survivors. `make mutants-long` ran all 92 rows on the current tree: 77
+  killed, 2 waived, 6 listed survivors, 5 rejected by slang and 2 with their
+  line gone (M15 and M19). Rows M68 to M92 were drawn over the units that
+  the duo-binary mode changed. M77 and M90 are proved
   equivalent by eqy. M78 (the ARP registers of the address unit loading in
   LTE mode) is proved by a miter of the unit that compares the ARP outputs
   only once a walk has started with an init or a load, which is how the
   decoder and the encoder use the unit, though no proof covers that rule.
   `make mutants` ran the CI part on this tree in 18.3 minutes with
-  `MUTANT_JOBS=3`, beside other builds and without ccache. The new rows add
-  about 5 minutes of it on eight cores and about 13 on two, where CI has not
-  been timed.
+  `MUTANT_JOBS=3`, beside other builds and without ccache.
   M05 and M49 are waived with eqy proofs, which uses the two waivers the
   requirements allow. Three more survivors stay listed in
   `dv/known_failures.txt`, each proved equivalent by its sequential miter but
@@ -453,9 +448,10 @@ covering test or run.
   M51 (parity rows that no low column port reaches read as one). The proof
   `enc_low_bound` of `make formal` is why M36 and M51 are equivalent: no walk
   takes a row of a low port past its bound. On this tree, where bit
-  selection gained the duo-binary row reads, the M51 miter passed again, and
+  selection gained the duo-binary row reads, the M20, M51 and M78 miters
+  and the M77 and M90 eqy proofs passed again in `make mutants-long`, and
   the M36 miter's induction step hit the runner's 30-minute limit beside
-  other builds, so M36's proof on this tree is open. Rows M04 and M31 are the
+  other builds in two runs, so M36's proof on this tree is open. Rows M04 and M31 are the
   same fault on the same line (both rejected by slang).
 - The mutant runner counts any nonzero exit of a row's test without a
   recognised build-error line as a kill (the simulation stopped). A broken
