@@ -168,17 +168,14 @@ OpenROAD-flow-scripts with its ASAP7 platform and `FLOW_HOME` set to its
 ## Test status
 
 A run of `.ci/run` on a fresh clone of this tree with an empty HOME, on eight
-cores while two layouts used the same cores, passed in 16.5 minutes:
-`make lint`, `make test` with 1,075 passed, 0 failed and no known failing
-test, `make elab` on both builds, and `make mutants` over rows M01 to M37 and
-M72 to M92 of the table. Of those 58 rows, 46 were killed, 4 are rejected by
-slang (not built), 1 is waived with an eqy proof of equivalence (M05), 5 are
-listed survivors with their proofs named (M20, M36, M77, M78, M90) and 2 have
-their line gone (M15, M19). After that run only documents, layout
-configurations and SDCs, the SISO gate-level reset bench and the decoder
-bench's setup of four abort cases changed. The decoder bench was rerun after
-the last (small build, 67 and 70 passed, and the four cases in the large
-build).
+cores while two layouts, a gate-level build and the whole mutant table used
+the same cores, passed in 15.4 minutes: `make lint`, `make test` with 1,075
+passed, 0 failed and no known failing test, `make elab` on both builds, and
+`make mutants` over rows M01 to M37 and M72 to M92 of the table. Of those 58
+rows, 46 were killed, 4 are rejected by slang (not built), 1 is waived with
+an eqy proof of equivalence (M05), 5 are listed survivors with their proofs
+named (M20, M36, M77, M78, M90) and 2 have their line gone (M15, M19). After
+that run only documents changed.
 
 ## Measured results
 
@@ -415,8 +412,8 @@ covering test or run.
   machine with `taskset` (so `nproc` gave 2), passed in 33.7 minutes with
   1,075 tests and 58 mutant rows, while layouts and gate-level builds ran on
   the other six cores. That is inside the 90-minute budget but over the
-  requirements' aim of half an hour. On eight cores beside two layouts it
-  took 16.5 minutes.
+  requirements' aim of half an hour. On eight cores beside other jobs it
+  took 15.4 minutes.
 - `make formal`, `make coverage`, `make mutants-long`, `make accuracy`,
   `make synth`, `make pnr`, `make gls` and `make gls-top` are not part of CI
   because of their run time. On a heavily loaded machine a proof of `make formal` can hit its
