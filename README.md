@@ -411,7 +411,8 @@ covering test or run.
 - `.ci/run` on a fresh clone with an empty HOME, held to two cores of this
   machine with `taskset` (so `nproc` gave 2), passed in 33.7 minutes with
   1,075 tests and 58 mutant rows, while layouts and gate-level builds ran on
-  the other six cores. That is inside the 90-minute budget but over the
+  the other six cores. That tree was this one before the mutant runner
+  deleted the builds of judged rows. That is inside the 90-minute budget but over the
   requirements' aim of half an hour. On eight cores beside other jobs it
   took 15.4 minutes.
 - `make formal`, `make coverage`, `make mutants-long`, `make accuracy`,
