@@ -52,6 +52,11 @@ rtl=$(sed -n 's/^\(rtl\/.*\.sv\)$/\1/p' "$root/rtl/mct_common.f")
 params=$(grep '^-G' "$root/rtl/mct_small.f" | paste -sd' ')
 checkers=$(sed -n 's/^\(rtl\/sva\/.*\.sv\)$/\1/p' "$root/rtl/mct_sva.f")
 
+# True when a file made from the unit's netlist is missing or older than its inputs
+stale() {
+  [ "$dir/unit.v" -nt "$1" ] || [ "$out/cells.v" -nt "$1" ]
+}
+
 # A file is only replaced when its contents change, so that make sees an old build as current
 prepare() {
   local file=$1
@@ -74,7 +79,7 @@ for unit in $units; do
   fi
   netlist_sources="$dir/unit.v ${verilator_models[*]}"
   if grep -qw "$unit" <<< "$flatten_units"; then
-    if [ "$dir/unit.v" -nt "$dir/flat.v" ] || [ "$out/cells.v" -nt "$dir/flat.v" ]; then
+    if stale "$dir/flat.v"; then
       if ! /usr/bin/time -v -o "$dir/flat.time" nice yosys -q -l "$dir/flat.log" -p "read_verilog $out/cells.v;
           read_verilog -sv -lib $root/syn/macros/asap7_macros_blackbox.sv;
           read_verilog $dir/unit.v; hierarchy -top $unit; proc; flatten; opt_clean -purge;
@@ -91,8 +96,7 @@ for unit in $units; do
   sources+=" $netlist_sources"
   make_args=(-C "$root/dv/tb" BUILD=small BUILD_DIR="$dir/sim" VERILATOR_JOBS="$jobs"
     DUT_SOURCES="$sources" EXTRA_VERILATOR_FLAGS="-Wno-SPECIFYIGN -Wno-PINNOTFOUND")
-  if [ "$dir/unit.v" -nt "$dir/sim/Vmct_top" ] || [ "$out/cells.v" -nt "$dir/sim/Vmct_top" ] ||
-    [ "$dir/flat.v" -nt "$dir/sim/Vmct_top" ]; then
+  if stale "$dir/sim/Vmct_top" || [ "$dir/flat.v" -nt "$dir/sim/Vmct_top" ]; then
     rm -f "$dir/sim/Vmct_top"
   fi
   if ! /usr/bin/time -v -o "$dir/build.time" nice make "${make_args[@]}" build \

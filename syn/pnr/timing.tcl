@@ -10,7 +10,8 @@ read_spef $spef
 set_propagated_clock [all_clocks]
 
 # The flow times nothing from an input without an input delay, nor into an output without
-# an output delay, and says nothing of it, so such ports are listed here and fail the block
+# an output delay or any other unconstrained endpoint, and says nothing of it, so such ports
+# and endpoints are listed here and fail the block
 set constrained [check_setup -verbose -no_input_delay -unconstrained_endpoints]
 puts "ports and endpoints without delays [expr {$constrained ? 0 : 1}]"
 
