@@ -2276,7 +2276,7 @@ in the README with this figure.
 The register file of the small build (4 queues) was laid out unit by unit in
 the same way as the large one's, with the same configurations and SDCs, by
 ``make pnr BUILD=small BLOCK=<unit>``. Every unit below meets every target,
-each on its first attempt, and each timing step found no port without a
+each on its first finished attempt, and each timing step found no port without a
 delay. The six small units took 4 to 16 minutes each, one after another, and
 the ring unit 29 minutes beside them.
 
@@ -2291,10 +2291,13 @@ unit (small)           cells   area      util.   WC WNS     BC hold     DRC    W
 ``mct_regs_ring``      12,647  1,434     49.1    +91.5      +23.5       0      1.35   3
 ``mct_regs_irq``       1,361   149       51.1    +1,774.1   +0.1        0      0.15   0
 ``mct_regs_cpl``       3,292   407       51.4    +1,419.4   +18.8       0      0.84   4
+``mct_regs_stats``     19,786  2,497     49.0    +485.3     +39.1       0      1.76   40
 =====================  ======  ========  ======  =========  ==========  =====  =====  =======
 
 The statistics unit's first small layout stopped in detailed routing when the
-machine's disk filled up, beside the mutant table's builds.
+machine's disk filled up, beside the mutant table's builds. The run in the
+table took 57 minutes, with a detailed route of 44 minutes that peaked at
+6.3 GB.
 
 The runs shared the eight cores with each other, with the mutant and coverage
 runs and with the first runs of the QPP unit and setup stage that measured the
@@ -2547,7 +2550,8 @@ filled up before the reset check, so the reset check and the decoder were
 each run on their own again (``GLS_UNITS``). Every unit and the reset check
 passed in each run that finished them. A unit took 0.6 to 2.6 minutes to build,
 with a largest process of 0.4 to 1.9 GB. Rate recovery took 31 to 37 minutes
-and 4.2 GB, the decoder 19 minutes and 8.2 GB, and the encoder 6.7 minutes of
+and 4.2 GB, the decoder 19 minutes and 8.2 GB (58 minutes in its rerun beside
+CI and the whole mutant table), and the encoder 6.7 minutes of
 flattening and 8 to 13 minutes of build. Both tests ran in under 6 s. The
 Icarus compile of the whole netlist took 2.8 to 3.2 minutes and 10.9 GB, and
 the reset check ran in 1.3 to 1.6 minutes at 4.2 GB.
@@ -2556,6 +2560,6 @@ Not run yet
 -----------
 
 Of the small build only the QPP unit, the DMA master, the output stage and
-seven units of the register file have been laid out, and the blocks of the large build listed under Not laid out stay out of
+the eight units of the register file have been laid out, and the blocks of the large build listed under Not laid out stay out of
 layout. Placement, routing and a clock tree have not been run on the whole
 design.

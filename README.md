@@ -114,7 +114,7 @@ OpenROAD-flow-scripts with its ASAP7 platform and `FLOW_HOME` set to its
 | `make synth BUILD=small` (or `large`) | whole-design synthesis, each distinct module mapped once, and timing unit by unit | 19 to 32 minutes for the large build with `SYNTH_JOBS=2` beside layouts, 7.4 minutes for the small build with `SYNTH_JOBS=3` beside two layouts (59 minutes with `SYNTH_JOBS=2` on a more heavily loaded machine, when the encoder's input stage alone took 29 minutes to map) |
 | `make pnr BUILD=large BLOCK=mct_qpp_agu` | layout of one block (or of several, named in `BLOCK`) with the stock OpenROAD flow; without `BLOCK` every block of the build | 10 to 30 minutes for the small encoder stages, 2 to 40 minutes for the small register file units and an hour for its ring unit, 50 minutes to 1 hour 30 minutes for the QPP unit, 1 hour 30 minutes for the encoder's selection stage and 1 hour 40 minutes for the SISO engine on a shared machine; one detailed route of the register file and queue manager needs over 20 GB |
 | `make gls BLOCK=mct_qpp_agu` (or `mct_siso`) | the block's unit bench on the routed netlist of a finished `make pnr BUILD=large BLOCK=...` run, or on the netlist given by `NETLIST=`, and a reset check from X in Icarus | 6 to 11 minutes once a netlist exists |
-| `make gls-top` | the top-level tests `decode_harq` and `encode` with each of the eight units of the small build's synthesized netlist in turn in place of its RTL, and a reset check from X on the whole netlist in Icarus, once `make synth BUILD=small` has run | 1 to 3 minutes a unit on a loaded machine, 31 to 37 minutes and 4.2 GB for rate recovery, 15 to 20 minutes for the encoder (its flattening peaks at 9.2 GB) and 19 minutes and 8.2 GB for the decoder, almost all of it the Verilator build, and 4.2 minutes and 11 GB for the Icarus reset check; about 1.5 hours in all |
+| `make gls-top` | the top-level tests `decode_harq` and `encode` with each of the eight units of the small build's synthesized netlist in turn in place of its RTL, and a reset check from X on the whole netlist in Icarus, once `make synth BUILD=small` has run | 1 to 3 minutes a unit on a loaded machine, 31 to 37 minutes and 4.2 GB for rate recovery, 15 to 20 minutes for the encoder (its flattening peaks at 9.2 GB) and 19 to 58 minutes and 8.2 GB for the decoder (the longer beside CI and the whole mutant table), almost all of it the Verilator build, and 4.2 minutes and 11 GB for the Icarus reset check; 1.5 to 2.5 hours in all |
 | `make synth-smu`, `make synth-qpp` | synthesis and timing of the state metric engine and the QPP address unit | minutes on a quiet machine |
 
 ## Features in this release
@@ -217,7 +217,7 @@ that run only documents changed.
 | queue ring unit layout (`mct_regs_ring`), after detailed routing, second attempt | 24,777 cells, 2,825 µm², 49.4 % utilization, setup +13.7 ps and TNS 0 (WC), hold +37.5 ps (BC), 0 DRC, 2.91 mW (WC), 9 hold buffers. The first attempt, without a setup margin, missed setup by 1.8 ps | 12,647 cells, 1,434 µm², 49.1 %, setup +91.5 ps, hold +23.5 ps, 0 DRC, 1.35 mW, 3 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_ring`, `BUILD=small` |
 | interrupt coalescing unit layout (`mct_regs_irq`), after detailed routing | 2,670 cells, 302 µm², 49.8 % utilization, setup +1,778.2 ps and TNS 0 (WC), hold +6.3 ps (BC), 0 DRC, 0.31 mW (WC), 0 hold buffers | 1,361 cells, 149 µm², 51.1 %, setup +1,774.1 ps, hold +0.1 ps, 0 DRC, 0.15 mW, 0 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_irq`, `BUILD=small` |
 | completion writer layout (`mct_regs_cpl`), after detailed routing | 4,399 cells, 544 µm², 52.4 % utilization, setup +1,528.0 ps and TNS 0 (WC), hold +14.5 ps (BC), 0 DRC, 1.05 mW (WC), 1 hold buffer, with the completion code sideband | 3,292 cells, 407 µm², 51.4 %, setup +1,419.4 ps, hold +18.8 ps, 0 DRC, 0.84 mW, 4 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_cpl`, `BUILD=small` |
-| per-queue statistics unit layout (`mct_regs_stats`), after detailed routing | 37,699 cells, 4,796 µm², 49.0 % utilization, setup +320.9 ps and TNS 0 (WC), hold +32.9 ps (BC), 0 DRC, 3.49 mW (WC), 196 hold buffers, with the completion code sideband | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_stats` |
+| per-queue statistics unit layout (`mct_regs_stats`), after detailed routing | 37,699 cells, 4,796 µm², 49.0 % utilization, setup +320.9 ps and TNS 0 (WC), hold +32.9 ps (BC), 0 DRC, 3.49 mW (WC), 196 hold buffers, with the completion code sideband | 19,786 cells, 2,497 µm², 49.0 %, setup +485.3 ps, hold +39.1 ps, 0 DRC, 1.76 mW, 40 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_stats`, `BUILD=small` |
 | encoder trellis stage layout, after detailed routing | 6,903 cells, 811 µm², 47.9 % utilization, setup +1,322.7 ps and TNS 0 (WC), hold +24.9 ps (BC), 0 DRC, 3.04 mW (WC), 43 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_trellis` |
 | encoder staging stage layout (4 macros), after detailed routing | 3,603 cells, 1,543 µm², 47.3 % utilization, setup +1,644.0 ps and TNS 0 (WC), hold +3.5 ps (BC), 0 DRC, 7.88 mW (WC), 263 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_staging` |
 | encoder output stage layout (7 macros), after detailed routing | 7,173 cells, 1,572 µm², 50.1 % utilization, setup +1,107.3 ps and TNS 0 (WC), hold +0.8 ps (BC), 0 DRC, 14.0 mW (WC), 908 hold buffers | 4 macros: 4,099 cells, 884 µm², 49.7 %, setup +1,247.6 ps, hold +8.6 ps, 0 DRC, 7.99 mW, 416 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_output`, `BUILD=small` |
@@ -290,9 +290,8 @@ covering test or run.
   recovery, the code block buffer, boundary store, extrinsic memory and
   iteration control far over it. `syn/pnr/not_laid_out.txt` lists them all
   with their counts. Of the small build, the QPP address unit, the
-  encoder's output stage and seven of the register file's eight units (4
-  queues) have been laid out and meet every target, the statistics unit's
-  layout having stopped when the disk filled up. Its DMA
+  encoder's output stage and the register file's eight units (4 queues)
+  have been laid out and meet every target. Its DMA
   master routed with no DRC violation but missed hold at BC by 24.0 ps on its
   first attempt, on `dma_clients_wr_rsp_valid[0]`, an output driven from a
   flop that the routed tree clocks at 181.6 ps, earlier than the 260 ps budget
