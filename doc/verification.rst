@@ -2245,6 +2245,7 @@ block (small)        cells   area      util.   macros  WC WNS     BC hold     DR
 ``mct_qpp_agu``      12,188  1,395     45.4    0       +465.0     +20.6       0      7.79   1
 ``mct_axi_dma``      53,708  8,915     37.3    6       +1,233.0   −24.0       0      24.50  2,102
 ``mct_axi_dma`` (2)  32,492  6,349     38.7    12      +1,219.2   −3.6        0      29.70  3,378
+``mct_axi_dma`` (3)  33,169  6,398     39.0    12      +1,214.3   +30.8       0      29.80  4,055
 ``mct_enc_output``   4,099   884       49.7    4       +1,247.6   +8.6        0      7.99   416
 ===================  ======  ========  ======  ======  =========  ==========  =====  =====  =======
 
@@ -2270,8 +2271,14 @@ path inside the block misses hold at BC by 3.6 ps: the read pointer
 ``rd_ptr_q[0]`` of client 2's read buffer into ``raddr_in[0]`` of its
 ``fakeregfile_128x64``. The routed tree clocks the flop at 149.2 ps and the
 macro's ``rclk`` at 224.9 ps, and the macro's Liberty model asks for 50 ps of
-hold, against 122 ps of data path with one hold buffer. The miss is listed
-in the README with this figure.
+hold, against 122 ps of data path with one hold buffer. The third attempt,
+row (3), keeps the 180 ps budget and repairs hold with a 20 ps margin
+(``HOLD_SLACK_MARGIN``, set for the small build only in its ``config.mk``).
+It meets every target, with +30.8 ps of hold at BC and +1,214.3 ps of setup
+at WC, and no port without a delay. It took 75 minutes beside the register
+file's layouts and gate-level builds (its detailed route 39 minutes, peak
+10.3 GB), and CTS and routing inserted 4,055 hold buffers, 677 more than the
+second attempt.
 
 The register file of the small build (4 queues) was laid out unit by unit in
 the same way as the large one's, with the same configurations and SDCs, by

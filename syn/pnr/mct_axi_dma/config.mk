@@ -22,6 +22,10 @@ export MCT_CLOCK_INSERTION_BC = 260
 # down. The large build keeps 260 ps, because
 # a lower figure moves every input's minimum delay too, and its hold repair
 # then stopped at the buffer limit in CTS.
+# With that figure the small build's second attempt still missed hold by 3.6 ps on a read
+# buffer's pointer flop into its macro's read address, where the routed tree clocks the
+# macro 76 ps after the flop, so its hold repair keeps a 20 ps margin.
 ifeq ($(BUILD),small)
   export MCT_CLOCK_INSERTION_BC = 180
+  export HOLD_SLACK_MARGIN ?= 20
 endif

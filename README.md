@@ -209,7 +209,7 @@ that run only documents changed.
 | encoder setup stage layout, after detailed routing | 4,492 cells, 511 µm², 49.9 % utilization, setup +1,600.5 ps and TNS 0 (WC), hold +17.8 ps (BC), 0 DRC, 1.64 mW (WC), 1 hold buffer | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_setup` |
 | QPP address unit, routed netlist through the QPP unit bench, ARP cases included | 12 passed (6 of them ARP), 0 failed, reset check from X passes | not run | bit-exact | `make gls BLOCK=mct_qpp_agu` |
 | SISO engine layout, after detailed routing | with the duo-binary datapath and 5 macros: 57,693 cells, 7,477 µm², 47.0 % utilization, setup +582.9 ps and TNS 0 (WC), hold +24.6 ps (BC), 0 DRC, 44.8 mW (WC), 3,419 hold buffers (50,453 cells, +693.5 ps and +8.0 ps before the mode) | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_siso` |
-| DMA master layout (22 macros), after detailed routing, second attempt | 46,813 cells, 9,809 µm², 38.7 % utilization, setup +1,079.9 ps and TNS 0 (WC), hold −15.4 ps (BC, missed), 0 DRC, 51.1 mW (WC), 5,024 hold buffers. The third attempt (BC budget 180 ps) stopped in CTS at the hold buffer limit, 8,359 buffers with −94.6 ps left | second attempt, 12 macros, BC budget 180 ps: 32,492 cells, 6,349 µm², 38.7 %, setup +1,219.2 ps, hold −3.6 ps (missed, a read buffer's pointer into its macro), 0 DRC, 29.7 mW, 3,378 hold buffers. The first attempt, with 6 macros, missed hold by 24.0 ps | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_axi_dma`, `BUILD=small` |
+| DMA master layout (22 macros), after detailed routing, second attempt | 46,813 cells, 9,809 µm², 38.7 % utilization, setup +1,079.9 ps and TNS 0 (WC), hold −15.4 ps (BC, missed), 0 DRC, 51.1 mW (WC), 5,024 hold buffers. The third attempt (BC budget 180 ps) stopped in CTS at the hold buffer limit, 8,359 buffers with −94.6 ps left | third attempt, 12 macros, BC budget 180 ps and a 20 ps hold margin: 33,169 cells, 6,398 µm², 39.0 %, setup +1,214.3 ps, hold +30.8 ps, 0 DRC, 29.8 mW, 4,055 hold buffers. The first attempt (6 macros) missed hold by 24.0 ps, the second (without the margin) by 3.6 ps | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_axi_dma`, `BUILD=small` |
 | register file table unit layout (`mct_regs_tables`), after detailed routing | 5,034 cells, 551 µm², 50.4 % utilization, setup +631.9 ps and TNS 0 (WC), hold +23.3 ps (BC), 0 DRC, 0.40 mW (WC), 43 hold buffers | 4,834 cells, 531 µm², 49.6 %, setup +591.8 ps, hold +21.9 ps, 0 DRC, 0.42 mW, 18 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_tables`, `BUILD=small` |
 | register file performance counters layout (`mct_regs_perf`), after detailed routing | 1,896 cells, 219 µm², 53.2 % utilization, setup +1,373.6 ps and TNS 0 (WC), hold +22.9 ps (BC), 0 DRC, 0.13 mW (WC), 2 hold buffers | 1,896 cells, 219 µm², 53.2 %, setup +1,373.6 ps, hold +22.9 ps, 0 DRC, 0.13 mW, 2 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_perf`, `BUILD=small` |
 | queue arbiter layout (`mct_regs_wrr`), after detailed routing, second attempt | 363 cells, 33 µm², 53.1 % utilization, setup +1,248.7 ps and TNS 0 (WC), hold +13.0 ps (BC), 0 DRC, 0.06 mW (WC), 2 hold buffers. The first attempt, without a hold margin, missed hold by 1.0 ps | 219 cells, 20 µm², 56.8 %, setup +1,410.2 ps, hold +12.6 ps, 0 DRC, 0.03 mW, 3 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_wrr`, `BUILD=small` |
@@ -297,12 +297,14 @@ covering test or run.
   flop that the routed tree clocks at 181.6 ps, earlier than the 260 ps budget
   taken from the large build's tree after CTS. Its second attempt, on the RAM
   wrapper rule that puts its read buffers in 12 macros, budgets against 180 ps
-  at BC. Its outputs then meet hold, but it misses hold at BC by 3.6 ps inside
+  at BC. Its outputs then met hold, but it missed hold at BC by 3.6 ps inside
   the block, from the read pointer of client 2's read buffer into the read
   address of its `fakeregfile_128x64`, whose clock pin the routed tree
-  reaches 76 ps after the flop's and whose model asks for 50 ps of hold. The
-  miss stays listed after two attempts. The small build's other blocks have a
-  configuration but have not been laid out.
+  reaches 76 ps after the flop's and whose model asks for 50 ps of hold. A
+  third attempt, with a 20 ps hold margin (`HOLD_SLACK_MARGIN` in its
+  `config.mk`, small build only), meets every target with +30.8 ps of hold
+  at BC. The small build's other blocks have a configuration but have not
+  been laid out.
 - The block port budgets close a path that crosses two blocks only where one
   side of the boundary is a flop. Where both sides have logic (for example
   the encoder's output requests into the DMA), the two SDCs together allow
