@@ -78,6 +78,7 @@ for unit in $units; do
     continue
   fi
   netlist_sources="$dir/unit.v ${verilator_models[*]}"
+  sim=$dir/sim
   if grep -qw "$unit" <<< "$flatten_units"; then
     if stale "$dir/flat.v"; then
       if ! /usr/bin/time -v -o "$dir/flat.time" nice yosys -q -l "$dir/flat.log" -p "read_verilog $out/cells.v;
@@ -90,14 +91,19 @@ for unit in $units; do
       fi
     fi
     netlist_sources="$dir/flat.v $cells/empty.v $root/dv/gls/mct_macro_models.sv"
+    # A build of the flat netlist has its own folder, so that neither kind is taken for the other
+    sim=$dir/sim_flat
+    if [ "$dir/flat.v" -nt "$sim/Vmct_top" ]; then
+      rm -f "$sim/Vmct_top"
+    fi
   fi
   sources="$params $(grep -v -x "rtl/$unit.sv" <<< "$rtl" | paste -sd' ')"
   sources+=" $(grep -v -x "rtl/sva/${unit}_checker.sv" <<< "$checkers" | paste -sd' ')"
   sources+=" $netlist_sources"
-  make_args=(-C "$root/dv/tb" BUILD=small BUILD_DIR="$dir/sim" VERILATOR_JOBS="$jobs"
+  make_args=(-C "$root/dv/tb" BUILD=small BUILD_DIR="$sim" VERILATOR_JOBS="$jobs"
     DUT_SOURCES="$sources" EXTRA_VERILATOR_FLAGS="-Wno-SPECIFYIGN -Wno-PINNOTFOUND")
-  if stale "$dir/sim/Vmct_top" || [ "$dir/flat.v" -nt "$dir/sim/Vmct_top" ]; then
-    rm -f "$dir/sim/Vmct_top"
+  if stale "$sim/Vmct_top"; then
+    rm -f "$sim/Vmct_top"
   fi
   if ! /usr/bin/time -v -o "$dir/build.time" nice make "${make_args[@]}" build \
     > "$dir/build.log" 2>&1; then
