@@ -227,6 +227,7 @@ module mct_desc_ctx_jobs
       ctx_rr_job.harq <= job_desc_q[hand_slot].harq;
       ctx_rr_job.colperm <= job_colperm_q[hand_slot];
       ctx_rr_job.p <= job_setup_q[hand_slot].p;
+      ctx_rr_job.group_log <= job_setup_q[hand_slot].group_log;
       ctx_rr_job.m <= job_setup_q[hand_slot].m;
       ctx_rr_job.cb_base <= cb_ctx_alloc_base;
       ctx_rr_job.llr_addr <= job_desc_q[hand_slot].in_addr;
@@ -287,6 +288,7 @@ module mct_desc_ctx_jobs
     shadow_next.slot = sent_head;
     shadow_next.k = job_desc_q[sent_head].k;
     shadow_next.p = job_setup_q[sent_head].p;
+    shadow_next.group_log = job_setup_q[sent_head].group_log;
     shadow_next.m = job_setup_q[sent_head].m;
     shadow_next.windows = job_setup_q[sent_head].windows;
     shadow_next.last_window_r4 = job_setup_q[sent_head].last_window_r4;

@@ -63,6 +63,7 @@ package mct_desc_ctx_pkg;
     logic [RowsW-1:0] rows;
     logic [NcbW-1:0] ncb;
     logic [NcbW-1:0] k0;
+    logic [GroupLogW-1:0] group_log;
     logic [CbWordsW-1:0] cb_words;
   } ctx_setup_t;
 

@@ -398,6 +398,7 @@ module mct_desc_ctx_setup
     end
     if (state_q == SETUP_FINISH && phase_end) begin
       setup_result.cb_words <= CbWordsW'(region_words_q);
+      setup_result.group_log <= GroupLogW'($clog2(pack_segments(NumSiso)));
     end
   end
 

@@ -14,6 +14,12 @@ package mct_pkg;
   localparam int unsigned AxiIdW = 2;
   localparam int unsigned RingIdxW = 13;
 
+  // Packing of small blocks: at most SegmentsMax blocks decode at once, each on an
+  // aligned group of G = (S/Q) << group_log engines (see pack_segments)
+  localparam int unsigned SegmentsMax = 4;
+  localparam int unsigned SegmentW = 2;
+  localparam int unsigned GroupLogW = 2;
+
   // Code block limits
   localparam int unsigned KMin = 40;
   localparam int unsigned KMax = 6144;
@@ -316,6 +322,7 @@ package mct_pkg;
     logic [JobSlotW-1:0] slot;
     logic [KW-1:0] k;
     logic [LaneCountW-1:0] p;
+    logic [GroupLogW-1:0] group_log;
     logic [KW-1:0] m;
     logic [WindowsW-1:0] windows;
     logic [4:0] last_window_r4;
@@ -353,6 +360,7 @@ package mct_pkg;
     logic [1:0] harq;
     logic [SubblockCols-1:0][4:0] colperm;
     logic [LaneCountW-1:0] p;
+    logic [GroupLogW-1:0] group_log;
     logic [KW-1:0] m;
     logic [CbAddrW-1:0] cb_base;
     logic [AddrW-1:0] llr_addr;
@@ -620,6 +628,17 @@ package mct_pkg;
   // Code block pool: two of the largest blocks plus an eighth of one for short blocks
   function automatic int unsigned cb_pool_words(int unsigned num_siso);
     return 2 * ext_bank_words(num_siso) + ext_bank_words(num_siso) / 8;
+  endfunction
+
+  // Blocks that decode at once (Q). A block takes an aligned group of G engines, G from
+  // S/Q to S, and the engines S/Q·j to S/Q·j + S/Q - 1 form segment j.
+  function automatic int unsigned pack_segments(int unsigned num_siso);
+    return (num_siso >= 16) ? 4 : 2;
+  endfunction
+
+  // Largest code block region of a packed block (G below S): a (Q + 2)-th of the pool
+  function automatic int unsigned region_cap_words(int unsigned num_siso);
+    return cb_pool_words(num_siso) / (pack_segments(num_siso) + 2);
   endfunction
 
   /* verilator lint_on UNUSEDPARAM */

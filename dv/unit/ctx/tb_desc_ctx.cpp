@@ -104,7 +104,7 @@ class Layout {
 };
 
 const Layout kDecCfg({{"code", 1}, {"arp_lane_q0", 64}, {"arp_increment_q", 16},
-                      {"arp_increment_r", 48}, {"skip", 1}, {"slot", 3}, {"k", 13}, {"p", 5}, {"m", 13}, {"windows", 8},
+                      {"arp_increment_r", 48}, {"skip", 1}, {"slot", 3}, {"k", 13}, {"p", 5}, {"group_log", 2}, {"m", 13}, {"windows", 8},
                       {"last_window_r4", 5}, {"f1", 13}, {"f2", 13}, {"lane_q0", 64},
                       {"lane_c", 64}, {"delta_q0", 4}, {"delta_r0", 13}, {"second_q", 4},
                       {"second_r", 13}, {"algo", 1}, {"scale", 5}, {"it_min", 4},
@@ -124,7 +124,7 @@ const Layout kEncResult({{"slot", 1}, {"aborted", 1}, {"dma_error", 1}, {"dma_re
 const Layout kRrJob({{"code", 1}, {"y_pattern", 16}, {"w_pattern", 16}, {"y_period", 4},
                      {"w_period", 4}, {"y_kept", 12}, {"slot", 3}, {"k", 13}, {"filler", 13}, {"e", 20}, {"rv", 2},
                      {"rows", 8}, {"ncb", 15}, {"k0", 15}, {"harq", 2}, {"colperm", 160},
-                     {"p", 5}, {"m", 13}, {"cb_base", 11}, {"llr_addr", 40},
+                     {"p", 5}, {"group_log", 2}, {"m", 13}, {"cb_base", 11}, {"llr_addr", 40},
                      {"harq_in_addr", 40}, {"harq_out_addr", 40}});
 
 constexpr uint64_t kNever = std::numeric_limits<uint64_t>::max();

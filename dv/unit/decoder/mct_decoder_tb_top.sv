@@ -139,6 +139,7 @@ module mct_decoder_tb_top
     ctx_dec_cfg.slot            = cfg_slot;
     ctx_dec_cfg.k               = cfg_k;
     ctx_dec_cfg.p               = cfg_p;
+    ctx_dec_cfg.group_log       = GroupLogW'($clog2(pack_segments(NumSiso)));
     ctx_dec_cfg.m               = cfg_m;
     ctx_dec_cfg.windows         = cfg_windows;
     ctx_dec_cfg.last_window_r4  = cfg_last_window_r4;

@@ -176,6 +176,7 @@ void Bench::drive_cfg(const Prepared& p) {
   cfg.put(p.geometry.last_window_steps / 2, 5);
   cfg.put(p.geometry.windows, 8);
   cfg.put(p.geometry.m, 13);
+  cfg.put(kNumSiso >= 16 ? 2 : 1, 2);  // group_log of a whole-array block
   cfg.put(p.geometry.p, 5);
   cfg.put(p.block.k, 13);
   cfg.put(p.slot, 3);

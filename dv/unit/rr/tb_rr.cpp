@@ -21,6 +21,8 @@ namespace {
 
 constexpr int kBeatBytes = AXI_DATA_W / 8;
 constexpr int kSiso = NUM_SISO;
+// Group size code of a whole-array block: G = S/Q << log, with Q = 4 (large) or 2 (small)
+constexpr int kWholeArrayGroupLog = (kSiso >= 16) ? 2 : 1;
 #ifndef CB_ADDR_BITS
 #define CB_ADDR_BITS 10
 #endif
@@ -373,6 +375,8 @@ class Bench {
     at += kCbAddrBits - 1;
     set_bits(job, at, 13, p.k / lanes);
     at += 13;
+    set_bits(job, at, 2, kWholeArrayGroupLog);
+    at += 2;
     set_bits(job, at, 5, lanes);
     at += 5;
     for (int col = 0; col < 32; col++) {
@@ -420,6 +424,8 @@ class Bench {
     at += kCbAddrBits - 1;
     set_bits(job, at, 13, geometry.m);
     at += 13;
+    set_bits(job, at, 2, kWholeArrayGroupLog);
+    at += 2;
     set_bits(job, at, 5, geometry.p);
     at += 5;
     for (int col = 0; col < 32; col++) {
