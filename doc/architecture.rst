@@ -659,6 +659,66 @@ adds that step, because π(4j + 4 + c) - π(4j + c) = 4·P0 mod N, so the
 positions run through π(4j) to π(4j + 3). The other encoder positions stay 0.
 ``enc_couple_odd`` gives the parity of each of the four.
 
+Packed blocks
+-------------
+
+A block of K = 128 has P = 4 and would leave 12 of the 16 engines idle, so
+we let several small blocks decode at once, each on its own group of engines
+and banks. The engines fall into Q segments of E = S/Q engines (Q = 4 and
+E = 4 in the large build, Q = 2 and E = 2 in the small one). A block takes an
+aligned group of G = E << group_log engines, that is segments j to
+j + G/E - 1 with j a multiple of G/E, and the banks of the same indices in
+every store that the lanes address. The block's state lives in context j,
+named after its first segment, so two running blocks never share a context,
+an engine or a bank. A block of G = S is a whole-array block and runs exactly
+as before packing.
+
+Setup chooses G per block. It takes the smallest G that is at least P and
+for which, with G < S, the region (floor((rows - 1)/G) + 1)·P stays within a
+(Q + 2)-th of the pool, the P·windows boundary values fit the boundary banks
+of the group and the decisions fit the group's columns of the hard-decision
+store. G = S always qualifies, and the region of the block is sized from the
+chosen G. In practice the region cap decides: K = 128 gets G = 4 with a
+16-word region, while K = 1,544 (P = 4) would need 196 words at G = 4 and
+100 at G = 8 and so runs on the whole array.
+
+Inside a group, row r of sub-block b sits in bank B + (r + b) mod G at word
+floor(r/G)·P + b, with B = j·E the group's first bank, and the boundary
+store keeps window index n in bank B + n mod G at word floor(n/G). Rate
+recovery does not know the group, which is chosen only at commit, so it
+writes the block in this layout into every one of the S/G groups of its
+region. The deinterleave of a small block then writes G positions of a
+stream and half a cycle instead of S.
+
+The hard-decision store departs from the first plan, which gave each group a
+range of words. A word of the store is a set of columns, one per half, bank
+and row group, and each column has exactly one write port. We let a group own
+the columns of its own banks in every word of both buffers instead. A chunk of
+a block on G engines then holds 32·G/S decisions, chunk c of sub-block b is
+word c·P + b as before, and row r of the chunk is in the column of bank
+B + (r + b) mod G, row group floor(r/G). The write ports stay as they are,
+two blocks never meet in a column, and the reader simply takes narrower
+chunks for small groups (8 decisions a read for G = 4 in the large build).
+The first plan would have needed several write ports per column.
+
+Each context has its own sequencer state, address units, pipeline valid
+bits, boundary latches, tails or wrap values, abort bit, stop rule state and
+retiring job. The address units come in segments of E lanes, and a block
+drives the units of all its segments with lane offsets (s - j)·E. The read,
+parity and write networks, the banks and the CRC and output unit are shared.
+Check and final jobs of every context queue for the CRC and output unit in
+posting order, and each verdict returns to its context. Regions are released
+in the order they were allocated, so a block that ends early waits with its
+release until the blocks committed before it have released theirs.
+
+Blocks commit from the head shadow slot in order, onto the free aligned group
+of their size with the most unfenced engines. A skipped block takes no group
+and is reported at once. A fence reaches each running block at its next
+half-iteration boundary, with that block's pipeline drained. A block whose
+group would be left with no unfenced engine keeps its previous mask until it
+ends, which is the only way a fenced engine can still work after the fence
+write, and its acknowledge waits for that.
+
 Rate recovery layout
 --------------------
 

@@ -547,9 +547,9 @@ flush (Q_CMD.flush)                pause plus abort; every descriptor between SQ
                                    SQ_TAIL completes with FLUSHED in ring order, each when a
                                    completion slot is free; flush busy is set until the last one
                                    has its B response
-FENCE_SET, FENCE_CLEAR             at the next half-iteration boundary of the active block, or at
-                                   once when the array is idle; FENCE_ACK bit e rises when engine e
-                                   has finished its last work
+FENCE_SET, FENCE_CLEAR             at the next half-iteration boundary of each running block, or
+                                   at once on engines that no block runs on; FENCE_ACK bit e rises
+                                   when engine e has finished its last work (see Packed blocks)
 SQ/CQ base and size                only while the queue is drained, otherwise PSLVERR
 SQ_TAIL                            at once, if the write moves it forward (see Doorbells)
 CQ_HEAD                            at once, if the write moves it forward (see Doorbells)
@@ -604,8 +604,9 @@ rate recovery                       the next burst boundary; read bursts already
                                     already issued get their B responses before the completion
                                     is written
 shadow slot                         removed at once; the other slot and the active block go on
-active on the array                 the next window end; no output is written, and the next
-                                    ready block is committed as after any block
+active on the array                 the next window end of that block; no output is written, the
+                                    other running blocks go on bit-exact, and the next ready block
+                                    is committed as after any block
 retiring (final CRC, output write)  none; the job completes normally with its full output
 encode job                          the next burst boundary of its input read or output write; a
                                     job whose output is completely written completes normally
@@ -685,6 +686,58 @@ Where two requests meet on one resource, the outcome is as follows:
   harq_in is an earlier job's harq_out reads the new values.
 * The block never reads a job's output or HARQ-out buffer, so software may
   reuse an input buffer as soon as the job's completion is seen.
+
+Packed blocks
+-------------
+
+A decode block needs P engines, and P depends only on K (or N) and the
+build. A block whose P is small decodes on a group of engines, and other
+blocks decode on the other groups at the same time. A group is an aligned
+set of G engines (e to e + G - 1 with e a multiple of G), with G from the
+table below, and its own banks in every decoder store. Packing changes only
+when a block runs. Its output, iteration count and completion are those of
+the same block decoded alone.
+
+======  ==============  ====================  ====================================
+build   engines (S)     blocks at once (Q)    group sizes (G)
+======  ==============  ====================  ====================================
+large   16              4                     4, 8, 16
+small   4               2                     2, 4
+======  ==============  ====================  ====================================
+
+G is the smallest size of the table that is at least P and whose layout
+fits every decoder store, with the block's code block region taking at most
+a (Q + 2)-th of the pool (69 words a bank in the large build, 408 in the small
+one). G = S always fits. For example, K = 128 (P = 4) takes G = 4 in the large
+build, and K = 6,144, K = 1,544 and N = 752 take the whole array. The region
+size is (floor((rows - 1)/G) + 1)·P words a bank, with M/2 rows a sub-block
+for an LTE block and M for a duo-binary block.
+
+Blocks are taken in the order in which their jobs were accepted. The next
+block starts as soon as an aligned group of its size has no running block
+and at least one unfenced engine, on the group with the most unfenced
+engines. A block of G = S therefore waits until every running block has
+ended, and the blocks behind it wait too. A job that was aborted, flushed or
+failed before it reached the array takes no group and completes at once.
+Blocks end in any order, and completions stay in acceptance order within each
+queue.
+
+A fence write applies to each running block at that block's next
+half-iteration boundary. The block then runs on the unfenced engines of its
+group. If the new mask would leave the block's group without an unfenced
+engine, the block keeps the mask it had before the write until it ends, so
+engines that it had already given up stay fenced and the engines it keeps are
+acknowledged when it ends. Engines that no block runs on take the mask at
+once. FENCE_ACK bit e is set while bit e of the mask is set and engine e has
+no work and will get none. For example, in the large build with a block of
+K = 128 on engines 4 to 7, FENCE_SET of engine 5 is acknowledged after the
+block's next half-iteration boundary. A later FENCE_SET of engines 4, 6 and 7
+would leave the group empty, so the block ends on engines 4, 6 and 7, and
+those three bits of FENCE_ACK rise when it has ended. A later block of G = 4
+cannot start on engines 4 to 7 while all four are fenced.
+
+An abort or flush reaches each running block of its queue at that block's
+next window end, and the other running blocks go on bit-exact.
 
 Interrupt
 ---------
