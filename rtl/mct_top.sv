@@ -111,6 +111,9 @@ module mct_top
   logic dec_regs_perf_block;
   logic dec_regs_perf_idle_ready;
   logic dec_regs_perf_idle_not_ready;
+  logic dec_regs_perf_drain_wait;
+  logic [$clog2(SegmentsMax+1)-1:0] dec_regs_perf_blocks;
+  logic [LaneCountW-1:0] dec_regs_perf_engines;
   logic dma_regs_idle;
 
   // Context unit, rate recovery, code block buffer and decoder
@@ -491,8 +494,18 @@ module mct_top
       .dec_regs_perf_busy          (dec_regs_perf_busy),
       .dec_regs_perf_block         (dec_regs_perf_block),
       .dec_regs_perf_idle_ready    (dec_regs_perf_idle_ready),
-      .dec_regs_perf_idle_not_ready(dec_regs_perf_idle_not_ready)
+      .dec_regs_perf_idle_not_ready(dec_regs_perf_idle_not_ready),
+      .dec_regs_perf_drain_wait    (dec_regs_perf_drain_wait),
+      .dec_regs_perf_blocks        (dec_regs_perf_blocks),
+      .dec_regs_perf_engines       (dec_regs_perf_engines)
   );
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The packing counters have no registers yet
+  logic unused_packing_perf;
+  assign unused_packing_perf = ^{dec_regs_perf_drain_wait, dec_regs_perf_blocks,
+                                 dec_regs_perf_engines};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Turbo encoder and rate matcher
 

@@ -35,6 +35,7 @@ module mct_decoder_tb_top
     input  logic [  JobSlotW-1:0]              cfg_slot,
     input  logic [        KW-1:0]              cfg_k,
     input  logic [LaneCountW-1:0]              cfg_p,
+    input  logic [ GroupLogW-1:0]              cfg_group_log,
     input  logic [        KW-1:0]              cfg_m,
     input  logic [  WindowsW-1:0]              cfg_windows,
     input  logic [           4:0]              cfg_last_window_r4,
@@ -93,7 +94,10 @@ module mct_decoder_tb_top
     output logic               perf_busy,
     output logic               perf_block,
     output logic               perf_idle_ready,
-    output logic               perf_idle_not_ready
+    output logic               perf_idle_not_ready,
+    output logic               perf_drain_wait,
+    output logic [        2:0] perf_blocks,
+    output logic [        4:0] perf_engines
 );
 
   localparam int unsigned Streams = 3;
@@ -139,7 +143,7 @@ module mct_decoder_tb_top
     ctx_dec_cfg.slot            = cfg_slot;
     ctx_dec_cfg.k               = cfg_k;
     ctx_dec_cfg.p               = cfg_p;
-    ctx_dec_cfg.group_log       = GroupLogW'($clog2(pack_segments(NumSiso)));
+    ctx_dec_cfg.group_log       = cfg_group_log;
     ctx_dec_cfg.m               = cfg_m;
     ctx_dec_cfg.windows         = cfg_windows;
     ctx_dec_cfg.last_window_r4  = cfg_last_window_r4;
@@ -233,7 +237,10 @@ module mct_decoder_tb_top
       .dec_regs_perf_busy          (perf_busy),
       .dec_regs_perf_block         (perf_block),
       .dec_regs_perf_idle_ready    (perf_idle_ready),
-      .dec_regs_perf_idle_not_ready(perf_idle_not_ready)
+      .dec_regs_perf_idle_not_ready(perf_idle_not_ready),
+      .dec_regs_perf_drain_wait    (perf_drain_wait),
+      .dec_regs_perf_blocks        (perf_blocks),
+      .dec_regs_perf_engines       (perf_engines)
   );
 
 endmodule
