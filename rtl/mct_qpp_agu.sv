@@ -6,6 +6,9 @@
 // even step, so every output comes straight from a flop. To keep one modular
 // add per register per cycle we also hold the increments of steps t-2 to t+2.
 //
+// A unit may serve a slice of the block's lanes: unit lane l is block lane
+// cfg_lane_base + l, which picks its seeds and its natural-order quotient.
+//
 // For the duo-binary code a separate ARP datapath beside it moves one couple
 // per command, adding one of four increments picked by the couple index mod 4,
 // and cfg_code selects which of the two drives the outputs.
@@ -34,6 +37,8 @@ module mct_qpp_agu
     input  logic       [        KW-1:0]              cfg_m,
     input  qpp_seed_t                                cfg_seed,
     input  logic                                     cfg_interleave,
+    // First lane of the block that lane 0 of this unit serves
+    input  logic       [   SisoIdW-1:0]              cfg_lane_base = '0,
     input  code_e                                    cfg_code,
     input  arp_seed_t                                cfg_arp,
     input  logic                                     cmd_init,
@@ -151,17 +156,19 @@ module mct_qpp_agu
 
   assign arp_mode = (cfg_code == CODE_DB);
 
-  // Seeds, or the identity in natural order
+  // Seeds, or the identity in natural order, from the block lane of each unit lane
   qpp_value_t seed_delta;
   qpp_value_t seed_second;
   p_multiples_t cfg_multiples;
+  logic [Lanes-1:0][SisoIdW-1:0] block_lane;
   logic [Lanes-1:0][SisoIdW-1:0] seed_lane_q;
   logic [Lanes-1:0][SisoIdW-1:0] seed_lane_c;
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      seed_lane_q[lane] = cfg_interleave ? cfg_seed.lane_q0[lane] : SisoIdW'(lane);
-      seed_lane_c[lane] = cfg_interleave ? cfg_seed.lane_c[lane] : '0;
+      block_lane[lane]  = cfg_lane_base + SisoIdW'(lane);
+      seed_lane_q[lane] = cfg_interleave ? cfg_seed.lane_q0[block_lane[lane]] : block_lane[lane];
+      seed_lane_c[lane] = cfg_interleave ? cfg_seed.lane_c[block_lane[lane]] : '0;
     end
     seed_delta.q  = cfg_interleave ? cfg_seed.delta_q0 : '0;
     seed_delta.r  = cfg_interleave ? cfg_seed.delta_r0 : KW'(1);
@@ -527,7 +534,7 @@ module mct_qpp_agu
       arp_step_d = '0;
       arp_rem_d  = cfg_interleave ? KW'(1) : '0;
       for (int lane = 0; lane < Lanes; lane++) begin
-        arp_lane_d[lane] = cfg_interleave ? cfg_arp.lane_q0[lane] : SisoIdW'(lane);
+        arp_lane_d[lane] = cfg_interleave ? cfg_arp.lane_q0[block_lane[lane]] : block_lane[lane];
       end
     end else if (cmd_load) begin
       arp_step_d = load_state.step;

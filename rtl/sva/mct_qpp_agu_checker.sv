@@ -11,6 +11,7 @@ module mct_qpp_agu_checker
     input logic       [        KW-1:0]              cfg_m,
     input qpp_seed_t                                cfg_seed,
     input logic                                     cfg_interleave,
+    input logic       [   SisoIdW-1:0]              cfg_lane_base,
     input code_e                                    cfg_code,
     input arp_seed_t                                cfg_arp,
     input logic                                     cmd_init,
@@ -33,6 +34,7 @@ module mct_qpp_agu_checker
   logic arp_updated_q;
   logic [LaneCountW-1:0] p_q;
   logic [KW-1:0] m_q;
+  logic [SisoIdW-1:0] lane_base_q;
   logic any_cmd;
   logic state_in_range;
 
@@ -47,6 +49,7 @@ module mct_qpp_agu_checker
       arp_updated_q <= 1'b0;
       p_q <= '0;
       m_q <= '0;
+      lane_base_q <= '0;
     end else begin
       checks_on <= 1'b1;
       updated_q <= any_cmd && lte_code;
@@ -54,6 +57,7 @@ module mct_qpp_agu_checker
       if (any_cmd) begin
         p_q <= cfg_p;
         m_q <= cfg_m;
+        lane_base_q <= cfg_lane_base;
       end
     end
   end
@@ -62,7 +66,7 @@ module mct_qpp_agu_checker
     state_in_range = (state_q.rem < m_q) && (state_q.delta_r < m_q) &&
         (int'(state_q.delta_q) < int'(p_q));
     for (int lane = 0; lane < Lanes; lane++) begin
-      if (lane < int'(p_q) && int'(state_q.lane_q[lane]) >= int'(p_q)) begin
+      if (int'(lane_base_q) + lane < int'(p_q) && int'(state_q.lane_q[lane]) >= int'(p_q)) begin
         state_in_range = 1'b0;
       end
     end
@@ -76,7 +80,7 @@ module mct_qpp_agu_checker
   int   odd_sum;
 
   always_comb begin
-    odd_checkable = (cfg_p >= 1) && (int'(cfg_p) <= Lanes) && (cfg_m != 0) &&
+    odd_checkable = (cfg_p >= 1) && (int'(cfg_p) <= SisoMax) && (cfg_m != 0) &&
         (state_q.rem < cfg_m) && (state_q.delta_r < cfg_m) &&
         (int'(state_q.delta_q) < int'(cfg_p));
     odd_sum = int'(state_q.rem) + int'(state_q.delta_r);
@@ -84,8 +88,10 @@ module mct_qpp_agu_checker
     odd_match = (int'(row_odd) == odd_sum / 2);
     for (int lane = 0; lane < Lanes; lane++) begin
       automatic int odd_quotient = 0;
-      automatic int lane_c = cfg_interleave ? int'(cfg_seed.lane_c[lane]) : 0;
-      if (lane < int'(cfg_p)) begin
+      automatic int block_lane = int'(cfg_lane_base) + lane;
+      automatic int lane_c = 0;
+      if (cfg_interleave && block_lane < SisoMax) lane_c = int'(cfg_seed.lane_c[block_lane]);
+      if (block_lane < int'(cfg_p)) begin
         if (int'(state_q.lane_q[lane]) >= int'(cfg_p) || lane_c >= int'(cfg_p)) begin
           odd_checkable = 1'b0;
         end
@@ -98,7 +104,7 @@ module mct_qpp_agu_checker
   end
 
   assert property (@(posedge clk) disable iff (!checks_on) $stable(
-      {cfg_p, cfg_m, cfg_seed, cfg_interleave, cfg_code}
+      {cfg_p, cfg_m, cfg_seed, cfg_interleave, cfg_lane_base, cfg_code}
   ) && lte_code && odd_checkable |-> odd_match)
   else $error("address unit odd step does not follow the even step");
 
@@ -108,7 +114,7 @@ module mct_qpp_agu_checker
   else $error("more than one address unit command");
 
   assert property (@(posedge clk) disable iff (!checks_on)
-                   any_cmd |-> (cfg_p >= 1) && (int'(cfg_p) <= Lanes) && !cfg_m[0] &&
+                   any_cmd |-> (cfg_p >= 1) && (int'(cfg_p) <= SisoMax) && !cfg_m[0] &&
                    (int'(cfg_p) * int'(cfg_m) == int'(cfg_k)))
   else $error("address unit command with an inconsistent K, P or M");
 
@@ -116,7 +122,7 @@ module mct_qpp_agu_checker
   assert property (@(posedge clk) disable iff (!checks_on)
                    cmd_load || cmd_forward || cmd_backward |->
                    $stable(
-      {cfg_p, cfg_m, cfg_seed, cfg_interleave, cfg_code, cfg_arp}
+      {cfg_p, cfg_m, cfg_seed, cfg_interleave, cfg_lane_base, cfg_code, cfg_arp}
   ))
   else $error("address unit stepped in the first cycle of a new configuration");
 
@@ -135,14 +141,17 @@ module mct_qpp_agu_checker
         if (int'(cfg_arp.increment_q[c]) >= int'(cfg_p)) arp_seed_in_range = 1'b0;
       end
       for (int lane = 0; lane < Lanes; lane++) begin
-        if (lane < int'(cfg_p) && int'(cfg_arp.lane_q0[lane]) >= int'(cfg_p)) begin
+        automatic int block_lane = int'(cfg_lane_base) + lane;
+        if (block_lane < int'(cfg_p) && int'(cfg_arp.lane_q0[block_lane]) >= int'(cfg_p)) begin
           arp_seed_in_range = 1'b0;
         end
       end
     end
     arp_state_in_range = (arp_rem_q < m_q);
     for (int lane = 0; lane < Lanes; lane++) begin
-      if (lane < int'(p_q) && int'(arp_lane_q[lane]) >= int'(p_q)) arp_state_in_range = 1'b0;
+      if (int'(lane_base_q) + lane < int'(p_q) && int'(arp_lane_q[lane]) >= int'(p_q)) begin
+        arp_state_in_range = 1'b0;
+      end
     end
   end
 

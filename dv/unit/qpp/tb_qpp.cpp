@@ -174,6 +174,9 @@ class Bench {
   int lanes() const { return lanes_; }
   int bank_words() const { return top_->bank_words; }
 
+  // Later runs serve block lanes base to base + lanes - 1, as one segment of a packed decoder does
+  void set_lane_base(int base) { lane_base_ = base; }
+
   // One configuration: forward over the lane, backward over every window and once over the lane
   bool run(const Job& job) {
     errors_ = 0;
@@ -197,7 +200,7 @@ class Bench {
     int next_window = 0;
     for (int t = 0; t < m; t += 2) {
       check_outputs(t);
-      drive_networks(t);
+      if (lane_base_ == 0) drive_networks(t);
       if (next_window < windows && t == window_end[next_window]) {
         saved[next_window] = read_state();
         next_window++;
@@ -269,7 +272,7 @@ class Bench {
     int next_window = 0;
     for (int j = 0; j < m; j++) {
       check_arp(j);
-      mark_visited(visited, j);
+      if (lane_base_ == 0) mark_visited(visited, j);
       if (j < int(first.size())) {
         int64_t got = int64_t(field(top_->sub_even, kIdW * 0, kIdW)) * m + top_->row_even;
         if (got != first[j]) report_arp("worked couple", j, 0, got, first[j]);
@@ -282,7 +285,7 @@ class Bench {
       tick();
       top_->cmd_forward = 0;
     }
-    for (int value = 0; value < job.n; value++) {
+    for (int value = 0; value < job.n && lane_base_ == 0; value++) {
       if (!visited[value]) report_arp("couple not visited", -1, -1, value, -1);
     }
 
@@ -413,6 +416,7 @@ class Bench {
     top_->cfg_p = arp_.p;
     top_->cfg_m = arp_.m();
     top_->cfg_interleave = arp_.interleave;
+    top_->cfg_lane_base = lane_base_;
     top_->cfg_code = 1;
     set_bits(top_->cfg_seed.data(), 0, kSeedLaneQ + kSisoMax * kIdW, 0);
     set_arp_seed(top_->cfg_arp.data(), arp_);
@@ -428,16 +432,16 @@ class Bench {
     if (top_->row_even != head % m) report_arp("row even", j, -1, top_->row_even, head % m);
     if (top_->row_odd != head % m) report_arp("row odd", j, -1, top_->row_odd, head % m);
     if (top_->couple_odd != head % 2) report_arp("parity", j, -1, top_->couple_odd, head % 2);
-    std::vector<bool> bank_used(lanes_, false);
-    for (int lane = 0; lane < arp_.p; lane++) {
-      int64_t value = arp_.pi(int64_t(lane) * m + j);
+    std::vector<bool> bank_used(bank_count(), false);
+    for (int lane = 0; lane < lanes_ && lane_base_ + lane < arp_.p; lane++) {
+      int64_t value = arp_.pi(int64_t(lane_base_ + lane) * m + j);
       uint64_t sub_even = field(top_->sub_even, kIdW * lane, kIdW);
       uint64_t sub_odd = field(top_->sub_odd, kIdW * lane, kIdW);
       if (value % m != head % m) report_arp("common remainder", j, lane, value % m, head % m);
       if (value % 2 != head % 2) report_arp("common parity", j, lane, value % 2, head % 2);
       if (int64_t(sub_even) != value / m) report_arp("sub even", j, lane, sub_even, value / m);
       if (int64_t(sub_odd) != value / m) report_arp("sub odd", j, lane, sub_odd, value / m);
-      int bank = int((top_->row_even + sub_even) % lanes_);
+      int bank = int((top_->row_even + sub_even) % bank_count());
       if (bank_used[bank]) report_arp("bank conflict", j, lane, bank, -1);
       bank_used[bank] = true;
     }
@@ -482,6 +486,7 @@ class Bench {
     top_->cfg_p = p;
     top_->cfg_m = m;
     top_->cfg_interleave = job_.interleave;
+    top_->cfg_lane_base = lane_base_;
     top_->cfg_code = 0;
     set_bits(top_->cfg_arp.data(), 0, kArpBits, 0);
     set_bits(top_->cfg_seed.data(), 0, kSeedLaneQ + kSisoMax * kIdW, 0);
@@ -512,10 +517,13 @@ class Bench {
     top_->cmd_load = 0;
   }
 
+  // A slice of a block with more lanes than the unit sits in a larger group of banks
+  int bank_count() const { return lane_base_ == 0 ? lanes_ : kSisoMax; }
+
   int expected_bank(int lane, int t) const {
     const int m = job_.m();
-    int64_t value = job_.pi(int64_t(lane) * m + t);
-    return int((value % m / 2 + value / m) % lanes_);
+    int64_t value = job_.pi(int64_t(lane_base_ + lane) * m + t);
+    return int((value % m / 2 + value / m) % bank_count());
   }
 
   // Rows, sub-blocks and the state against pi evaluated directly
@@ -528,9 +536,9 @@ class Bench {
       int64_t head = job_.pi(offset);
       int row = int(half ? top_->row_odd : top_->row_even);
       if (row != head % m / 2) report(half ? "row odd" : "row even", t, -1, row, head % m / 2);
-      std::vector<bool> bank_used(lanes_, false);
-      for (int lane = 0; lane < job_.p; lane++) {
-        int64_t value = job_.pi(int64_t(lane) * m + offset);
+      std::vector<bool> bank_used(bank_count(), false);
+      for (int lane = 0; lane < lanes_ && lane_base_ + lane < job_.p; lane++) {
+        int64_t value = job_.pi(int64_t(lane_base_ + lane) * m + offset);
         uint64_t sub = field(half ? top_->sub_odd : top_->sub_even, kIdW * lane, kIdW);
         if (value % m != head % m) report("common remainder", t, lane, value % m, head % m);
         if (int64_t(sub) != value / m) report(half ? "sub odd" : "sub even", t, lane, sub, value / m);
@@ -611,6 +619,7 @@ class Bench {
   std::mt19937 rng_;
   Job job_{};
   ArpJob arp_{};
+  int lane_base_ = 0;
   int errors_ = 0;
   int printed_ = 0;
   bool net_pending_ = false;
@@ -659,9 +668,19 @@ int main(int argc, char** argv) {
   std::vector<Group> groups = {{"pairs"},          {"interleaved"},     {"natural"},
                                {"row_banks"},      {"lane_counts"},     {"bank_capacity"},
                                {"arp_validation"}, {"arp_interleaved"}, {"arp_natural"},
-                               {"arp_lane_counts"}, {"arp_worked"},     {"lte_after_arp"}};
+                               {"arp_lane_counts"}, {"arp_worked"},     {"lte_after_arp"},
+                               {"lane_base"}};
   if (ARP_ENCODER) groups.push_back({"arp_encoder"});
-  enum { kArpValidation = 6, kArpInterleaved, kArpNatural, kArpLaneCounts, kArpWorked, kLteAfterArp, kArpEncoder };
+  enum {
+    kArpValidation = 6,
+    kArpInterleaved,
+    kArpNatural,
+    kArpLaneCounts,
+    kArpWorked,
+    kLteAfterArp,
+    kLaneBase,
+    kArpEncoder
+  };
   auto count = [&](int group, bool ok, const std::string& name) {
     groups[group].runs++;
     if (!ok && groups[group].failures++ == 0) groups[group].first = name;
@@ -805,6 +824,38 @@ int main(int argc, char** argv) {
     job.interleave = true;
     count(kLteAfterArp, bench.run(job), "K=" + std::to_string(job.k));
   }
+
+  // A unit that serves a slice of the block's lanes, at the lane bases that the segments of a packed
+  // decoder give it (2 in the small build, 4, 8 and 12 in the large one)
+  std::vector<ArpJob> arp_slices;
+  for (const ArpJob& base : arp_jobs) {
+    if (base.n % 64 == 0 && arp_slices.size() < 6) arp_slices.push_back(base);
+  }
+  for (int base : {2, 4, 8, 12}) {
+    bench.set_lane_base(base);
+    for (size_t index = 0; index < lte_pairs; index++) {
+      for (int p = base + 1; p <= kSisoMax; p++) {
+        if (pairs[index].k % (2 * p) != 0 || pairs[index].k / p < 32) continue;
+        Job job = pairs[index];
+        job.p = p;
+        std::string label = "K=" + std::to_string(job.k) + " P=" + std::to_string(p) + " lane base " +
+                            std::to_string(base);
+        job.interleave = true;
+        count(kLaneBase, bench.run(job), label);
+        job.interleave = false;
+        count(kLaneBase, bench.run(job), label + " natural");
+      }
+    }
+    for (ArpJob job : arp_slices) {
+      for (int p = base + 1; p <= kSisoMax; p++) {
+        if (job.n % (4 * p) != 0 || job.n / p < kDbWindowSteps) continue;
+        job.p = p;
+        count(kLaneBase, bench.run_arp(job),
+              job.name() + " P=" + std::to_string(p) + " lane base " + std::to_string(base));
+      }
+    }
+  }
+  bench.set_lane_base(0);
 
   int passed = 0;
   int failed = 0;
