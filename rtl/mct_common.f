@@ -32,6 +32,7 @@ rtl/mct_enc_trellis.sv
 rtl/mct_encoder.sv
 rtl/mct_ext_mem.sv
 rtl/mct_fifo.sv
+rtl/mct_iter_block.sv
 rtl/mct_iter_crc.sv
 rtl/mct_iter_ctrl.sv
 rtl/mct_iter_hd_store.sv

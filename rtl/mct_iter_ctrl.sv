@@ -1,26 +1,24 @@
 // Iteration control of the decoder core
 //
-// A committed block runs half-iterations back to back, and mct_iter_seq holds
-// the first read of each behind the last write of the one before. Where the
-// stop rule must look at the decisions, or a fence change waits, we let the
-// array drain first. One read of the decisions gives both the CRC and the
-// stability verdict while the next constituent-1 half-iteration already runs,
-// and a verdict that stops the block discards that half. A finished block
-// is posted with its context, so its output overlaps the next block. An
-// aborted block stops at its next window end, drains, and is reported without
-// output, and a shadow config committed with its abort bit set is reported at
-// once like a skipped block. A duo-binary block runs in couples, one a
-// radix-4 step, and its 2N decisions go to the CRC and output unit as the
-// decisions of a block of 2N steps with sub-blocks of 2M.
+// Up to Q blocks decode at once, one on each context, and a block on context j
+// owns the aligned group of segments that starts at segment j. The head shadow
+// slot commits in order into the free group of its size with the most unfenced
+// engines, and a skipped block takes no group and is reported at once. The
+// contexts share the hard-decision store and one CRC and output unit, whose
+// jobs run in posting order, and code block regions are released in commit
+// order whatever order the blocks end in.
 module mct_iter_ctrl
   import mct_pkg::*;
   import mct_iter_pkg::*;
 #(
-    parameter  int unsigned NumSiso  = SisoMax,
-    parameter  int unsigned AxiDataW = 256,
-    localparam int unsigned Groups   = ChunkRows / NumSiso,
-    localparam int unsigned GroupW   = (Groups > 1) ? $clog2(Groups) : 1,
-    localparam int unsigned HdWordW  = $clog2(hd_words(NumSiso))
+    parameter  int unsigned NumSiso        = SisoMax,
+    parameter  int unsigned AxiDataW       = 256,
+    localparam int unsigned Segments       = pack_segments(NumSiso),
+    localparam int unsigned SegmentEngines = NumSiso / Segments,
+    localparam int unsigned ColumnRows     = ChunkRows / NumSiso,
+    localparam int unsigned IndexW         = (ColumnRows > 1) ? $clog2(ColumnRows) : 1,
+    localparam int unsigned HdWordW        = $clog2(hd_words(NumSiso)),
+    localparam int unsigned BlocksW        = $clog2(SegmentsMax + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -58,119 +56,305 @@ module mct_iter_ctrl
     output logic dec_regs_perf_block,
     output logic dec_regs_perf_idle_ready,
     output logic dec_regs_perf_idle_not_ready,
+    output logic dec_regs_perf_drain_wait,
+    output logic [BlocksW-1:0] dec_regs_perf_blocks,
+    output logic [LaneCountW-1:0] dec_regs_perf_engines,
 
-    // Decoder datapath
-    output dec_cfg_t cfg,
+    // Decoder datapath, per context
+    output dec_cfg_t [Segments-1:0] ctx_cfg,
+    output logic [Segments-1:0] ctx_commit,
+    output logic [Segments-1:0] tail_valid,
+    output logic [Segments-1:0] half,
+    output logic [Segments-1:0] issue_valid,
+    output issue_t [Segments-1:0] issue,
+    output logic [Segments-1:0] agu_init,
+    output logic [Segments-1:0] agu_forward,
+    input logic [Segments-1:0] pipe_idle,
+
+    // Decoder datapath, per segment and engine
+    output logic [Segments-1:0][SegmentW-1:0] seg_ctx,
+    output logic [Segments-1:0] seg_owned,
     output logic [NumSiso-1:0] fence_mask,
-    input logic [LaneCountW-1:0] unfenced_count,
     input logic [NumSiso-1:0] engine_idle,
-    output logic tail_valid,
-    output logic half,
-    output logic issue_valid,
-    output issue_t issue,
-    output logic agu_init,
-    output logic agu_forward,
-    input logic pipe_idle,
+    input logic [NumSiso-1:0] engine_busy,
 
     // Hard decisions from the write network
     input logic [1:0][NumSiso-1:0] hd_wr_en,
     input logic [1:0][NumSiso-1:0] hd_wr_bit,
     input logic [1:0][NumSiso-1:0][HdWordW-1:0] hd_wr_word,
-    input logic [1:0][GroupW-1:0] hd_wr_group
+    input logic [1:0][NumSiso-1:0][IndexW-1:0] hd_wr_index
 );
 
-  localparam int unsigned BankBits = (NumSiso > 1) ? $clog2(NumSiso) : 1;
-  localparam int unsigned SetupCycles = 3;
-  localparam int unsigned StaleW = $clog2(PostDepth + 1);
+  localparam int unsigned SegmentBits = $clog2(SegmentEngines);
+  localparam int unsigned OrderW = JobSlotW + 1;
 
-  typedef enum logic [2:0] {
-    ST_IDLE,
-    ST_SETUP,
-    ST_RUN,
-    ST_DRAIN,
-    ST_WAIT,
-    ST_ABORT,
-    ST_RETIRE
-  } ctrl_state_e;
-
-  ctrl_state_e state_q;
-  dec_cfg_t cfg_q;
-  logic [NumSiso-1:0] fence_q;
-  logic [1:0] setup_q;
-  logic [IterW-1:0] iter_q;
-  logic half_q;
-  logic hd_buffer_q;
-  logic verdict_pending_q;
-  logic verdict_crc_q;
-  logic [StaleW-1:0] stale_verdicts_q;
-  logic stop_q;
-  logic [JobSlots-1:0] abort_in_q;
-  logic abort_q;
-  logic [CbAddrW-1:0] region_words_q;
-  logic release_q;
-  post_job_t retire_job_q;
-
-  // Region size (floor((rows - 1)/S) + 1)·P of a block, with M/2 rows a sub-block or M for
+  // Region size (floor((rows - 1)/G) + 1)·P of a block, with M/2 rows a sub-block or M for
   // the duo-binary code
-  function automatic logic [CbAddrW-1:0] region_words(code_e code, logic [KW-1:0] m,
-                                                      logic [LaneCountW-1:0] p);
+  function automatic logic [CbAddrW-1:0] region_words(
+      code_e code, logic [KW-1:0] m, logic [LaneCountW-1:0] p, logic [GroupLogW-1:0] group_log);
     logic [KW-1:0] rows;
     rows = (code == CODE_DB) ? m : (m >> 1);
-    return CbAddrW'((((rows - 1'b1) >> BankBits) + 1'b1) * KW'(p));
+    return CbAddrW'((((rows - 1'b1) >> (SegmentBits + int'(group_log))) + 1'b1) * KW'(p));
   endfunction
 
-  // Decisions of the block and of a sub-block
   function automatic logic [KW-1:0] decisions(code_e code, logic [KW-1:0] steps);
     return (code == CODE_DB) ? (steps << 1) : steps;
   endfunction
 
-  // Sequencer
-  logic seq_start;
-  logic seq_busy;
-  logic seq_done;
+  // Segments s of the group led by context j
+  function automatic logic in_group(int unsigned segment, int unsigned lead,
+                                    logic [GroupLogW-1:0] group_log);
+    return (segment >= lead) && (segment < lead + (1 << group_log));
+  endfunction
 
-  mct_iter_seq u_seq (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start         (seq_start),
-      .abort         (stop_q || abort_q),
-      .cfg_p         (cfg_q.p),
-      .cfg_windows   (cfg_q.windows),
-      .cfg_last_r4   (cfg_q.last_window_r4),
-      .unfenced_count(unfenced_count),
-      .half          (half_q),
-      .no_apr        ((iter_q == IterW'(1)) && !half_q),
-      .zero_bnd      (iter_q == IterW'(1)),
-      .issue_valid   (issue_valid),
-      .issue         (issue),
-      .agu_init      (agu_init),
-      .agu_forward   (agu_forward),
-      .busy          (seq_busy),
-      .done          (seq_done)
-  );
+  // Abort bits, registered at the input
+  logic [JobSlots-1:0] abort_seen_q;
 
-  // Hard-decision store and post unit
-  logic post_push;
-  post_job_t post_job;
-  logic post_ready;
-  logic [1:0] post_hold;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) abort_seen_q <= '0;
+    else abort_seen_q <= ctx_dec_abort;
+  end
+
+  // Blocks
+  logic [Segments-1:0] block_commit;
+  logic commit_buffer;
+  logic [Segments-1:0][NumSiso-1:0] block_fence;
+  logic [Segments-1:0] post_request;
+  post_job_t [Segments-1:0] block_job;
+  logic [Segments-1:0] post_grant;
+  logic [Segments-1:0][1:0] block_hold;
+  logic [Segments-1:0] block_verdict;
+  logic [Segments-1:0] retire;
+  logic [Segments-1:0] retire_ok;
+  block_status_t [Segments-1:0] status;
   logic verdict_valid;
+  logic [SegmentW-1:0] verdict_ctx;
   logic verdict_crc_pass;
   logic verdict_stable;
+
+  for (genvar j = 0; j < Segments; j++) begin : g_block
+    mct_iter_block #(
+        .NumSiso(NumSiso),
+        .Context(j)
+    ) u_block (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .commit           (block_commit[j]),
+        .commit_cfg       (ctx_dec_cfg),
+        .commit_buffer    (commit_buffer),
+        .abort_seen       (abort_seen_q),
+        .global_fence_mask(regs_dec_fence_mask),
+        .fence_mask       (block_fence[j]),
+        .cfg              (ctx_cfg[j]),
+        .started          (ctx_commit[j]),
+        .half             (half[j]),
+        .issue_valid      (issue_valid[j]),
+        .issue            (issue[j]),
+        .agu_init         (agu_init[j]),
+        .agu_forward      (agu_forward[j]),
+        .pipe_idle        (pipe_idle[j]),
+        .post_request     (post_request[j]),
+        .post_job         (block_job[j]),
+        .post_grant       (post_grant[j]),
+        .hold             (block_hold[j]),
+        .verdict_valid    (block_verdict[j]),
+        .verdict_crc_pass (verdict_crc_pass),
+        .verdict_stable   (verdict_stable),
+        .retire           (retire[j]),
+        .retire_ok        (retire_ok[j]),
+        .status           (status[j])
+    );
+
+    assign tail_valid[j] = ctx_commit[j];
+    assign block_verdict[j] = verdict_valid && (verdict_ctx == SegmentW'(j));
+  end
+
+  // Segment owners
+  always_comb begin
+    seg_owned = '0;
+    seg_ctx   = '0;
+    for (int segment = 0; segment < Segments; segment++) begin
+      for (int j = 0; j < Segments; j++) begin
+        if (status[j].active && in_group(segment, j, ctx_cfg[j].group_log)) begin
+          seg_owned[segment] = 1'b1;
+          seg_ctx[segment]   = SegmentW'(j);
+        end
+      end
+    end
+  end
+
+  // Group for the head slot: aligned, free, with an unfenced engine under the applied mask,
+  // and the most unfenced engines of those (lowest lead on a tie)
+  logic skipped;
+  logic group_found;
+  logic [SegmentW-1:0] group_lead;
+  logic [Segments-1:0][LaneCountW-1:0] seg_unfenced;
+
+  assign skipped = ctx_dec_cfg.skip || abort_seen_q[ctx_dec_cfg.slot];
+
+  always_comb begin
+    for (int segment = 0; segment < Segments; segment++) begin
+      seg_unfenced[segment] = '0;
+      for (int engine = 0; engine < SegmentEngines; engine++) begin
+        if (!regs_dec_fence_mask[segment*SegmentEngines+engine]) begin
+          seg_unfenced[segment] = seg_unfenced[segment] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    logic [LaneCountW-1:0] best;
+    group_found = 1'b0;
+    group_lead = '0;
+    best = '0;
+    for (int lead = 0; lead < Segments; lead++) begin
+      logic aligned;
+      logic free;
+      logic [LaneCountW-1:0] unfenced;
+      aligned = ((lead & ((1 << ctx_dec_cfg.group_log) - 1)) == 0) &&
+          (lead + (1 << ctx_dec_cfg.group_log) <= Segments);
+      free = 1'b1;
+      unfenced = '0;
+      for (int segment = 0; segment < Segments; segment++) begin
+        if (in_group(segment, lead, ctx_dec_cfg.group_log)) begin
+          if (seg_owned[segment]) free = 1'b0;
+          unfenced = unfenced + seg_unfenced[segment];
+        end
+      end
+      if (aligned && free && (unfenced > best)) begin
+        group_found = 1'b1;
+        group_lead = SegmentW'(lead);
+        best = unfenced;
+      end
+    end
+  end
+
+  // Commit and posting. Context posts win over the report of a skipped head slot, lowest
+  // context first, and a block commits only while the post unit has room, as a report does.
+  logic post_ready;
+  logic report_grant;
+  logic commit_block;
+  logic commit_report;
+
+  always_comb begin
+    logic taken;
+    taken = !post_ready;
+    for (int j = 0; j < Segments; j++) begin
+      post_grant[j] = post_request[j] && !taken;
+      if (post_request[j]) taken = 1'b1;
+    end
+    report_grant = !taken;
+  end
+
+  assign commit_report  = ctx_dec_cfg_valid && skipped && report_grant;
+  assign commit_block   = ctx_dec_cfg_valid && !skipped && group_found && post_ready;
+  assign dec_ctx_commit = commit_block || commit_report;
+
+  for (genvar j = 0; j < Segments; j++) begin : g_commit
+    assign block_commit[j] = commit_block && (group_lead == SegmentW'(j));
+  end
+
+  // First buffer of a block: the one its segments hold less, otherwise the one the lead
+  // segment did not write last, so a whole-array block alternates as one block would
+  logic [Segments-1:0][1:0] post_hold;
+  logic [Segments-1:0] last_buffer_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_buffer_q <= '0;
+    end else begin
+      for (int segment = 0; segment < Segments; segment++) begin
+        if (seg_owned[segment]) last_buffer_q[segment] <= status[seg_ctx[segment]].buffer;
+      end
+    end
+  end
+
+  always_comb begin
+    logic [SegmentW:0] held0;
+    logic [SegmentW:0] held1;
+    logic lead_buffer;
+    held0 = '0;
+    held1 = '0;
+    lead_buffer = 1'b0;
+    for (int segment = 0; segment < Segments; segment++) begin
+      if (in_group(segment, int'(group_lead), ctx_dec_cfg.group_log)) begin
+        held0 = held0 + (SegmentW + 1)'(post_hold[segment][0]);
+        held1 = held1 + (SegmentW + 1)'(post_hold[segment][1]);
+      end
+      if (group_lead == SegmentW'(segment)) lead_buffer = last_buffer_q[segment];
+    end
+    // commit_buffer is the buffer written last, so the block first writes the other one
+    if (held0 != held1) commit_buffer = (held0 < held1);
+    else commit_buffer = lead_buffer;
+  end
+
+  // Holds of each block's own segments
+  always_comb begin
+    for (int j = 0; j < Segments; j++) begin
+      block_hold[j] = '0;
+      for (int segment = 0; segment < Segments; segment++) begin
+        if (in_group(segment, j, ctx_cfg[j].group_log)) begin
+          block_hold[j] = block_hold[j] | post_hold[segment];
+        end
+      end
+    end
+  end
+
+  // Post unit
+  logic post_push;
+  post_job_t post_job;
   logic store_rd_en;
   logic [HdWordW-1:0] store_rd_word;
-  logic [1:0][1:0][NumSiso-1:0][Groups-1:0] store_rd_data;
+  logic [1:0][1:0][NumSiso-1:0][ColumnRows-1:0] store_rd_data;
   logic post_idle;
+
+  always_comb begin
+    post_push = commit_report;
+    post_job = '{
+        kind: POST_REPORT,
+        ctx: '0,
+        group_log: ctx_dec_cfg.group_log,
+        aborted: abort_seen_q[ctx_dec_cfg.slot],
+        buffer: 1'b0,
+        k: decisions(ctx_dec_cfg.code, ctx_dec_cfg.k),
+        p: ctx_dec_cfg.p,
+        m: decisions(ctx_dec_cfg.code, ctx_dec_cfg.m),
+        poly: ctx_dec_cfg.crc_poly,
+        crc_checked: 1'b0,
+        need_crc: 1'b0,
+        compare: 1'b0,
+        crc_pass: 1'b0,
+        iterations: '0,
+        slot: ctx_dec_cfg.slot,
+        out_addr: ctx_dec_cfg.out_addr
+    };
+    for (int j = 0; j < Segments; j++) begin
+      if (post_grant[j]) begin
+        post_push = 1'b1;
+        post_job  = block_job[j];
+      end
+    end
+  end
+
+  // Each bank writes the buffer of the block that owns its segment
+  logic [NumSiso-1:0] hd_wr_buffer;
+
+  always_comb begin
+    for (int engine = 0; engine < NumSiso; engine++) begin
+      hd_wr_buffer[engine] = status[seg_ctx[engine/SegmentEngines]].buffer;
+    end
+  end
 
   mct_iter_hd_store #(
       .NumSiso(NumSiso)
   ) u_hd_store (
       .clk      (clk),
-      .wr_buffer(hd_buffer_q),
+      .wr_buffer(hd_wr_buffer),
       .wr_en    (hd_wr_en),
       .wr_bit   (hd_wr_bit),
       .wr_word  (hd_wr_word),
-      .wr_group (hd_wr_group),
+      .wr_index (hd_wr_index),
       .rd_en    (store_rd_en),
       .rd_word  (store_rd_word),
       .rd_data  (store_rd_data)
@@ -187,6 +371,7 @@ module mct_iter_ctrl
       .push_ready           (post_ready),
       .hold                 (post_hold),
       .verdict_valid        (verdict_valid),
+      .verdict_ctx          (verdict_ctx),
       .verdict_crc_pass     (verdict_crc_pass),
       .verdict_stable       (verdict_stable),
       .rd_en                (store_rd_en),
@@ -208,321 +393,105 @@ module mct_iter_ctrl
       .idle                 (post_idle)
   );
 
-  // Stop rule after constituent 2 of iteration iter_q. Stability needs the
-  // decisions of the iteration before, so the first iteration runs no compare.
-  logic crc_usable;
-  logic crc_rule;
-  logic compare_now;
-  logic rule_applies;
-  logic stop_now;
-  logic need_verdict;
-  logic verdict_stop;
+  // Region releases in commit order. An entry is done when its block has posted its final
+  // job or report, and a skipped block is done at its commit. Every entry holds a job slot
+  // until its result, so JobSlots entries never overflow.
+  logic [JobSlots-1:0][CbAddrW-1:0] order_words_q;
+  logic [JobSlots-1:0] order_done_q;
+  logic [OrderW-1:0] order_head_q;
+  logic [OrderW-1:0] order_tail_q;
+  logic [Segments-1:0][JobSlotW-1:0] order_index_q;
+  logic [JobSlotW-1:0] head_index;
+  logic [JobSlotW-1:0] tail_index;
+  logic order_empty;
 
-  assign crc_usable = (cfg_q.crc == CRC_POLY1) || (cfg_q.crc == CRC_POLY2);
-  assign crc_rule = crc_usable && ((cfg_q.stop == STOP_CRC) || (cfg_q.stop == STOP_EITHER));
-  assign compare_now = (iter_q >= IterW'(2)) &&
-      ((cfg_q.stop == STOP_STABLE) || (cfg_q.stop == STOP_EITHER));
-  assign rule_applies = (iter_q >= cfg_q.it_min) && (cfg_q.stop != STOP_NONE);
-  assign stop_now = (iter_q >= cfg_q.it_max);
-  assign need_verdict = !stop_now && rule_applies && (crc_rule || compare_now);
-  assign verdict_stop = (crc_rule && verdict_crc_pass) || verdict_stable;
-
-  // Abort of the active block, or of a shadow config at its commit. The bits are
-  // registered at the input, and a block whose stop verdict has passed is retiring.
-  logic block_active;
-  logic abort_now;
-  logic abort_hit;
-  logic shadow_abort;
-  logic report_now;
-  logic verdict_stale;
-  logic verdict_live;
-  logic abort_enter;
-
-  assign block_active = (state_q == ST_SETUP) || (state_q == ST_RUN) || (state_q == ST_DRAIN) ||
-      (state_q == ST_WAIT);
-  assign abort_now = block_active && !stop_q && abort_in_q[cfg_q.slot];
-  assign abort_hit = abort_q || abort_now;
-  assign abort_enter = block_active && abort_hit;
-  assign shadow_abort = abort_in_q[ctx_dec_cfg.slot];
-  assign verdict_stale = verdict_valid && (stale_verdicts_q != '0);
-  assign verdict_live = verdict_valid && (stale_verdicts_q == '0);
-
-  // Block sequence
-  logic commit;
-  logic fence_change;
-  logic seq_end;
-  logic early_c1;
-  logic drained;
-  logic half_done;
-  logic wait_done;
-  logic abort_drained;
-
-  assign commit = (state_q == ST_IDLE) && ctx_dec_cfg_valid && post_ready;
-  assign report_now = commit && (ctx_dec_cfg.skip || shadow_abort);
-  assign fence_change = (regs_dec_fence_mask != fence_q);
-  assign seq_end = (state_q == ST_RUN) && seq_done;
-  assign early_c1 = seq_end && half_q && !fence_change && !rule_applies &&
-      (iter_q < cfg_q.it_max) && !abort_hit;
-  assign drained = (state_q == ST_DRAIN) && !seq_busy && pipe_idle;
-  assign half_done = drained && (!half_q || !need_verdict || post_ready) && !abort_hit;
-  assign wait_done = (state_q == ST_WAIT) && !stop_q && !verdict_pending_q &&
-      !post_hold[!hd_buffer_q] && !(fence_change && !pipe_idle) && !abort_hit;
-  assign abort_drained = (state_q == ST_ABORT) && !seq_busy && pipe_idle;
-  assign seq_start = ((state_q == ST_SETUP) && (setup_q == 2'(SetupCycles - 1)) && !abort_hit) ||
-      (half_done && half_q && !stop_now && !stop_q) || early_c1 || wait_done;
+  assign head_index  = order_head_q[JobSlotW-1:0];
+  assign tail_index  = order_tail_q[JobSlotW-1:0];
+  assign order_empty = (order_head_q == order_tail_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      abort_in_q <= '0;
-      abort_q <= 1'b0;
+      order_done_q <= '0;
+      order_head_q <= '0;
+      order_tail_q <= '0;
     end else begin
-      abort_in_q <= ctx_dec_abort;
-      if (commit) abort_q <= 1'b0;
-      else if (abort_now) abort_q <= 1'b1;
-    end
-  end
-
-  // A verdict owed to an aborted block still arrives, ahead of any verdict of a later
-  // block because the post unit keeps order, so we count it and drop it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stale_verdicts_q <= '0;
-    end else if (abort_enter && verdict_pending_q && !verdict_live && !verdict_stale) begin
-      stale_verdicts_q <= stale_verdicts_q + 1'b1;
-    end else if (verdict_stale && !(abort_enter && verdict_pending_q)) begin
-      stale_verdicts_q <= stale_verdicts_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q <= ST_IDLE;
-      fence_q <= '0;
-      setup_q <= '0;
-      iter_q <= '0;
-      half_q <= 1'b0;
-      hd_buffer_q <= 1'b0;
-      verdict_pending_q <= 1'b0;
-      stop_q <= 1'b0;
-      verdict_crc_q <= 1'b0;
-    end else begin
-      if (verdict_live) begin
-        verdict_pending_q <= 1'b0;
-        verdict_crc_q <= verdict_crc_pass;
-        if (verdict_stop) stop_q <= 1'b1;
+      for (int j = 0; j < Segments; j++) begin
+        if (retire[j]) order_done_q[order_index_q[j]] <= 1'b1;
       end
-
-      // A new fence mask only takes effect with the array drained, so the lane map of
-      // the windows still in flight never changes under them
-      if (state_q == ST_IDLE || (seq_start && pipe_idle)) fence_q <= regs_dec_fence_mask;
-
-      if (abort_enter) begin
-        state_q <= ST_ABORT;
-        verdict_pending_q <= 1'b0;
-      end else begin
-        case (state_q)
-          ST_IDLE: begin
-            if (commit && !report_now) begin
-              state_q <= ST_SETUP;
-              setup_q <= '0;
-              iter_q <= IterW'(1);
-              half_q <= 1'b0;
-              stop_q <= 1'b0;
-              verdict_pending_q <= 1'b0;
-            end
-          end
-          ST_SETUP: begin
-            setup_q <= setup_q + 1'b1;
-            if (seq_start) state_q <= ST_RUN;
-          end
-          ST_RUN: begin
-            if (early_c1) begin
-              iter_q <= iter_q + 1'b1;
-              half_q <= 1'b0;
-            end else if (seq_end) begin
-              state_q <= (half_q || stop_q) ? ST_DRAIN : ST_WAIT;
-            end
-          end
-          ST_DRAIN: begin
-            if (half_done) begin
-              if (!half_q) begin
-                state_q <= ST_WAIT;
-              end else begin
-                if (stop_now) begin
-                  state_q <= ST_RETIRE;
-                end else begin
-                  state_q <= ST_RUN;
-                  iter_q  <= iter_q + 1'b1;
-                  half_q  <= 1'b0;
-                  if (need_verdict) verdict_pending_q <= 1'b1;
-                end
-              end
-            end
-          end
-          ST_WAIT: begin
-            if (stop_q) begin
-              if (pipe_idle) state_q <= ST_RETIRE;
-            end else if (wait_done) begin
-              state_q <= ST_RUN;
-              half_q <= 1'b1;
-              hd_buffer_q <= !hd_buffer_q;
-            end
-          end
-          ST_ABORT:  if (abort_drained) state_q <= ST_RETIRE;
-          ST_RETIRE: if (post_ready) state_q <= ST_IDLE;
-          default:   state_q <= ST_IDLE;
-        endcase
+      if (dec_ctx_commit) begin
+        order_done_q[tail_index] <= commit_report;
+        order_tail_q <= order_tail_q + 1'b1;
       end
+      if (dec_cb_release_valid) order_head_q <= order_head_q + 1'b1;
     end
   end
 
-  // Block registers, reset so that no output derived from them is unknown before the first block
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_q <= '0;
-      region_words_q <= '0;
-    end else if (commit) begin
-      cfg_q <= ctx_dec_cfg;
-      region_words_q <= region_words(ctx_dec_cfg.code, ctx_dec_cfg.m, ctx_dec_cfg.p);
-    end
-  end
-
-  // Final job of the retiring block
   always_ff @(posedge clk) begin
-    if (half_done && half_q && stop_now) begin
-      retire_job_q <= '{
-          kind: POST_FINAL,
-          aborted: 1'b0,
-          buffer: hd_buffer_q,
-          k: decisions(cfg_q.code, cfg_q.k),
-          p: cfg_q.p,
-          m: decisions(cfg_q.code, cfg_q.m),
-          poly: cfg_q.crc_poly,
-          crc_checked: crc_usable,
-          need_crc: crc_usable,
-          compare: 1'b0,
-          crc_pass: 1'b0,
-          iterations: iter_q,
-          slot: cfg_q.slot,
-          out_addr: cfg_q.out_addr
-      };
-    end else if ((state_q == ST_WAIT) && stop_q && !abort_hit) begin
-      retire_job_q <= '{
-          kind: POST_FINAL,
-          aborted: 1'b0,
-          buffer: hd_buffer_q,
-          k: decisions(cfg_q.code, cfg_q.k),
-          p: cfg_q.p,
-          m: decisions(cfg_q.code, cfg_q.m),
-          poly: cfg_q.crc_poly,
-          crc_checked: crc_usable,
-          need_crc: 1'b0,
-          compare: 1'b0,
-          crc_pass: verdict_crc_q,
-          iterations: iter_q - 1'b1,
-          slot: cfg_q.slot,
-          out_addr: cfg_q.out_addr
-      };
-    end else if (abort_drained) begin
-      retire_job_q <= '{
-          kind: POST_REPORT,
-          aborted: 1'b1,
-          buffer: hd_buffer_q,
-          k: decisions(cfg_q.code, cfg_q.k),
-          p: cfg_q.p,
-          m: decisions(cfg_q.code, cfg_q.m),
-          poly: cfg_q.crc_poly,
-          crc_checked: 1'b0,
-          need_crc: 1'b0,
-          compare: 1'b0,
-          crc_pass: 1'b0,
-          iterations: '0,
-          slot: cfg_q.slot,
-          out_addr: cfg_q.out_addr
-      };
-    end
+    if (dec_ctx_commit)
+      order_words_q[tail_index] <= region_words(
+          ctx_dec_cfg.code, ctx_dec_cfg.m, ctx_dec_cfg.p, ctx_dec_cfg.group_log
+      );
   end
 
-  // Posts: skipped and aborted blocks, stop checks and retiring blocks
-  always_comb begin
-    post_push = 1'b0;
-    post_job  = retire_job_q;
-    if (report_now) begin
-      post_push = 1'b1;
-      post_job = '{
-          kind: POST_REPORT,
-          aborted: shadow_abort,
-          buffer: 1'b0,
-          k: decisions(ctx_dec_cfg.code, ctx_dec_cfg.k),
-          p: ctx_dec_cfg.p,
-          m: decisions(ctx_dec_cfg.code, ctx_dec_cfg.m),
-          poly: ctx_dec_cfg.crc_poly,
-          crc_checked: 1'b0,
-          need_crc: 1'b0,
-          compare: 1'b0,
-          crc_pass: 1'b0,
-          iterations: '0,
-          slot: ctx_dec_cfg.slot,
-          out_addr: ctx_dec_cfg.out_addr
-      };
-    end else if (half_done && half_q && need_verdict && post_ready) begin
-      post_push = 1'b1;
-      post_job = '{
-          kind: POST_CHECK,
-          aborted: 1'b0,
-          buffer: hd_buffer_q,
-          k: decisions(cfg_q.code, cfg_q.k),
-          p: cfg_q.p,
-          m: decisions(cfg_q.code, cfg_q.m),
-          poly: cfg_q.crc_poly,
-          crc_checked: crc_usable,
-          need_crc: crc_usable,
-          compare: compare_now,
-          crc_pass: 1'b0,
-          iterations: iter_q,
-          slot: cfg_q.slot,
-          out_addr: cfg_q.out_addr
-      };
-    end else if ((state_q == ST_RETIRE) && post_ready) begin
-      post_push = 1'b1;
-    end
-  end
-
-  // Region release once the block reads no more
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_q <= 1'b0;
+      order_index_q <= '0;
     end else begin
-      release_q <= report_now || ((state_q == ST_RETIRE) && post_ready);
+      for (int j = 0; j < Segments; j++) begin
+        if (block_commit[j]) order_index_q[j] <= tail_index;
+      end
     end
   end
+
+  assign dec_cb_release_valid = !order_empty && order_done_q[head_index];
+  assign dec_cb_release_words = order_words_q[head_index];
+
+  // Effective fence mask and acknowledge. An engine outside every running block follows
+  // the applied mask a cycle late, as the whole array did between blocks.
+  logic [NumSiso-1:0] global_fence_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dec_cb_release_words <= '0;
-    end else if (report_now) begin
-      dec_cb_release_words <= region_words(ctx_dec_cfg.code, ctx_dec_cfg.m, ctx_dec_cfg.p);
-    end else if (state_q == ST_RETIRE) begin
-      dec_cb_release_words <= region_words_q;
+    if (!rst_n) global_fence_q <= '0;
+    else global_fence_q <= regs_dec_fence_mask;
+  end
+
+  always_comb begin
+    for (int engine = 0; engine < NumSiso; engine++) begin
+      logic owned;
+      logic owner_fenced;
+      owned = seg_owned[engine/SegmentEngines];
+      owner_fenced = block_fence[seg_ctx[engine/SegmentEngines]][engine];
+      fence_mask[engine] = owned ? owner_fenced : global_fence_q[engine];
+      dec_regs_fence_ack[engine] = global_fence_q[engine] && engine_idle[engine] &&
+          (!owned || owner_fenced);
     end
   end
 
-  assign dec_cb_release_valid = release_q;
-  assign dec_ctx_commit = commit;
+  // Performance
+  logic head_ready;
+  logic [BlocksW-1:0] running_blocks;
+  logic [LaneCountW-1:0] busy_engines;
 
-  // Datapath controls
-  assign cfg = cfg_q;
-  assign fence_mask = fence_q;
-  assign half = half_q;
-  assign tail_valid = (state_q == ST_SETUP) && (setup_q == '0);
+  assign head_ready = ctx_dec_cfg_valid && !skipped;
 
-  // Fence and performance
-  assign dec_regs_fence_ack = fence_q & engine_idle;
-  assign dec_regs_perf_busy = (state_q != ST_IDLE);
-  assign dec_regs_perf_block = (state_q == ST_RETIRE) && post_ready && !retire_job_q.aborted;
-  assign dec_regs_perf_idle_ready = (state_q == ST_IDLE) && ctx_dec_cfg_valid;
-  assign dec_regs_perf_idle_not_ready = (state_q == ST_IDLE) && ctx_dec_pending &&
-      !ctx_dec_cfg_valid;
+  always_comb begin
+    running_blocks = '0;
+    for (int j = 0; j < Segments; j++) begin
+      if (status[j].active) running_blocks = running_blocks + 1'b1;
+    end
+    busy_engines = '0;
+    for (int engine = 0; engine < NumSiso; engine++) begin
+      if (engine_busy[engine]) busy_engines = busy_engines + 1'b1;
+    end
+  end
+
+  assign dec_regs_perf_busy = (running_blocks != '0);
+  assign dec_regs_perf_block = |retire_ok;
+  assign dec_regs_perf_idle_ready = head_ready && group_found;
+  assign dec_regs_perf_idle_not_ready = !ctx_dec_cfg_valid && ctx_dec_pending && !(&seg_owned);
+  assign dec_regs_perf_drain_wait = head_ready && !group_found;
+  assign dec_regs_perf_blocks = running_blocks;
+  assign dec_regs_perf_engines = busy_engines;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The post unit drains on its own; its idle flag is kept for the checker

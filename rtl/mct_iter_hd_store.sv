@@ -1,35 +1,37 @@
 // Double-buffered hard-decision store
 //
-// Word c·P + b holds the 32 decisions of chunk c of sub-block b. Column
-// (h, j, g) of a word belongs to the write port of half h and bank j, and g
-// picks one of the 16/S rows of the chunk that share that bank, so a read
-// returns the bits in bank order and the reader rotates them. The one read
-// port returns the word of both buffers at the same address, which lets the
-// reader compare an iteration's decisions with those of the iteration before.
+// A word holds one chunk of a sub-block. Column (h, j, g) of a word belongs to
+// the write port of half h and bank j, and g picks one of the 16/S rows that
+// share that bank in a whole-array block, so a read returns the bits in bank
+// order and the reader rotates them. A block on a group owns the columns of
+// its banks in every word, and each bank port writes the buffer of the block
+// that owns the bank. The one read port returns the word of both buffers at
+// the same address, which lets the reader compare an iteration's decisions
+// with those of the iteration before.
 module mct_iter_hd_store
   import mct_pkg::*;
   import mct_iter_pkg::*;
 #(
-    parameter  int unsigned NumSiso = SisoMax,
-    localparam int unsigned Groups  = ChunkRows / NumSiso,
-    localparam int unsigned GroupW  = (Groups > 1) ? $clog2(Groups) : 1,
-    localparam int unsigned Words   = hd_words(NumSiso),
-    localparam int unsigned WordW   = $clog2(Words)
+    parameter  int unsigned NumSiso    = SisoMax,
+    localparam int unsigned ColumnRows = ChunkRows / NumSiso,
+    localparam int unsigned IndexW     = (ColumnRows > 1) ? $clog2(ColumnRows) : 1,
+    localparam int unsigned Words      = hd_words(NumSiso),
+    localparam int unsigned WordW      = $clog2(Words)
 ) (
     input logic clk,
 
-    input logic wr_buffer,
+    input logic [NumSiso-1:0] wr_buffer,
     input logic [1:0][NumSiso-1:0] wr_en,
     input logic [1:0][NumSiso-1:0] wr_bit,
     input logic [1:0][NumSiso-1:0][WordW-1:0] wr_word,
-    input logic [1:0][GroupW-1:0] wr_group,
+    input logic [1:0][NumSiso-1:0][IndexW-1:0] wr_index,
 
     input logic rd_en,
     input logic [WordW-1:0] rd_word,
-    output logic [1:0][1:0][NumSiso-1:0][Groups-1:0] rd_data
+    output logic [1:0][1:0][NumSiso-1:0][ColumnRows-1:0] rd_data
 );
 
-  typedef logic [1:0][NumSiso-1:0][Groups-1:0] word_t;
+  typedef logic [1:0][NumSiso-1:0][ColumnRows-1:0] word_t;
 
   word_t store_q[2][Words];
 
@@ -37,7 +39,8 @@ module mct_iter_hd_store
     for (int half = 0; half < 2; half++) begin
       for (int bank = 0; bank < NumSiso; bank++) begin
         if (wr_en[half][bank]) begin
-          store_q[wr_buffer][wr_word[half][bank]][half][bank][wr_group[half]] <= wr_bit[half][bank];
+          store_q[wr_buffer[bank]][wr_word[half][bank]][half][bank][wr_index[half][bank]] <=
+              wr_bit[half][bank];
         end
       end
     end

@@ -6,6 +6,7 @@ package mct_iter_pkg;
   localparam int unsigned ChunkBits = 32;
   localparam int unsigned ChunkRows = ChunkBits / 2;
   localparam int unsigned PostDepth = 4;
+  localparam int unsigned StaleW = $clog2(PostDepth + 1);
 
   // Cycles from an issued step to the engine input (address unit outputs, bank
   // addresses, RAM read and network)
@@ -31,9 +32,12 @@ package mct_iter_pkg;
     POST_REPORT = 2'd2
   } post_kind_e;
 
-  // Work for the CRC and output unit, with the context of its block
+  // Work for the CRC and output unit, with the context of its block. The context index ctx is
+  // also the lead segment of the block's group.
   typedef struct packed {
     post_kind_e kind;
+    logic [SegmentW-1:0] ctx;
+    logic [GroupLogW-1:0] group_log;
     logic aborted;
     logic buffer;
     logic [KW-1:0] k;
@@ -48,5 +52,20 @@ package mct_iter_pkg;
     logic [JobSlotW-1:0] slot;
     logic [AddrW-1:0] out_addr;
   } post_job_t;
+
+  // State of the block on one context, for the shared control and its checker
+  typedef struct packed {
+    logic active;
+    logic running;
+    logic seq_busy;
+    logic half;
+    logic buffer;
+    logic stop;
+    logic aborting;
+    logic verdict_pending;
+    logic [StaleW-1:0] stale_verdicts;
+    logic wait_done;
+    logic [IterW-1:0] iterations;
+  } block_status_t;
 
 endpackage

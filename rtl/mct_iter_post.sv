@@ -1,20 +1,21 @@
 // Stop checks, output writes and block results, in the order they were posted
 //
 // Each job carries the context of its block, so a retiring block can finish
-// its CRC and output while the next block decodes. A check job answers the
-// stop rule of the active block with one read of the decisions, which runs the
-// CRC and compares them with the other buffer as asked. A final job runs the
-// CRC if it is still owed, writes the K decisions and reports the block after
-// the write response. A hard-decision buffer stays held until every job that
-// reads it is done.
+// its CRC and output while other blocks decode. A check job answers the stop
+// rule of its context with one read of the decisions, which runs the CRC and
+// compares them with the other buffer as asked. A final job runs the CRC if it
+// is still owed, writes the decisions and reports the block after the write
+// response. A hard-decision buffer stays held, in every segment of the job's
+// group, until every job that reads it is done.
 module mct_iter_post
   import mct_pkg::*;
   import mct_iter_pkg::*;
 #(
-    parameter  int unsigned NumSiso  = SisoMax,
-    parameter  int unsigned AxiDataW = 256,
-    localparam int unsigned Groups   = ChunkRows / NumSiso,
-    localparam int unsigned WordW    = $clog2(hd_words(NumSiso))
+    parameter  int unsigned NumSiso    = SisoMax,
+    parameter  int unsigned AxiDataW   = 256,
+    localparam int unsigned Segments   = pack_segments(NumSiso),
+    localparam int unsigned ColumnRows = ChunkRows / NumSiso,
+    localparam int unsigned WordW      = $clog2(hd_words(NumSiso))
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,15 +23,16 @@ module mct_iter_post
     input logic push,
     input post_job_t push_job,
     output logic push_ready,
-    output logic [1:0] hold,
+    output logic [Segments-1:0][1:0] hold,
 
     output logic verdict_valid,
+    output logic [SegmentW-1:0] verdict_ctx,
     output logic verdict_crc_pass,
     output logic verdict_stable,
 
     output logic rd_en,
     output logic [WordW-1:0] rd_word,
-    input logic [1:0][1:0][NumSiso-1:0][Groups-1:0] rd_data,
+    input logic [1:0][1:0][NumSiso-1:0][ColumnRows-1:0] rd_data,
 
     output logic dec_dma_out_req_valid,
     input logic dma_dec_out_req_ready,
@@ -113,22 +115,24 @@ module mct_iter_post
   mct_iter_reader #(
       .NumSiso(NumSiso)
   ) u_reader (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .start    (reader_start),
-      .cfg_p    (job_q.p),
-      .cfg_m    (job_q.m),
-      .pad      (reader_pad),
-      .buffer   (job_q.buffer),
-      .rd_en    (rd_en),
-      .rd_word  (rd_word),
-      .rd_data  (rd_data),
-      .out_valid(reader_valid),
-      .out_ready(reader_ready),
-      .out_data (reader_data),
-      .out_last (reader_last),
-      .changed  (reader_changed),
-      .busy     (reader_busy)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (reader_start),
+      .cfg_p        (job_q.p),
+      .cfg_m        (job_q.m),
+      .cfg_lead     (job_q.ctx),
+      .cfg_group_log(job_q.group_log),
+      .pad          (reader_pad),
+      .buffer       (job_q.buffer),
+      .rd_en        (rd_en),
+      .rd_word      (rd_word),
+      .rd_data      (rd_data),
+      .out_valid    (reader_valid),
+      .out_ready    (reader_ready),
+      .out_data     (reader_data),
+      .out_last     (reader_last),
+      .changed      (reader_changed),
+      .busy         (reader_busy)
   );
 
   mct_iter_crc u_crc (
@@ -242,37 +246,46 @@ module mct_iter_post
   // The compare is complete here, because the reader sets changed no later than it
   // queues the last word
   assign verdict_valid = (state_q == PU_VERDICT) && (job_q.kind == POST_CHECK);
+  assign verdict_ctx = job_q.ctx;
   assign verdict_crc_pass = job_q.need_crc && crc_zero;
   assign verdict_stable = job_q.compare && !reader_changed;
 
-  // Buffer holds, counted from the post until the job has read its buffer. A
-  // compare reads the other buffer as well.
-  logic [1:0][HoldW-1:0] hold_q;
+  // Buffer holds per segment, counted from the post until the job has read its
+  // buffer. A compare reads the other buffer as well.
+  function automatic logic in_group(int unsigned segment, logic [SegmentW-1:0] lead,
+                                    logic [GroupLogW-1:0] group_log);
+    return (segment >= int'(lead)) && (segment < int'(lead) + (1 << group_log));
+  endfunction
+
+  logic [Segments-1:0][1:0][HoldW-1:0] hold_q;
+  logic [Segments-1:0][1:0] hold_add;
+  logic [Segments-1:0][1:0] hold_remove;
 
   assign reading_done = ((state_q == PU_VERDICT) && (job_q.kind == POST_CHECK)) ||
       ((state_q == PU_OUTPUT) && beat_fire && dec_dma_out_last);
 
-  logic [1:0] hold_add;
-  logic [1:0] hold_remove;
+  for (genvar segment = 0; segment < Segments; segment++) begin : g_segment
+    for (genvar buffer = 0; buffer < 2; buffer++) begin : g_hold
+      assign hold_add[segment][buffer] = push && (push_job.kind != POST_REPORT) && in_group(
+          segment, push_job.ctx, push_job.group_log
+      ) && ((push_job.buffer == 1'(buffer)) || push_job.compare);
+      assign hold_remove[segment][buffer] = reading_done && in_group(
+          segment, job_q.ctx, job_q.group_log
+      ) && ((job_q.buffer == 1'(buffer)) || job_q.compare);
 
-  for (genvar buffer = 0; buffer < 2; buffer++) begin : g_hold
-    assign hold_add[buffer] = push && (push_job.kind != POST_REPORT) &&
-        ((push_job.buffer == 1'(buffer)) || push_job.compare);
-    assign hold_remove[buffer] = reading_done && ((job_q.buffer == 1'(buffer)) || job_q.compare);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        hold_q[buffer] <= '0;
-      end else if (hold_add[buffer] && !hold_remove[buffer]) begin
-        hold_q[buffer] <= hold_q[buffer] + 1'b1;
-      end else if (hold_remove[buffer] && !hold_add[buffer]) begin
-        hold_q[buffer] <= hold_q[buffer] - 1'b1;
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          hold_q[segment][buffer] <= '0;
+        end else if (hold_add[segment][buffer] && !hold_remove[segment][buffer]) begin
+          hold_q[segment][buffer] <= hold_q[segment][buffer] + 1'b1;
+        end else if (hold_remove[segment][buffer] && !hold_add[segment][buffer]) begin
+          hold_q[segment][buffer] <= hold_q[segment][buffer] - 1'b1;
+        end
       end
+
+      assign hold[segment][buffer] = (hold_q[segment][buffer] != '0);
     end
   end
-
-  assign hold[0] = (hold_q[0] != '0);
-  assign hold[1] = (hold_q[1] != '0);
 
   // Result in the cycle after the write response, or at once for a skipped block
   logic [1:0] resp_q;

@@ -2,17 +2,19 @@
 //
 // We walk the chunks of each sub-block in order and funnel them into a 64-bit
 // accumulator, so a word may span the end of one sub-block and the start of
-// the next. The accumulator starts with pad zero bits, which is how the CRC
-// pass aligns the end of the block to a word. The last word may be partial.
-// Every chunk of the selected buffer is also compared with the same chunk of
-// the other buffer, and changed stays set from the first difference on.
+// the next. A block on a group of G engines owns only the columns of its G
+// banks, so its chunks hold 32·G/S decisions. The accumulator starts with pad
+// zero bits, which is how the CRC pass aligns the end of the block to a word,
+// and the last word may be partial. Every chunk of the selected buffer is also
+// compared with the same chunk of the other buffer, and changed stays set from
+// the first difference on.
 module mct_iter_reader
   import mct_pkg::*;
   import mct_iter_pkg::*;
 #(
-    parameter  int unsigned NumSiso = SisoMax,
-    localparam int unsigned Groups  = ChunkRows / NumSiso,
-    localparam int unsigned WordW   = $clog2(hd_words(NumSiso))
+    parameter  int unsigned NumSiso    = SisoMax,
+    localparam int unsigned ColumnRows = ChunkRows / NumSiso,
+    localparam int unsigned WordW      = $clog2(hd_words(NumSiso))
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,12 +22,14 @@ module mct_iter_reader
     input logic start,
     input logic [LaneCountW-1:0] cfg_p,
     input logic [KW-1:0] cfg_m,
+    input logic [SegmentW-1:0] cfg_lead,
+    input logic [GroupLogW-1:0] cfg_group_log,
     input logic [4:0] pad,
     input logic buffer,
 
     output logic rd_en,
     output logic [WordW-1:0] rd_word,
-    input logic [1:0][1:0][NumSiso-1:0][Groups-1:0] rd_data,
+    input logic [1:0][1:0][NumSiso-1:0][ColumnRows-1:0] rd_data,
 
     output logic out_valid,
     input logic out_ready,
@@ -36,6 +40,10 @@ module mct_iter_reader
 );
 
   localparam int unsigned BankBits = (NumSiso > 1) ? $clog2(NumSiso) : 1;
+  localparam int unsigned Segments = pack_segments(NumSiso);
+  localparam int unsigned SegmentEngines = NumSiso / Segments;
+  localparam int unsigned SegmentBits = $clog2(SegmentEngines);
+  localparam int unsigned GroupSizes = $clog2(Segments) + 1;
   localparam int unsigned Depth = 4;
   localparam int unsigned CountW = $clog2(Depth + 1);
   localparam int unsigned AccW = 2 * ChunkBits;
@@ -47,6 +55,7 @@ module mct_iter_reader
   logic [LaneCountW-1:0] sub_q;
   logic [WordW-1:0] word_q;
   logic [KW-1:0] remain_q;
+  logic [BitsW-1:0] chunk_size;
   logic [BitsW-1:0] chunk_bits;
   logic sub_end;
   logic block_end;
@@ -57,9 +66,10 @@ module mct_iter_reader
   logic [BitsW-1:0] bits_s1;
   logic end_s1;
 
-  assign sub_end = (remain_q <= KW'(ChunkBits));
+  assign chunk_size = BitsW'(ChunkBits / Segments) << cfg_group_log;
+  assign sub_end = (remain_q <= KW'(chunk_size));
   assign block_end = sub_end && (sub_q == cfg_p - 1'b1);
-  assign chunk_bits = sub_end ? BitsW'(remain_q) : BitsW'(ChunkBits);
+  assign chunk_bits = sub_end ? BitsW'(remain_q) : chunk_size;
   assign rd_en = issuing_q && ((CountW + 1)'(fifo_count) + (CountW + 1)'(valid_s1) <=
                                (CountW + 1)'(Depth - 2));
   assign rd_word = word_q;
@@ -90,7 +100,7 @@ module mct_iter_reader
         remain_q <= cfg_m;
       end else begin
         word_q   <= word_q + WordW'(cfg_p);
-        remain_q <= remain_q - KW'(ChunkBits);
+        remain_q <= remain_q - KW'(chunk_size);
       end
     end
     if (rd_en) begin
@@ -100,18 +110,29 @@ module mct_iter_reader
     end
   end
 
-  // Columns back into bit order
-  typedef logic [1:0][NumSiso-1:0][Groups-1:0] store_word_t;
+  // Columns back into bit order. Row r of a chunk of sub-block b sits in bank
+  // B + (r + b) mod G of the group at column floor(r/G), for each group size.
+  typedef logic [1:0][NumSiso-1:0][ColumnRows-1:0] store_word_t;
 
-  function automatic logic [ChunkBits-1:0] bit_order(store_word_t word, logic [BankBits-1:0] sub,
-                                                     logic [BitsW-1:0] bits);
+  function automatic logic [ChunkBits-1:0] bit_order(
+      store_word_t word, logic [SegmentW-1:0] lead, logic [GroupLogW-1:0] group_log,
+      logic [BankBits-1:0] sub, logic [BitsW-1:0] bits);
     logic [ChunkBits-1:0] result;
-    for (int bit_index = 0; bit_index < ChunkBits; bit_index++) begin
-      int unsigned row;
-      logic [BankBits-1:0] bank;
-      row = bit_index / 2;
-      bank = BankBits'(row % NumSiso) + sub;
-      result[bit_index] = (bit_index < int'(bits)) && word[bit_index%2][bank][row/NumSiso];
+    logic [ BankBits-1:0] base;
+    result = '0;
+    base   = BankBits'(lead) << SegmentBits;
+    for (int size = 0; size < GroupSizes; size++) begin
+      int unsigned group;
+      group = SegmentEngines << size;
+      for (int bit_index = 0; bit_index < ChunkRows * 2 * group / NumSiso; bit_index++) begin
+        int unsigned row;
+        logic [BankBits-1:0] bank;
+        row  = bit_index / 2;
+        bank = base + ((BankBits'(row % group) + sub) & BankBits'(group - 1));
+        if (int'(group_log) == size) begin
+          result[bit_index] = (bit_index < int'(bits)) && word[bit_index%2][bank][row/group];
+        end
+      end
     end
     return result;
   endfunction
@@ -119,8 +140,8 @@ module mct_iter_reader
   logic [ChunkBits-1:0] chunk;
   logic [ChunkBits-1:0] chunk_diff;
 
-  assign chunk = bit_order(rd_data[buffer], sub_s1, bits_s1);
-  assign chunk_diff = bit_order(rd_data[0] ^ rd_data[1], sub_s1, bits_s1);
+  assign chunk = bit_order(rd_data[buffer], cfg_lead, cfg_group_log, sub_s1, bits_s1);
+  assign chunk_diff = bit_order(rd_data[0] ^ rd_data[1], cfg_lead, cfg_group_log, sub_s1, bits_s1);
 
   // Stability compare. Bits past the end of a sub-block are masked because
   // they keep whatever an earlier block left in either buffer.
