@@ -67,9 +67,7 @@ module mct_iter_post
     PU_READ,
     PU_VERDICT,
     PU_REQUEST,
-    PU_OUTPUT,
-    PU_RESPONSE,
-    PU_REPORT
+    PU_OUTPUT
   } post_state_e;
 
   post_state_e state_q;
@@ -148,6 +146,8 @@ module mct_iter_post
   );
 
   // Output beats
+  logic request_fire;
+  logic written_full;
   logic [AxiDataW-1:0] beat_q;
   logic [WordIdxW-1:0] word_idx_q;
   logic beat_full_q;
@@ -161,7 +161,8 @@ module mct_iter_post
   assign word_fire = reader_valid && reader_ready && (state_q == PU_OUTPUT);
   assign beat_fire = dec_dma_out_valid && dma_dec_out_ready;
 
-  assign dec_dma_out_req_valid = (state_q == PU_REQUEST);
+  assign dec_dma_out_req_valid = (state_q == PU_REQUEST) && !written_full;
+  assign request_fire = dec_dma_out_req_valid && dma_dec_out_req_ready;
   assign dec_dma_out_req_addr = job_q.out_addr;
   assign dec_dma_out_req_beats = (DmaBeatsW'(job_q.k) + DmaBeatsW'(AxiDataW - 1)) >> BeatShift;
   assign dec_dma_out_valid = beat_full_q;
@@ -171,8 +172,7 @@ module mct_iter_post
 
   assign reader_ready = (state_q == PU_READ) || ((state_q == PU_OUTPUT) && !beat_full_q);
   assign reader_pad = (state_q == PU_REQUEST) ? 5'd0 : 5'(-job_q.k);
-  assign reader_start = ((state_q == PU_PREPARE) && crc_ready) ||
-      ((state_q == PU_REQUEST) && dma_dec_out_req_ready);
+  assign reader_start = ((state_q == PU_PREPARE) && crc_ready) || request_fire;
   assign crc_prepare = (state_q == PU_START) && (job_q.kind != POST_REPORT) && job_q.need_crc;
 
   always_ff @(posedge clk) begin
@@ -225,10 +225,8 @@ module mct_iter_post
         PU_PREPARE: if (crc_ready) state_q <= PU_READ;
         PU_READ: if (read_last) state_q <= PU_VERDICT;
         PU_VERDICT: state_q <= (job_q.kind == POST_CHECK) ? PU_IDLE : PU_REQUEST;
-        PU_REQUEST: if (dma_dec_out_req_ready) state_q <= PU_OUTPUT;
-        PU_OUTPUT: if (beat_fire && dec_dma_out_last) state_q <= PU_RESPONSE;
-        PU_RESPONSE: if (dma_dec_out_rsp_valid) state_q <= PU_REPORT;
-        PU_REPORT: state_q <= PU_IDLE;
+        PU_REQUEST: if (request_fire) state_q <= PU_OUTPUT;
+        PU_OUTPUT: if (beat_fire && dec_dma_out_last) state_q <= PU_IDLE;
         default: state_q <= PU_IDLE;
       endcase
     end
@@ -287,33 +285,100 @@ module mct_iter_post
     end
   end
 
-  // Result in the cycle after the write response, or at once for a skipped block
-  logic [1:0] resp_q;
+  // A written block waits for its write response here while the unit goes on with the next
+  // job. Responses come back in request order, and a block is reported in the cycle after
+  // its response, or at once for a skipped block.
+  typedef struct packed {
+    logic [JobSlotW-1:0] slot;
+    logic [IterW-1:0] iterations;
+    logic crc_checked;
+    logic crc_pass;
+  } written_t;
 
-  always_ff @(posedge clk) begin
-    if (pop) resp_q <= '0;
-    else if ((state_q == PU_RESPONSE) && dma_dec_out_rsp_valid) resp_q <= dma_dec_out_rsp_resp;
-  end
+  written_t written_push;
+  written_t written_head;
+  logic written_empty;
+  logic [1:0] response_head;
+  logic response_empty;
+  logic response_full;
+  logic report_result;
+  logic written_result;
+  logic [$clog2(PostDepth+1)-1:0] written_count;
+  logic [$clog2(PostDepth+1)-1:0] response_count;
 
-  assign result = '{
+  assign written_push = '{
+          slot: job_q.slot,
+          iterations: job_q.iterations,
+          crc_checked: job_q.crc_checked,
+          crc_pass: job_q.crc_checked && job_q.crc_pass
+      };
+
+  mct_fifo #(
+      .Width($bits(written_t)),
+      .Depth(PostDepth)
+  ) u_written_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     ((state_q == PU_OUTPUT) && beat_fire && dec_dma_out_last),
+      .push_data(written_push),
+      .pop      (written_result),
+      .head_data(written_head),
+      .empty    (written_empty),
+      .full     (written_full),
+      .count    (written_count)
+  );
+
+  mct_fifo #(
+      .Width(2),
+      .Depth(PostDepth)
+  ) u_response_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (dma_dec_out_rsp_valid),
+      .push_data(dma_dec_out_rsp_resp),
+      .pop      (written_result),
+      .head_data(response_head),
+      .empty    (response_empty),
+      .full     (response_full),
+      .count    (response_count)
+  );
+
+  assign report_result  = (state_q == PU_START) && (job_q.kind == POST_REPORT);
+  assign written_result = !written_empty && !response_empty && !report_result;
+
+  always_comb begin
+    result = '{
+        slot: written_head.slot,
+        aborted: 1'b0,
+        iterations: written_head.iterations,
+        crc_checked: written_head.crc_checked,
+        crc_pass: written_head.crc_pass,
+        dma_error: response_head[1],
+        dma_reason: response_head[1] ? (OutputReason | (response_head[0] ? DecerrFlag : '0)) : '0
+    };
+    if (report_result) begin
+      result = '{
           slot: job_q.slot,
           aborted: job_q.aborted,
           iterations: job_q.iterations,
           crc_checked: job_q.crc_checked,
           crc_pass: job_q.crc_checked && job_q.crc_pass,
-          dma_error: resp_q[1],
-          dma_reason: resp_q[1] ? (OutputReason | (resp_q[0] ? DecerrFlag : '0)) : '0
+          dma_error: 1'b0,
+          dma_reason: '0
       };
+    end
+  end
 
-  assign result_valid = ((state_q == PU_START) && (job_q.kind == POST_REPORT)) ||
-      (state_q == PU_REPORT);
+  assign result_valid = report_result || written_result;
 
-  assign idle = (state_q == PU_IDLE) && fifo_empty && !reader_busy;
+  assign idle = (state_q == PU_IDLE) && fifo_empty && !reader_busy && written_empty;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The level is only watched by the checker
   logic unused_count;
-  assign unused_count = ^fifo_count;
+  assign unused_count = ^{fifo_count, written_count, response_count, response_full};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -99,11 +99,12 @@ module mct_iter_ctrl_checker
       finished_q <= '0;
     end else begin
       if (dec_ctx_result_valid) outstanding_q[dec_ctx_result.slot] <= 1'b0;
-      if (post_push && (post_job.kind != POST_CHECK)) finished_q[post_job.slot] <= 1'b1;
       if (dec_ctx_commit) begin
         outstanding_q[ctx_dec_cfg.slot] <= 1'b1;
         finished_q[ctx_dec_cfg.slot] <= 1'b0;
       end
+      // A skipped block posts its report in its commit cycle
+      if (post_push && (post_job.kind != POST_CHECK)) finished_q[post_job.slot] <= 1'b1;
     end
   end
 
