@@ -197,10 +197,9 @@ module mct_iter_block
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_q <= 1'b0;
-    end else if (commit) begin
-      abort_q <= 1'b0;
-    end else if (abort_now) begin
-      abort_q <= 1'b1;
+    end else begin
+      if (commit) abort_q <= 1'b0;
+      else if (abort_now) abort_q <= 1'b1;
     end
   end
 
