@@ -437,11 +437,12 @@ half-iteration, so that the rule sees every decision. It also drains before
 any half-iteration while a fence change is waiting. A new fence mask applies
 only with the array drained, or at once when it is idle. A constituent-2
 half-iteration writes the hard-decision buffer that the previous one did not,
-and waits while a check or output job still reads it. The code block region is
-released when the block retires, or at commit for a skipped block, whose
-result still follows the results of earlier blocks. Iteration control sizes
-the region as the context unit does, from M/2 rows a sub-block for the LTE
-code and M rows for the duo-binary code. The completion reports i,
+and waits while a check or output job still reads it. A block is done with
+its code block region when it retires, or at commit for a skipped block, and
+regions are released in commit order (see Packed iteration control).
+Iteration control sizes the region as the context unit does, from M/2 rows a
+sub-block for the LTE code and M rows for the duo-binary code, and from the
+group size of the block. The completion reports i,
 whether a CRC was selected, whether it passed for h(i), and the output is
 h(i).
 
@@ -590,6 +591,170 @@ flops, which the lane boundaries need. The two gathers (21,909 cells each)
 and the two scatters (24,259) are now most of the unit. In the small build the
 banks were macros already, and the unit goes from 21,719 cells (5,065 µm²) to
 20,649 (4,514 µm²).
+
+Packed iteration control
+------------------------
+
+Iteration control runs up to Q blocks at once, one on each context, with
+Q = 4 in the large build and 2 in the small one. A block on context j owns the
+aligned group of segments that starts at segment j, so the context index is
+also the lead segment of its group, and the engines and banks of the group
+serve only that block. Each context has its own controller,
+``mct_iter_block``, which holds everything the single controller held before:
+the block state, the window sequencer, the iteration count, the stop rule and
+pending verdict, the abort bit, the hard-decision buffer select, the
+effective fence mask and the final job of the retiring block. The contexts
+share the commit logic, the hard-decision store, one CRC and output unit and
+the release of code block regions, which all stay in ``mct_iter_ctrl``. A
+block of G = S always lands on context 0 and runs exactly as a block did
+before packing, cycle for cycle.
+
+**Commit.** We commit only the head shadow slot, in order. A skipped block
+(``skip`` set, or its abort bit seen at commit) takes no group, and its report
+is posted at once, in order with the other posts. Any other block takes a free
+aligned group of its size, G = (S/Q) << group_log, that has at least one
+unfenced engine under the applied fence mask. Of those we take the one with
+the most unfenced engines, and the lowest lead on a tie. For example, with
+engines 0 and 1 fenced in the large build, a K = 128 block (G = 4) on an idle
+array goes to context 1, and a block of G = 8 goes to context 2. A segment is
+free when no running block covers it. A block frees its segments once it has
+drained after its last half-iteration and posted its final job, because the
+CRC and output read only the hard-decision store. A whole-array block
+therefore waits until every segment is free, and the slots behind it wait
+with it.
+
+``dec_ctx_commit`` pulses to the context unit in the cycle of the choice, as
+before. ``ctx_commit[j]`` follows one cycle later, when ``ctx_cfg[j]``,
+``seg_ctx`` and ``seg_owned`` already show the new block, and the block's
+tails are read in that cycle (``tail_valid[j]``). One block commits a cycle,
+so only one context reads tails at a time.
+
+**Sequencing and fences.** Each context runs the schedule of the decoding
+schedule section on its own group, with its own ``pipe_idle[j]`` for the
+drains. Its sequencer makes passes over the unfenced engines of its group
+under the block's effective mask. A fence write reaches each running block at
+its next half-iteration boundary with its group drained, as it reached the
+whole array before. The block then takes the applied mask restricted to its
+group, unless that would fence every engine of its group. In that case it
+keeps the mask it has until it ends, and the engines it had already given up
+stay fenced. ``fence_mask`` shows, for every engine, the effective mask of the
+block that owns its segment, or the applied mask one cycle late where no block
+does, as the idle array did. An abort stops only the block of its slot, at its
+next window end, and the other contexts run on.
+
+The acknowledge of engine e is set when the applied mask has e fenced, engine
+e is idle and, where a running block owns e's segment, that block's effective
+mask has e fenced too. So after FENCE_SET 5 and its acknowledge, a FENCE_SET
+of 4, 6 and 7 while a K = 128 block runs on engines 4 to 7 leaves that block
+on engine 5's old mask, and 4, 6 and 7 are acknowledged only when it ends.
+
+**Hard-decision store with groups.** The store keeps its words of
+[half][bank][16/S] columns, and a group owns the columns of its own banks in
+every word of both buffers. A chunk of a group-G block therefore holds
+16·G/S rows of one sub-block, or 32·G/S decisions. Row r of chunk c of
+sub-block b is in word c·P + b, at bank B + (r + b) mod G and column
+floor(r/G) of the half, with B = j·S/Q the first bank of the group. G = S gives
+the layout of a whole-array block. Two running blocks never share a column,
+so their decisions never meet, and a bank's write port still writes only its
+own columns. Setup keeps ceil(Mdec/(32·G/S))·P within the store's depth when
+it picks G (K = 128 on G = 4 takes 16 of 196 words).
+
+=========================================  ========  ==========  ====  ===================
+block                                      decision  sub-block,  word  half, bank, column
+                                                     row
+=========================================  ========  ==========  ====  ===================
+large, K = 128, P = 4, G = 4, context 1    70        2, 3        2     even, 5, 0
+small, K = 64, P = 2, G = 2, context 1     45        1, 6        1     odd, 3, 3
+=========================================  ========  ==========  ====  ===================
+
+The datapath gives each bank port its word and column (``hd_wr_word``,
+``hd_wr_index``), and the store writes the bit into the buffer of the block
+that owns the bank's segment. The reader walks the chunks of a job as before.
+It takes the columns of the job's group, rotates them by the sub-block and
+hands narrower chunks to the funnel, which already took a partial chunk at
+the end of each sub-block.
+
+Buffer holds are kept per segment and buffer. A check or final job holds its
+buffer, or both for a compare, in every segment of its group until it has read
+them. A constituent-2 half-iteration waits while any segment of its group
+holds the buffer it is about to write. This also keeps a new block off the
+columns that the final job of the previous block on those segments still
+reads. A new block first writes the buffer that its segments hold less, and
+when they hold both alike, the one that the lead segment did not write last.
+For a whole-array block that is the alternation of the single controller.
+
+**Shared CRC and output unit.** Check jobs, final jobs and reports of every
+context go into one FIFO in posting order. A job carries its context and
+group_log, so the reader finds the group's columns and the verdict returns to
+the context that posted it. A context that aborts while a verdict is owed
+counts it as stale and drops it when it arrives, as before. Posts of the
+contexts win over the report of a skipped head slot, the lowest context first.
+Once the last output beat of a final job is taken, the block waits in a result
+queue for its write response, and the unit goes on with the next job. We do
+this because four K = 128 blocks retire about every 140 cycles, while a write
+response takes about 100 cycles behind the memory. Responses come back in
+request order, and the queue reports a block in the cycle after its response,
+so a lone block reports on the same cycle as before. Results carry their job
+slot, and their order across blocks is free.
+
+**Region release.** Regions are released in commit order, one a cycle. A table
+of JobSlots entries holds each commit's region size and a done bit. The entry
+of a block is done when the block posts its final job or abort report, and the
+entry of a skipped block at its commit. The oldest entry is released
+(``dec_cb_release_valid`` and ``dec_cb_release_words``) once it is done, so a
+block that ends early waits for every block committed before it. An entry
+keeps its job slot until the result, so the table never overflows. The region
+takes (floor((rows - 1)/G) + 1)·P words a bank, with rows = M/2 for the LTE
+code and M for the duo-binary code. G = S gives the size of a whole-array
+block, and K = 128 on G = 4 gives 16 words.
+
+The ports between iteration control and the datapath are below. Signals
+indexed by j belong to context j, and every other signal keeps its meaning
+from the single controller.
+
+================================  ==========  =============================================
+signal                            direction   meaning
+================================  ==========  =============================================
+ctx_cfg[j]                        out         block of context j, valid from ctx_commit[j]
+                                              until the next commit onto j
+ctx_commit[j]                     out         pulse: a block starts on context j
+seg_ctx[s], seg_owned[s]          out         context that owns segment s, and whether one does
+fence_mask[S]                     out         effective fence mask of every engine
+issue_valid[j], issue[j]          out         radix-4 step of context j into its read pipeline
+agu_init[j], agu_forward[j]       out         address unit commands of context j
+half[j]                           out         constituent of context j
+tail_valid[j]                     out         tail read for ctx_cfg[j].slot, one context at
+                                              a time
+pipe_idle[j]                      in          nothing of context j in flight in the datapath
+engine_idle[S], engine_busy[S]    in          engine idle, and engine with a step this cycle
+hd_wr_en, hd_wr_bit [2][S]        in          decision write of each half and bank port
+hd_wr_word, hd_wr_index [2][S]    in          word and column of each port's write
+================================  ==========  =============================================
+
+The performance outputs to the register file keep their meaning for
+whole-array blocks. Each is a level or a pulse for the cycle.
+
+================================  =================================================================
+output                            counts
+================================  =================================================================
+dec_regs_perf_busy                any context busy
+dec_regs_perf_block               a block retired without abort
+dec_regs_perf_idle_ready          head slot ready, not skipped, and a free group of its size
+                                  exists (the commit cycle counts)
+dec_regs_perf_idle_not_ready      head slot not ready, a job pending, and a segment free
+dec_regs_perf_drain_wait          head slot ready and not skipped, but no free group of its size
+dec_regs_perf_blocks              number of running blocks
+dec_regs_perf_engines             number of engines with a step this cycle
+================================  =================================================================
+
+The bound checker ``mct_iter_ctrl_checker`` asserts that a block commits only
+into the group the rule picks, that no two running blocks own one segment,
+that decisions are written only in owned segments and never into a held
+buffer, that regions are released in commit order with the size of the
+block's group, that every committed block reports exactly once, and that no
+context issues a step to an engine of its group after that engine's fence
+acknowledge. It also repeats the stability compare on the write side for each
+context.
 
 QPP address unit
 ----------------
