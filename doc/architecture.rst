@@ -702,8 +702,9 @@ of JobSlots entries holds each commit's region size and a done bit. The entry
 of a block is done when the block posts its final job or abort report, and the
 entry of a skipped block at its commit. The oldest entry is released
 (``dec_cb_release_valid`` and ``dec_cb_release_words``) once it is done, so a
-block that ends early waits for every block committed before it. An entry
-keeps its job slot until the result, so the table never overflows. The region
+block that ends early waits for every block committed before it. Such a block
+can report, and its job slot can be reused, before its entry leaves the table,
+so the head slot waits while the table is full. The region
 takes (floor((rows - 1)/G) + 1)·P words a bank, with rows = M/2 for the LTE
 code and M for the duo-binary code. G = S gives the size of a whole-array
 block, and K = 128 on G = 4 gives 16 words.

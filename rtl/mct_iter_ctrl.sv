@@ -233,6 +233,7 @@ module mct_iter_ctrl
   // Commit and posting. Context posts win over the report of a skipped head slot, lowest
   // context first, and a block commits only while the post unit has room, as a report does.
   logic post_ready;
+  logic order_full;
   logic report_grant;
   logic commit_block;
   logic commit_report;
@@ -247,8 +248,8 @@ module mct_iter_ctrl
     report_grant = !taken;
   end
 
-  assign commit_report  = ctx_dec_cfg_valid && skipped && report_grant;
-  assign commit_block   = ctx_dec_cfg_valid && !skipped && group_found && post_ready;
+  assign commit_report  = ctx_dec_cfg_valid && skipped && report_grant && !order_full;
+  assign commit_block   = ctx_dec_cfg_valid && !skipped && group_found && post_ready && !order_full;
   assign dec_ctx_commit = commit_block || commit_report;
 
   for (genvar j = 0; j < Segments; j++) begin : g_commit
@@ -394,8 +395,9 @@ module mct_iter_ctrl
   );
 
   // Region releases in commit order. An entry is done when its block has posted its final
-  // job or report, and a skipped block is done at its commit. Every entry holds a job slot
-  // until its result, so JobSlots entries never overflow.
+  // job or report, and a skipped block is done at its commit. A block reports before an
+  // earlier block releases, so its job slot can come back before its entry leaves, and the
+  // head slot waits while the table is full.
   logic [JobSlots-1:0][CbAddrW-1:0] order_words_q;
   logic [JobSlots-1:0] order_done_q;
   logic [OrderW-1:0] order_head_q;
@@ -408,6 +410,7 @@ module mct_iter_ctrl
   assign head_index  = order_head_q[JobSlotW-1:0];
   assign tail_index  = order_tail_q[JobSlotW-1:0];
   assign order_empty = (order_head_q == order_tail_q);
+  assign order_full  = (order_head_q == {!order_tail_q[JobSlotW], tail_index});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -427,10 +430,10 @@ module mct_iter_ctrl
   end
 
   always_ff @(posedge clk) begin
-    if (dec_ctx_commit)
-      order_words_q[tail_index] <= region_words(
-          ctx_dec_cfg.code, ctx_dec_cfg.m, ctx_dec_cfg.p, ctx_dec_cfg.group_log
-      );
+    if (dec_ctx_commit) begin
+      order_words_q[tail_index] <=
+          region_words(ctx_dec_cfg.code, ctx_dec_cfg.m, ctx_dec_cfg.p, ctx_dec_cfg.group_log);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -130,6 +130,8 @@ module mct_iter_ctrl_checker
   // region size of its group
   logic [JobSlotW-1:0] order_slot_q[Depth];
   logic [CbAddrW-1:0] order_words_q[Depth];
+  logic order_finished_q[Depth];
+  logic [PtrW-1:0] slot_entry_q[JobSlots];
   logic [PtrW:0] commits_q;
   logic [PtrW:0] releases_q;
   logic [CbAddrW-1:0] expect_words;
@@ -152,10 +154,17 @@ module mct_iter_ctrl_checker
     end
   end
 
+  // A block's slot can be committed again before the block's region is released, so the
+  // release follows the commit entry rather than the slot
   always_ff @(posedge clk) begin
+    if (post_push && (post_job.kind != POST_CHECK)) begin
+      order_finished_q[slot_entry_q[post_job.slot]] <= 1'b1;
+    end
     if (dec_ctx_commit) begin
-      order_slot_q[commits_q[PtrW-1:0]]  <= ctx_dec_cfg.slot;
+      order_slot_q[commits_q[PtrW-1:0]] <= ctx_dec_cfg.slot;
       order_words_q[commits_q[PtrW-1:0]] <= expect_words;
+      order_finished_q[commits_q[PtrW-1:0]] <= commit_report;
+      slot_entry_q[ctx_dec_cfg.slot] <= commits_q[PtrW-1:0];
     end
   end
 
@@ -164,7 +173,7 @@ module mct_iter_ctrl_checker
   else $error("region released without a committed block");
 
   assert property (@(posedge clk) disable iff (!checks_on)
-      dec_cb_release_valid |-> finished_q[order_slot_q[releases_q[PtrW-1:0]]])
+      dec_cb_release_valid |-> order_finished_q[releases_q[PtrW-1:0]])
   else $error("region released before its block, or out of commit order");
 
   assert property (@(posedge clk) disable iff (!checks_on)
