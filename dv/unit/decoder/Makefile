@@ -27,12 +27,13 @@ PACKAGES := $(RTL)/mct_pkg.sv $(filter-out $(RTL)/mct_pkg.sv,$(wildcard $(RTL)/m
 CHECKERS := $(wildcard $(addprefix $(RTL)/sva/mct_,$(addsuffix _checker.sv, \
 	cb_buffer decoder ext_mem perm_net qpp_agu bmu smu llr_ext tail_beta siso siso_array \
 	bnd_store iter_ctrl)))
-SOURCES := $(PACKAGES) $(BENCH)/mct_decoder_tb_top.sv $(BENCH)/mct_ext_mem_monitor.sv $(CHECKERS)
+SOURCES := $(PACKAGES) $(BENCH)/mct_decoder_tb_top.sv $(BENCH)/mct_ext_mem_monitor.sv \
+	$(BENCH)/mct_work_monitors.sv $(CHECKERS)
 MODEL_SOURCES := $(addprefix $(MODEL)/,$(shell sed -n "s/^LIB_SOURCES := //p" $(MODEL)/Makefile))
 
 VERILATOR_FLAGS := --cc --exe --build -j 2 --threads 1 --assert -Wno-fatal \
 	-GNumSiso=$(NUM_SISO) -GAxiDataW=$(AXI_DATA_W) -y $(RTL) \
-	-CFLAGS "-O2 -std=c++17 -I$(MODEL) -DNUM_SISO=$(NUM_SISO) -DAXI_DATA_W=$(AXI_DATA_W) \
+	-CFLAGS "-O2 -std=c++17 -I$(MODEL) -I$(BENCH) -DNUM_SISO=$(NUM_SISO) -DAXI_DATA_W=$(AXI_DATA_W) \
 	-DCB_ADDR_W=$(CB_ADDR_W)"
 
 .PHONY: all build run clean
@@ -41,7 +42,7 @@ all: run
 build: $(OUT)/Vmct_decoder_tb_top
 
 $(OUT)/Vmct_decoder_tb_top: $(SOURCES) $(wildcard $(RTL)/*.sv) $(BENCH)/decoder_bench.cpp \
-		$(MODEL_SOURCES) $(MODEL)/mct_model.h
+		$(BENCH)/decoder_groups.h $(MODEL_SOURCES) $(MODEL)/mct_model.h
 	mkdir -p $(OUT)
 	verilator $(VERILATOR_FLAGS) --Mdir $(OUT) --top-module mct_decoder_tb_top \
 		$(SOURCES) $(BENCH)/decoder_bench.cpp $(MODEL_SOURCES)

@@ -1,9 +1,11 @@
 // Decoder unit bench: code block buffer and decoder core against the reference model
+#include <cctype>
 #include <cstdio>
 #include <algorithm>
 #include <cstdlib>
 #include <deque>
 #include <functional>
+#include <limits>
 #include <map>
 #include <memory>
 #include <numeric>
@@ -14,6 +16,7 @@
 
 #include "Vmct_decoder_tb_top.h"
 #include "Vmct_decoder_tb_top__Dpi.h"
+#include "decoder_groups.h"
 #include "mct_model.h"
 #include "verilated.h"
 
@@ -35,17 +38,16 @@ constexpr unsigned kNumSiso = NUM_SISO;
 constexpr unsigned kBusBytes = AXI_DATA_W / 8;
 constexpr unsigned kJobSlots = 8;
 constexpr unsigned kCbAddrW = CB_ADDR_W;
+constexpr uint32_t kAllEngines = kNumSiso >= 32 ? 0xFFFFFFFFu : (1u << kNumSiso) - 1;
 
 // Code block pool of the build: two of the largest regions plus an eighth of one
-unsigned pool_words() {
-  unsigned most = 0;
-  for (unsigned k = 40; k <= 6144; k += 8) {
-    most = std::max(most, mct::region_words(mct::lane_geometry(k, kNumSiso), kNumSiso));
-  }
-  return 2 * most + most / 8;
-}
+unsigned pool_words() { return groups::depths(kNumSiso).pool; }
 constexpr uint64_t kCaseCycleLimit = 400000;
+constexpr uint64_t kPackCycleLimit = 150000;
 constexpr unsigned kDmaChannelOutput = 4;
+
+// A packed block must commit within this many cycles of a free group of its size
+constexpr uint64_t kCommitBudget = 64;
 
 struct Case {
   std::string group;
@@ -114,12 +116,71 @@ struct ResetCase {
   unsigned span = 1;
 };
 
-// Extrinsic writes of the block in flight, sorted into half-iterations by position
+// One block of a packed case
+struct PackBlock {
+  Case c;
+  bool skip = false;         // skip set, as after a failed rate recovery
+  bool abort_early = false;  // abort bit already set when the block is offered
+  int abort_half = -1;       // aborted once this half-iteration (from 0) wrote a share of its positions
+  unsigned abort_num = 1;
+  unsigned abort_den = 2;
+  int reported_before = -1;  // block that must still decode when this one is reported
+};
+
+enum class Trigger { kStart, kHalfWrites, kAcknowledged, kAfter };
+
+// A change of the global fence mask. Steps fire in order, each once.
+struct FenceStep {
+  Trigger trigger = Trigger::kStart;
+  unsigned block = 0;  // block whose writes start a kHalfWrites step
+  unsigned half = 0;
+  unsigned num = 1;
+  unsigned den = 2;
+  uint32_t acknowledged = 0;  // engines whose acknowledge starts a kAcknowledged step
+  unsigned delay = 0;         // cycles after the trigger, or after the step before for kAfter
+  uint32_t mask = 0;          // global fence mask from the step on
+  uint32_t during = 0;        // blocks that must still decode when the step fires
+  uint32_t held = 0;          // engines that must stay unacknowledged while block held_by decodes
+  int held_by = -1;
+};
+
+// Several blocks offered in order, each packed into a group of its size where one is free
+struct PackCase {
+  std::string group;
+  std::string name;
+  std::vector<PackBlock> blocks;
+  std::vector<FenceStep> fences;
+  unsigned concurrent = 1;  // blocks that must decode at once at some point
+  unsigned preload = 0;     // blocks loaded before the first offer, 0 for as many as the pool holds
+};
+
+// A packed case reset a number of cycles after one of its commits, once for every delay, and
+// each time a second packed case that must decode exactly
+struct PackResetCase {
+  std::string group;
+  std::string name;
+  PackCase first;
+  PackCase next;
+  unsigned block = 0;
+  std::vector<unsigned> delays;
+};
+
+// Extrinsic writes and code block reads of one block. Writes are sorted into half-iterations
+// by position, and reads place the block in its region and engine group.
 struct ExtTracker {
-  bool active = false;
   bool duobinary = false;
   unsigned positions = 0;
   LaneGeometry geometry;
+  unsigned rows = 0;
+  unsigned group_size = kNumSiso;
+  unsigned base = 0;
+  unsigned words = 0;
+  bool region_live = false;
+  int group = -1;
+  unsigned reads = 0;
+  unsigned reads_outside = 0;
+  uint64_t first_read = 0;
+  uint64_t last_read = 0;
   std::vector<unsigned> count;
   std::vector<std::vector<int>> value;
   std::vector<unsigned> writes;
@@ -127,11 +188,66 @@ struct ExtTracker {
   uint64_t last_write = 0;
   unsigned stray = 0;
   std::string first_stray;
+
+  uint64_t last_access() const { return std::max(last_read, last_write); }
+  uint32_t engines() const {
+    if (group < 0) return 0;
+    const uint32_t bits = group_size >= 32 ? 0xFFFFFFFFu : (1u << group_size) - 1;
+    return bits << (static_cast<unsigned>(group) * group_size);
+  }
 };
 
-ExtTracker tracker;
 uint64_t cycle = 0;
 constexpr unsigned kMaxHalves = 32;
+
+// Trackers of the blocks of the running case, and accesses that belong to none of them
+std::vector<ExtTracker*> trackers;
+unsigned orphans = 0;
+std::string first_orphan;
+
+void orphan(const std::string& text) {
+  if (orphans++ == 0) first_orphan = text + " at cycle " + std::to_string(cycle);
+}
+
+// Engine monitors in elaboration order, and the starts of work seen while a packed case runs
+std::vector<std::string> engine_paths;
+std::vector<unsigned> engine_numbers;
+std::vector<std::pair<int, uint64_t>> engine_starts;
+bool engine_log = false;
+
+// Paths compared with their numbers by value, so that g[10] sorts after g[9]
+bool natural_less(const std::string& a, const std::string& b) {
+  size_t i = 0, j = 0;
+  while (i < a.size() && j < b.size()) {
+    if (std::isdigit(static_cast<unsigned char>(a[i])) && std::isdigit(static_cast<unsigned char>(b[j]))) {
+      size_t ei = i, ej = j;
+      while (ei < a.size() && std::isdigit(static_cast<unsigned char>(a[ei]))) ++ei;
+      while (ej < b.size() && std::isdigit(static_cast<unsigned char>(b[ej]))) ++ej;
+      const unsigned long x = std::stoul(a.substr(i, ei - i)), y = std::stoul(b.substr(j, ej - j));
+      if (x != y) return x < y;
+      i = ei;
+      j = ej;
+    } else {
+      if (a[i] != b[j]) return a[i] < b[j];
+      ++i;
+      ++j;
+    }
+  }
+  return a.size() - i < b.size() - j;
+}
+
+// Engine index of every monitor, from its place among the sorted paths
+unsigned engine_number(int id) {
+  if (engine_numbers.size() != engine_paths.size()) {
+    std::vector<unsigned> order(engine_paths.size());
+    std::iota(order.begin(), order.end(), 0u);
+    std::sort(order.begin(), order.end(),
+              [](unsigned x, unsigned y) { return natural_less(engine_paths[x], engine_paths[y]); });
+    engine_numbers.assign(engine_paths.size(), 0);
+    for (unsigned i = 0; i < order.size(); ++i) engine_numbers[order[i]] = i;
+  }
+  return engine_numbers[static_cast<unsigned>(id)];
+}
 
 // Duo-binary extrinsic bits in each half of a row
 constexpr unsigned kDbHalfBits = 12;
@@ -153,27 +269,16 @@ LaneGeometry couple_geometry(unsigned n) {
   return geometry;
 }
 
-// Couple j sits at row r = j - bM of sub-block b, in bank (r + b) mod S at word floor(r/S)·P + b
-BankLocation couple_location(unsigned couple, const LaneGeometry& geometry) {
-  const unsigned lane = couple / geometry.m;
-  const unsigned row = couple - lane * geometry.m;
-  BankLocation location;
-  location.bank = (row + lane) % kNumSiso;
-  location.word = row / kNumSiso * geometry.p + lane;
-  return location;
-}
-
-// Inverse of couple_location, -1 for a word that holds no couple of the block
-int couple_at(unsigned bank, unsigned word, const LaneGeometry& geometry) {
-  if (geometry.p == 0 || bank >= kNumSiso) return -1;
-  const unsigned lane = word % geometry.p;
-  const unsigned row = word / geometry.p * kNumSiso + (bank + kNumSiso - lane) % kNumSiso;
-  if (row >= geometry.m) return -1;
-  return static_cast<int>(lane * geometry.m + row);
-}
-
-unsigned couple_region_words(const LaneGeometry& geometry) {
-  return ((geometry.m - 1) / kNumSiso + 1) * geometry.p;
+// Position of a bank word in the block's group layout, -1 for a word that holds nothing of it.
+// A position is a step, or one half of a couple's row.
+int tracker_position(const ExtTracker& t, unsigned half, unsigned bank, unsigned word) {
+  const unsigned size = t.group_size, p = t.geometry.p;
+  if (p == 0) return -1;
+  const unsigned sub_block = word % p;
+  const unsigned row = word / p * size + (bank % size + size - sub_block) % size;
+  if (row >= t.rows) return -1;
+  if (t.duobinary) return static_cast<int>(2 * (sub_block * t.geometry.m + row) + half);
+  return static_cast<int>(sub_block * t.geometry.m + 2 * row + half);
 }
 
 // The interface specification's rules 14 to 16
@@ -240,37 +345,68 @@ bool arp_seed_walks(const ArpParams& params, const LaneGeometry& geometry, const
 
 }  // namespace
 
+// A write belongs to the block that most recently started reading in the bank's group
 void ext_write(int half, int bank, int word, int value) {
-  if (!tracker.active) {
-    if (tracker.stray++ == 0) {
-      std::ostringstream text;
-      text << "extrinsic write with no block active at cycle " << cycle;
-      tracker.first_stray = text.str();
-    }
+  ExtTracker* owner = nullptr;
+  for (ExtTracker* t : trackers) {
+    if (t->group < 0 || static_cast<unsigned>(bank) / t->group_size != static_cast<unsigned>(t->group)) continue;
+    if (owner == nullptr || t->first_read > owner->first_read) owner = t;
+  }
+  if (owner == nullptr) {
+    orphan("extrinsic write to half " + std::to_string(half) + " bank " + std::to_string(bank) + " word " +
+           std::to_string(word) + " with no block in its group");
     return;
   }
-
-  // A duo-binary couple fills one row, with its even-half bits at position 2j
-  int x = -1;
-  if (tracker.duobinary) {
-    const int couple = couple_at(bank, word, tracker.geometry);
-    if (couple >= 0) x = 2 * couple + half;
-  } else {
-    x = bank_position(half, bank, word, tracker.positions, tracker.geometry, kNumSiso);
-  }
-  if (x < 0 || tracker.count[x] >= kMaxHalves) {
-    if (tracker.stray++ == 0) {
+  ExtTracker& t = *owner;
+  const int x = tracker_position(t, static_cast<unsigned>(half), static_cast<unsigned>(bank),
+                                 static_cast<unsigned>(word));
+  if (x < 0 || t.count[x] >= kMaxHalves) {
+    if (t.stray++ == 0) {
       std::ostringstream text;
       text << "extrinsic write outside the block: half " << half << " bank " << bank << " word "
            << word << " at cycle " << cycle;
-      tracker.first_stray = text.str();
+      t.first_stray = text.str();
     }
     return;
   }
-  tracker.last_write = cycle;
-  const unsigned h = tracker.count[x]++;
-  tracker.value[h][x] = tracker.duobinary ? value & kDbHalfMask : static_cast<int8_t>(value & 0xFF);
-  if (++tracker.writes[h] == tracker.positions) tracker.done_cycle[h] = cycle;
+  t.last_write = cycle;
+  const unsigned h = t.count[x]++;
+  t.value[h][x] = t.duobinary ? value & kDbHalfMask : static_cast<int8_t>(value & 0xFF);
+  if (++t.writes[h] == t.positions) t.done_cycle[h] = cycle;
+}
+
+// A read belongs to the block whose region holds the address, and its first read places it
+void cb_read(int bank, int addr) {
+  ExtTracker* owner = nullptr;
+  for (ExtTracker* t : trackers) {
+    if (t->region_live && static_cast<unsigned>(addr) >= t->base &&
+        static_cast<unsigned>(addr) < t->base + t->words) {
+      owner = t;
+      break;
+    }
+  }
+  if (owner == nullptr) {
+    orphan("code block read of bank " + std::to_string(bank) + " at address " + std::to_string(addr) +
+           " outside every held region");
+    return;
+  }
+  const int group = bank / static_cast<int>(owner->group_size);
+  if (owner->group < 0) {
+    owner->group = group;
+    owner->first_read = cycle;
+  }
+  if (group != owner->group) ++owner->reads_outside;
+  ++owner->reads;
+  owner->last_read = cycle;
+}
+
+int engine_register(const char* path) {
+  engine_paths.emplace_back(path);
+  return static_cast<int>(engine_paths.size() - 1);
+}
+
+void engine_start(int id) {
+  if (engine_log) engine_starts.push_back({id, cycle});
 }
 
 namespace {
@@ -289,6 +425,7 @@ struct Prepared {
   std::vector<std::vector<int>> expected_ext;
   std::vector<std::vector<int>> reference_ext;
   LaneGeometry geometry;
+  groups::Grouping grouping;
   QppSeed seed;
   ArpSeed arp;
   unsigned positions = 0;
@@ -298,6 +435,7 @@ struct Prepared {
   unsigned slot = 0;
   uint64_t out_addr = 0;
   unsigned base = 0;
+  bool skip = false;
   std::string setup;  // why the stimulus cannot be used, empty when it can
 };
 
@@ -364,263 +502,137 @@ std::string code_text(const Prepared& p) {
   return text;
 }
 
-// Block size and lanes as the case lines give them
+// Block size, lanes and group as the case lines give them
 std::string size_text(const Prepared& p) {
-  return (duobinary(p.c) ? "N=" : "K=") + std::to_string(p.c.k) + " P=" + std::to_string(p.geometry.p);
+  std::string text = (duobinary(p.c) ? "N=" : "K=") + std::to_string(p.c.k) + " P=" + std::to_string(p.geometry.p);
+  if (p.grouping.size != kNumSiso) text += " G=" + std::to_string(p.grouping.size);
+  return text;
 }
 
-using Expect = std::function<void(bool, const std::string&)>;
-
-struct OutRequest {
-  uint64_t addr;
-  unsigned beats;
-  unsigned received;
+// One code block buffer write of the fill: a position of each stream, in one bank copy
+struct FillWrite {
+  unsigned half = 0;
+  unsigned bank = 0;
+  unsigned word = 0;
+  int data[3] = {0, 0, 0};
 };
 
-class Bench {
- public:
-  explicit Bench(VerilatedContext* context)
-      : context_(context), top_(new Vmct_decoder_tb_top(context)), rng_(77) {
-    clear_inputs();
-    top_->rst_n = 0;
-    for (int i = 0; i < 5; ++i) tick();
-    top_->rst_n = 1;
-    tick();
-  }
+// Rate recovery writes a block of group size G into every one of the S/G groups of its region
+unsigned fill_copies(const Prepared& p) { return kNumSiso / p.grouping.size; }
 
-  ~Bench() { top_->final(); }
-
-  int passed = 0;
-  int failed = 0;
-  std::vector<std::string> half_lengths;
-  std::vector<std::string> abort_gaps;
-  std::vector<std::string> pair_gaps;
-
-  void run(const Case& c);
-  void run_abort(const AbortCase& a);
-  void run_reset(const ResetCase& r);
-
- private:
-  VerilatedContext* context_;
-  std::unique_ptr<Vmct_decoder_tb_top> top_;
-  Rng rng_;
-  int assertions_ = 0;  // assertion failures before the case
-
-  // Assertion failures since the last call, which fail the case that saw them
-  std::string new_assertions() {
-    const int count = context_->errorCount() - assertions_;
-    assertions_ = context_->errorCount();
-    return count == 0 ? "" : std::to_string(count) + " assertion failures";
-  }
-
-  // Output client state
-  std::deque<OutRequest> requests_;
-  std::deque<std::pair<uint64_t, unsigned>> responses_;
-  std::deque<std::pair<std::vector<uint8_t>, std::pair<uint32_t, bool>>> beats_;
-  std::map<uint64_t, uint8_t> memory_;
-  unsigned responses_sent_ = 0;
-  unsigned protocol_errors_ = 0;
-  std::string first_protocol_error_;
-  uint64_t busy_cycles_ = 0;
-  bool trace_ = std::getenv("DEC_TRACE") != nullptr;
-  bool stuck_ = false;
-
-  void clear_inputs() {
-    top_->alloc_valid = 0;
-    top_->alloc_words = 0;
-    top_->fill_en = 0;
-    top_->tail_en = 0;
-    top_->cfg_valid = 0;
-    top_->cfg_pending = 0;
-    top_->out_req_ready = 0;
-    top_->out_ready = 0;
-    top_->out_rsp_valid = 0;
-    top_->out_rsp_resp = 0;
-    top_->fence_mask = 0;
-    top_->abort_bits = 0;
-  }
-
-  void protocol_error(const std::string& text) {
-    if (protocol_errors_++ == 0) first_protocol_error_ = text + " at cycle " + std::to_string(cycle);
-  }
-
-  // Drive the output client, then one clock edge
-  void serve_output(unsigned resp) {
-    top_->out_req_ready = rng_.below(4) != 0;
-    top_->out_ready = rng_.below(3) != 0;
-    top_->out_rsp_valid = 0;
-    if (!responses_.empty() && responses_.front().first <= cycle) {
-      top_->out_rsp_valid = 1;
-      top_->out_rsp_resp = responses_.front().second;
-    }
-  }
-
-  void sample_output() {
-    if (top_->out_rsp_valid) {
-      responses_.pop_front();
-      ++responses_sent_;
-      if (trace_) std::printf("trace cycle %llu response %u\n", static_cast<unsigned long long>(cycle), responses_sent_);
-    }
-    if (top_->out_req_valid && top_->out_req_ready) {
-      const uint64_t addr = top_->out_req_addr;
-      const unsigned beats = top_->out_req_beats;
-      if (addr % kBusBytes != 0 || beats == 0) protocol_error("output request misaligned or empty");
-      requests_.push_back({addr, beats, 0});
-      if (trace_) std::printf("trace cycle %llu request 0x%llx beats %u\n", static_cast<unsigned long long>(cycle), static_cast<unsigned long long>(addr), beats);
-    }
-    if (top_->out_valid && top_->out_ready) {
-      std::vector<uint8_t> data(kBusBytes);
-      for (unsigned i = 0; i < kBusBytes; ++i) {
-        data[i] = static_cast<uint8_t>(top_->out_data[i / 4] >> (8 * (i % 4)));
-      }
-      beats_.push_back({data, {static_cast<uint32_t>(top_->out_strb), top_->out_last != 0}});
-    }
-  }
-
-  void match_beats(unsigned resp) {
-    while (!beats_.empty()) {
-      OutRequest* request = nullptr;
-      for (auto& r : requests_) {
-        if (r.received < r.beats) {
-          request = &r;
-          break;
-        }
-      }
-      if (request == nullptr) return;
-      const auto& beat = beats_.front();
-      const uint64_t base = request->addr + uint64_t{request->received} * kBusBytes;
-      for (unsigned i = 0; i < kBusBytes; ++i) {
-        if ((beat.second.first >> i) & 1u) memory_[base + i] = beat.first[i];
-      }
-      const bool last = ++request->received == request->beats;
-      if (beat.second.second != last) protocol_error("output last flag does not match beats");
-      if (last) {
-        const uint64_t previous = responses_.empty() ? cycle : responses_.back().first;
-        responses_.push_back({std::max(previous, cycle) + 1 + rng_.below(24), resp});
-      }
-      beats_.pop_front();
-    }
-    while (!requests_.empty() && requests_.front().received == requests_.front().beats) {
-      requests_.pop_front();
-    }
-  }
-
-  void tick() {
-    top_->clk = 0;
-    top_->eval();
-    top_->clk = 1;
-    top_->eval();
-    ++cycle;
-  }
-
-  // Settle inputs, sample the handshakes of this cycle, then clock
-  void step(unsigned resp) {
-    top_->clk = 0;
-    top_->eval();
-    sample_output();
-    if (top_->perf_busy) ++busy_cycles_;
-    top_->clk = 1;
-    top_->eval();
-    ++cycle;
-    match_beats(resp);
-    serve_output(resp);
-  }
-
-  Prepared prepare(const Case& c);
-  void prepare_duobinary(Prepared& p);
-  bool load(Prepared& p);
-  void load_couples(const Prepared& p);
-  void drive_cfg(const Prepared& p);
-  void start_tracker(const Prepared& p);
-  void check_output(const Prepared& p, const Expect& expect);
-  void check_extrinsics(const Prepared& p, const ExtTracker& t, const Expect& expect);
-  void check_partial_extrinsics(const Prepared& p, const ExtTracker& t, const Expect& expect);
-
-  bool fail(const Case& c, const std::string& what) {
-    ++failed;
-    std::printf("FAIL %s: %s\n", c.name.c_str(), what.c_str());
-    return false;
-  }
-};
-
-Prepared Bench::prepare(const Case& c) {
-  Prepared p;
-  p.c = c;
-  p.slot = static_cast<unsigned>(c.seed % kJobSlots);
-  p.out_addr = 0x4000 + 64 * (c.seed % 16);
-  if (duobinary(c)) {
-    prepare_duobinary(p);
-    return p;
-  }
-
-  p.job.k = c.k;
-  p.job.filler = c.filler;
-  p.job.e = c.e != 0 ? c.e : 3 * (c.k + 4);
-  pick_qpp(c.k, c.seed, p.job.f1, p.job.f2);
-  p.job.algo = c.algo;
-  p.job.scale = c.scale;
-  p.job.stop = c.stop;
-  p.job.crc = c.crc;
-  p.job.it_min = c.it_min;
-  p.job.it_max = c.it_max;
-  Tables tables;
-
-  ImageOptions options;
-  options.seed = c.seed;
-  options.crc_attach = c.crc_attach;
-  options.noiseless = c.noiseless;
-  options.ebn0_db = c.ebn0_db;
-  const JobImages images = make_job_images(p.job, tables, options);
-  if (c.saturated) {
-    // Random full-scale values everywhere push every metric spread to its bound
-    Rng rng(c.seed);
-    p.input.k = c.k;
-    for (auto* stream : {&p.input.sys, &p.input.par1, &p.input.par2}) {
-      stream->resize(c.k);
-      for (auto& v : *stream) v = rng.below(2) ? kChannelMax : -kChannelMax;
-    }
-    for (int t = 0; t < kTailSteps; ++t) {
-      p.input.tail.sys1[t] = rng.below(2) ? kChannelMax : -kChannelMax;
-      p.input.tail.par1[t] = rng.below(2) ? kChannelMax : -kChannelMax;
-      p.input.tail.sys2[t] = rng.below(2) ? kChannelMax : -kChannelMax;
-      p.input.tail.par2[t] = rng.below(2) ? kChannelMax : -kChannelMax;
-    }
+// Step x of sub-block b = floor(x/M) sits at row floor((x - bM)/2), in the half of its parity.
+// Couple j takes a whole row, A, Y1 and Y2 in the even half and B, W1 and W2 in the odd one,
+// with stream 2 holding the parity of interleaved step j.
+FillWrite fill_write(const Prepared& p, unsigned unit, unsigned copy, unsigned size) {
+  FillWrite w;
+  unsigned sub_block = 0, row = 0;
+  if (duobinary(p.c)) {
+    const unsigned couple = unit / 2;
+    const DbDecoderInput& in = p.db_input;
+    const std::vector<int>* streams[2][3] = {{&in.a, &in.y1, &in.y2}, {&in.b, &in.w1, &in.w2}};
+    w.half = unit % 2;
+    sub_block = couple / p.geometry.m;
+    row = couple - sub_block * p.geometry.m;
+    for (unsigned s = 0; s < 3; ++s) w.data[s] = (*streams[w.half][s])[couple];
   } else {
-    const std::vector<int8_t> llrs(images.in.begin(), images.in.end());
-    p.input = rate_recover(p.job, llrs, {}, tables).input;
+    const std::vector<int>* streams[3] = {&p.input.sys, &p.input.par1, &p.input.par2};
+    sub_block = unit / p.geometry.m;
+    const unsigned offset = unit - sub_block * p.geometry.m;
+    w.half = offset % 2;
+    row = offset / 2;
+    for (unsigned s = 0; s < 3; ++s) w.data[s] = (*streams[s])[unit];
   }
+  const BankLocation location = groups::group_location(sub_block, row, size, p.geometry.p);
+  w.bank = copy * size + location.bank;
+  w.word = location.word;
+  return w;
+}
 
-  p.config.k = c.k;
-  p.config.f1 = p.job.f1;
-  p.config.f2 = p.job.f2;
-  p.config.num_siso = kNumSiso;
-  p.config.algo = c.algo;
-  p.config.scale = c.scale;
-  p.config.it_min = c.it_min;
-  p.config.it_max = c.it_max;
-  p.config.stop = c.stop;
-  p.config.crc = c.crc;
-  p.config.crc_poly = c.crc == kCrcPoly1 ? tables.crc_poly1 : c.crc == kCrcPoly2 ? tables.crc_poly2 : 0;
-  p.config.keep_extrinsics = true;
-  p.crc_poly = p.config.crc_poly;
-  p.positions = c.k;
-  p.out_bytes = c.k / 8;
-  p.expected = decode_fixed(p.config, p.input);
+FillWrite fill_write(const Prepared& p, unsigned unit, unsigned copy) {
+  return fill_write(p, unit, copy, p.grouping.size);
+}
 
-  // The decoder may start the next half-iteration before its stop decision, so we
-  // also keep the extrinsics of one half-iteration past the last
-  p.expected_ext = bank_values(p, p.expected.extrinsics);
-  p.reference_ext = bank_values(p, model_decode(p, kStopNone, 0, p.expected.iterations + 1, true).extrinsics);
+ExtTracker make_tracker(const Prepared& p) {
+  ExtTracker t;
+  t.duobinary = duobinary(p.c);
+  t.positions = p.positions;
+  t.geometry = p.geometry;
+  t.rows = p.grouping.rows;
+  t.group_size = p.grouping.size;
+  t.base = p.base;
+  t.words = p.words;
+  t.count.assign(p.positions, 0);
+  t.value.assign(kMaxHalves, std::vector<int>(p.positions, 0));
+  t.writes.assign(kMaxHalves, 0);
+  t.done_cycle.assign(kMaxHalves, 0);
+  return t;
+}
 
-  p.geometry = lane_geometry(c.k, kNumSiso);
-  p.seed = qpp_seed(c.k, p.job.f1, p.job.f2, p.geometry);
-  p.words = region_words(p.geometry, kNumSiso);
-  return p;
+unsigned popcount(uint32_t value) { return static_cast<unsigned>(__builtin_popcount(value)); }
+
+std::string engines_text(uint32_t engines) {
+  if (engines == 0) return "none";
+  const unsigned low = static_cast<unsigned>(__builtin_ctz(engines));
+  const unsigned high = 31 - static_cast<unsigned>(__builtin_clz(engines));
+  if (popcount(engines) == high - low + 1) return std::to_string(low) + " to " + std::to_string(high);
+  std::string text;
+  for (unsigned e = 0; e < 32; ++e) {
+    if ((engines >> e) & 1u) text += (text.empty() ? "" : ",") + std::to_string(e);
+  }
+  return text;
+}
+
+// The group layout, taken over the whole array, must be the model's layout and its region,
+// and the bench's inverse must find every position in the block's own group
+void check_layout(Prepared& p) {
+  if (p.grouping.size == 0) {
+    p.setup = "no group size holds the block";
+    return;
+  }
+  const bool db = duobinary(p.c);
+  const unsigned model_words = db ? db_region_words(p.geometry, kNumSiso) : region_words(p.geometry, kNumSiso);
+  if (((p.grouping.rows - 1) / kNumSiso + 1) * p.geometry.p != model_words) {
+    p.setup = "whole-array region size differs from the model's";
+    return;
+  }
+  ExtTracker own = make_tracker(p);
+  own.group = 0;
+  for (unsigned unit = 0; unit < p.positions; ++unit) {
+    const FillWrite w = fill_write(p, unit, 0, kNumSiso);
+    BankLocation theirs;
+    if (db) {
+      theirs = db_bank_location(unit / 2, p.geometry, kNumSiso);
+      theirs.half = unit % 2;
+    } else {
+      theirs = bank_location(unit, p.geometry, kNumSiso);
+    }
+    const FillWrite mine = fill_write(p, unit, 0);
+    if (w.bank != theirs.bank || w.word != theirs.word || w.half != theirs.half ||
+        tracker_position(own, mine.half, mine.bank, mine.word) != static_cast<int>(unit)) {
+      p.setup = "position " + std::to_string(unit) + " layout differs from the model's or has no inverse";
+      return;
+    }
+  }
+}
+
+// A stop case must stop early, after more than one iteration, to show its rule, and a stop
+// held back by it_min must hold earlier
+void check_stop_rule(Prepared& p) {
+  const Case& c = p.c;
+  if (!c.stop_early || !p.setup.empty()) return;
+  if (c.it_min == 0 && (p.expected.iterations < 2 || p.expected.iterations >= c.it_max)) {
+    p.setup = "the model stops after " + std::to_string(p.expected.iterations) + " of " +
+              std::to_string(c.it_max) + " iterations, so the stop rule is not shown";
+  }
+  if (c.it_min > 0 &&
+      (p.expected.iterations != c.it_min || model_decode(p, c.stop, 0, c.it_max, false).iterations >= c.it_min)) {
+    p.setup = "the stop rule does not hold before it_min";
+  }
 }
 
 // Duo-binary block: stimulus and expected values from the model, lanes, layout and ARP
 // seeds from their definitions, each checked against the model's own helpers
-void Bench::prepare_duobinary(Prepared& p) {
+void prepare_duobinary(Prepared& p) {
   const Case& c = p.c;
   const unsigned n = c.k;
   ArpParams params;
@@ -694,37 +706,383 @@ void Bench::prepare_duobinary(Prepared& p) {
   p.expected_ext = bank_values(p, p.expected.extrinsics);
   p.reference_ext = bank_values(p, model_decode(p, kStopNone, 0, p.expected.iterations + 1, true).extrinsics);
 
-  // Lanes, region and seeds
+  // Lanes, group, region and seeds
   p.geometry = couple_geometry(n);
   const LaneGeometry model = db_lane_geometry(n, kNumSiso);
   if (p.geometry.p != model.p || p.geometry.m != model.m || p.geometry.windows != model.windows ||
       p.geometry.last_window_steps != model.last_window_steps) {
     p.setup = "lane geometry differs from the model's";
+    return;
   }
-  p.words = couple_region_words(p.geometry);
-  if (p.words != db_region_words(p.geometry, kNumSiso)) p.setup = "region size differs from the model's";
-  for (unsigned j = 0; j < n; ++j) {
-    const BankLocation ours = couple_location(j, p.geometry);
-    const BankLocation theirs = db_bank_location(j, p.geometry, kNumSiso);
-    if (ours.bank != theirs.bank || ours.word != theirs.word ||
-        couple_at(ours.bank, ours.word, p.geometry) != static_cast<int>(j)) {
-      p.setup = "couple " + std::to_string(j) + " layout differs from the model's or has no inverse";
-      break;
-    }
-  }
+  p.grouping = groups::grouping(p.geometry, true, kNumSiso);
+  p.words = p.grouping.words;
+  check_layout(p);
   p.arp = arp_seed(params, p.geometry);
   if (!arp_seed_walks(params, p.geometry, p.arp)) p.setup = "ARP seed does not walk the model's permutation";
+  check_stop_rule(p);
+}
 
-  // A stop case must stop early, after more than one iteration, to show its rule, and a
-  // stop held back by it_min must hold earlier
-  if (c.stop_early && c.it_min == 0 && (p.expected.iterations < 2 || p.expected.iterations >= c.it_max)) {
-    p.setup = "the model stops after " + std::to_string(p.expected.iterations) + " of " +
-              std::to_string(c.it_max) + " iterations, so the stop rule is not shown";
+Prepared prepare(const Case& c) {
+  Prepared p;
+  p.c = c;
+  p.slot = static_cast<unsigned>(c.seed % kJobSlots);
+  p.out_addr = 0x4000 + 64 * (c.seed % 16);
+  if (duobinary(c)) {
+    prepare_duobinary(p);
+    return p;
   }
-  if (c.stop_early && c.it_min > 0 &&
-      (p.expected.iterations != c.it_min || model_decode(p, c.stop, 0, c.it_max, false).iterations >= c.it_min)) {
-    p.setup = "the stop rule does not hold before it_min";
+
+  p.job.k = c.k;
+  p.job.filler = c.filler;
+  p.job.e = c.e != 0 ? c.e : 3 * (c.k + 4);
+  pick_qpp(c.k, c.seed, p.job.f1, p.job.f2);
+  p.job.algo = c.algo;
+  p.job.scale = c.scale;
+  p.job.stop = c.stop;
+  p.job.crc = c.crc;
+  p.job.it_min = c.it_min;
+  p.job.it_max = c.it_max;
+  Tables tables;
+
+  ImageOptions options;
+  options.seed = c.seed;
+  options.crc_attach = c.crc_attach;
+  options.noiseless = c.noiseless;
+  options.ebn0_db = c.ebn0_db;
+  const JobImages images = make_job_images(p.job, tables, options);
+  if (c.saturated) {
+    // Random full-scale values everywhere push every metric spread to its bound
+    Rng rng(c.seed);
+    p.input.k = c.k;
+    for (auto* stream : {&p.input.sys, &p.input.par1, &p.input.par2}) {
+      stream->resize(c.k);
+      for (auto& v : *stream) v = rng.below(2) ? kChannelMax : -kChannelMax;
+    }
+    for (int t = 0; t < kTailSteps; ++t) {
+      p.input.tail.sys1[t] = rng.below(2) ? kChannelMax : -kChannelMax;
+      p.input.tail.par1[t] = rng.below(2) ? kChannelMax : -kChannelMax;
+      p.input.tail.sys2[t] = rng.below(2) ? kChannelMax : -kChannelMax;
+      p.input.tail.par2[t] = rng.below(2) ? kChannelMax : -kChannelMax;
+    }
+  } else {
+    const std::vector<int8_t> llrs(images.in.begin(), images.in.end());
+    p.input = rate_recover(p.job, llrs, {}, tables).input;
   }
+
+  p.config.k = c.k;
+  p.config.f1 = p.job.f1;
+  p.config.f2 = p.job.f2;
+  p.config.num_siso = kNumSiso;
+  p.config.algo = c.algo;
+  p.config.scale = c.scale;
+  p.config.it_min = c.it_min;
+  p.config.it_max = c.it_max;
+  p.config.stop = c.stop;
+  p.config.crc = c.crc;
+  p.config.crc_poly = c.crc == kCrcPoly1 ? tables.crc_poly1 : c.crc == kCrcPoly2 ? tables.crc_poly2 : 0;
+  p.config.keep_extrinsics = true;
+  p.crc_poly = p.config.crc_poly;
+  p.positions = c.k;
+  p.out_bytes = c.k / 8;
+  p.expected = decode_fixed(p.config, p.input);
+
+  // The decoder may start the next half-iteration before its stop decision, so we
+  // also keep the extrinsics of one half-iteration past the last
+  p.expected_ext = bank_values(p, p.expected.extrinsics);
+  p.reference_ext = bank_values(p, model_decode(p, kStopNone, 0, p.expected.iterations + 1, true).extrinsics);
+
+  p.geometry = lane_geometry(c.k, kNumSiso);
+  p.seed = qpp_seed(c.k, p.job.f1, p.job.f2, p.geometry);
+  p.grouping = groups::grouping(p.geometry, false, kNumSiso);
+  p.words = p.grouping.words;
+  check_layout(p);
+  check_stop_rule(p);
+  return p;
+}
+
+using Expect = std::function<void(bool, const std::string&)>;
+
+struct OutRequest {
+  uint64_t addr;
+  unsigned beats;
+  unsigned received;
+};
+
+struct OutResponse {
+  uint64_t due;
+  unsigned resp;
+  uint64_t addr;
+};
+
+// Bench state of one block of a packed case
+struct Flight {
+  const PackBlock* spec = nullptr;
+  Prepared p;
+  ExtTracker t;
+  bool allocated = false;
+  bool ready = false;
+  bool offered = false;
+  bool committed = false;
+  bool released = false;
+  unsigned fill_step = 0;
+  bool tail_done = false;
+  uint64_t offer_cycle = 0;
+  uint64_t commit_cycle = 0;
+  uint64_t result_cycle = 0;
+  uint64_t release_cycle = 0;
+  unsigned release_words = 0;
+  unsigned results = 0;
+  unsigned iterations = 0;
+  bool aborted = false;
+  bool crc_checked = false;
+  bool crc_pass = false;
+  bool dma_error = false;
+  unsigned dma_reason = 0;
+  unsigned requests = 0;
+  unsigned responses = 0;
+  unsigned responses_at_result = 0;
+  bool abort_raised = false;
+  uint64_t abort_cycle = 0;
+  unsigned writes_at_abort = 0;
+
+  bool takes_group() const { return !spec->skip && !spec->abort_early; }
+};
+
+// Where a packed case stops early, unchecked, for a reset
+struct StopPoint {
+  unsigned block = 0;
+  unsigned delay = 0;
+};
+
+class Bench {
+ public:
+  explicit Bench(VerilatedContext* context)
+      : context_(context), top_(new Vmct_decoder_tb_top(context)), rng_(77) {
+    clear_inputs();
+    top_->rst_n = 0;
+    for (int i = 0; i < 5; ++i) tick();
+    top_->rst_n = 1;
+    tick();
+  }
+
+  ~Bench() { top_->final(); }
+
+  int passed = 0;
+  int failed = 0;
+  std::vector<std::string> half_lengths;
+  std::vector<std::string> abort_gaps;
+  std::vector<std::string> pair_gaps;
+  std::vector<std::string> pack_lines;
+
+  void run(const Case& c);
+  void run_abort(const AbortCase& a);
+  void run_reset(const ResetCase& r);
+  void run_pack(const PackCase& pc);
+  void run_pack_reset(const PackResetCase& r);
+
+ private:
+  VerilatedContext* context_;
+  std::unique_ptr<Vmct_decoder_tb_top> top_;
+  Rng rng_;
+  int assertions_ = 0;  // assertion failures before the case
+  unsigned pack_cases_ = 0;
+
+  // Assertion failures since the last call, which fail the case that saw them
+  std::string new_assertions() {
+    const int count = context_->errorCount() - assertions_;
+    assertions_ = context_->errorCount();
+    return count == 0 ? "" : std::to_string(count) + " assertion failures";
+  }
+
+  // Output client state
+  std::deque<OutRequest> requests_;
+  std::deque<OutResponse> responses_;
+  std::deque<std::pair<std::vector<uint8_t>, std::pair<uint32_t, bool>>> beats_;
+  std::map<uint64_t, uint8_t> memory_;
+  unsigned responses_sent_ = 0;
+  unsigned protocol_errors_ = 0;
+  std::string first_protocol_error_;
+  uint64_t busy_cycles_ = 0;
+  bool trace_ = std::getenv("DEC_TRACE") != nullptr;
+  bool stuck_ = false;
+
+  // A packed case answers each output buffer with its own block's response
+  std::function<unsigned(uint64_t)> response_of_;
+  std::function<void(uint64_t)> on_request_;
+  std::function<void(uint64_t)> on_response_;
+
+  void clear_inputs() {
+    top_->alloc_valid = 0;
+    top_->alloc_words = 0;
+    top_->fill_en = 0;
+    top_->tail_en = 0;
+    top_->cfg_valid = 0;
+    top_->cfg_pending = 0;
+    top_->out_req_ready = 0;
+    top_->out_ready = 0;
+    top_->out_rsp_valid = 0;
+    top_->out_rsp_resp = 0;
+    top_->fence_mask = 0;
+    top_->abort_bits = 0;
+  }
+
+  void clear_output() {
+    memory_.clear();
+    requests_.clear();
+    responses_.clear();
+    beats_.clear();
+    responses_sent_ = 0;
+    protocol_errors_ = 0;
+    busy_cycles_ = 0;
+  }
+
+  // Reset pulse of three cycles with every bench input idle
+  void reset_design() {
+    clear_inputs();
+    top_->rst_n = 0;
+    for (int i = 0; i < 3; ++i) tick();
+    top_->rst_n = 1;
+    tick();
+    trackers.clear();
+    stuck_ = false;
+  }
+
+  void protocol_error(const std::string& text) {
+    if (protocol_errors_++ == 0) first_protocol_error_ = text + " at cycle " + std::to_string(cycle);
+  }
+
+  // Drive the output client, then one clock edge
+  void serve_output(unsigned resp) {
+    top_->out_req_ready = rng_.below(4) != 0;
+    top_->out_ready = rng_.below(3) != 0;
+    top_->out_rsp_valid = 0;
+    if (!responses_.empty() && responses_.front().due <= cycle) {
+      top_->out_rsp_valid = 1;
+      top_->out_rsp_resp = responses_.front().resp;
+    }
+  }
+
+  void sample_output() {
+    if (top_->out_rsp_valid) {
+      if (on_response_) on_response_(responses_.front().addr);
+      responses_.pop_front();
+      ++responses_sent_;
+      if (trace_) std::printf("trace cycle %llu response %u\n", static_cast<unsigned long long>(cycle), responses_sent_);
+    }
+    if (top_->out_req_valid && top_->out_req_ready) {
+      const uint64_t addr = top_->out_req_addr;
+      const unsigned beats = top_->out_req_beats;
+      if (addr % kBusBytes != 0 || beats == 0) protocol_error("output request misaligned or empty");
+      requests_.push_back({addr, beats, 0});
+      if (on_request_) on_request_(addr);
+      if (trace_) std::printf("trace cycle %llu request 0x%llx beats %u\n", static_cast<unsigned long long>(cycle), static_cast<unsigned long long>(addr), beats);
+    }
+    if (top_->out_valid && top_->out_ready) {
+      std::vector<uint8_t> data(kBusBytes);
+      for (unsigned i = 0; i < kBusBytes; ++i) {
+        data[i] = static_cast<uint8_t>(top_->out_data[i / 4] >> (8 * (i % 4)));
+      }
+      beats_.push_back({data, {static_cast<uint32_t>(top_->out_strb), top_->out_last != 0}});
+    }
+  }
+
+  void match_beats(unsigned resp) {
+    while (!beats_.empty()) {
+      OutRequest* request = nullptr;
+      for (auto& r : requests_) {
+        if (r.received < r.beats) {
+          request = &r;
+          break;
+        }
+      }
+      if (request == nullptr) return;
+      const auto& beat = beats_.front();
+      const uint64_t base = request->addr + uint64_t{request->received} * kBusBytes;
+      for (unsigned i = 0; i < kBusBytes; ++i) {
+        if ((beat.second.first >> i) & 1u) memory_[base + i] = beat.first[i];
+      }
+      const bool last = ++request->received == request->beats;
+      if (beat.second.second != last) protocol_error("output last flag does not match beats");
+      if (last) {
+        const uint64_t previous = responses_.empty() ? cycle : responses_.back().due;
+        const unsigned answer = response_of_ ? response_of_(request->addr) : resp;
+        responses_.push_back({std::max(previous, cycle) + 1 + rng_.below(24), answer, request->addr});
+      }
+      beats_.pop_front();
+    }
+    while (!requests_.empty() && requests_.front().received == requests_.front().beats) {
+      requests_.pop_front();
+    }
+  }
+
+  void tick() {
+    top_->clk = 0;
+    top_->eval();
+    top_->clk = 1;
+    top_->eval();
+    ++cycle;
+  }
+
+  // Settle inputs, sample the handshakes of this cycle, then clock
+  void step(unsigned resp) {
+    top_->clk = 0;
+    top_->eval();
+    sample_output();
+    if (top_->perf_busy) ++busy_cycles_;
+    top_->clk = 1;
+    top_->eval();
+    ++cycle;
+    match_beats(resp);
+    serve_output(resp);
+  }
+
+  bool load(Prepared& p);
+  void drive_fill(const FillWrite& w, unsigned base);
+  void drive_tails(const Prepared& p);
+  void drive_cfg(const Prepared& p);
+  void check_output(const Prepared& p, const Expect& expect);
+  void check_extrinsics(const Prepared& p, const ExtTracker& t, const Expect& expect);
+  void check_partial_extrinsics(const Prepared& p, const ExtTracker& t, const Expect& expect);
+  std::string play_pack(const PackCase& pc, unsigned slot_base, const StopPoint* stop, std::string* summary);
+  void check_placement(const std::vector<std::unique_ptr<Flight>>& flights,
+                       const std::vector<std::pair<uint64_t, uint32_t>>& masks, const PackCase& pc,
+                       const Expect& expect, std::string* summary);
+
+  bool fail(const Case& c, const std::string& what) {
+    ++failed;
+    std::printf("FAIL %s: %s\n", c.name.c_str(), what.c_str());
+    return false;
+  }
+};
+
+void Bench::drive_fill(const FillWrite& w, unsigned base) {
+  uint32_t half = 0, bank = 0, data = 0;
+  uint64_t addr = 0;
+  for (unsigned s = 0; s < 3; ++s) {
+    half |= w.half << s;
+    bank |= w.bank << (4 * s);
+    addr |= uint64_t{base + w.word} << ((kCbAddrW + 1) * s);
+    data |= (w.data[s] & 0x3F) << (6 * s);
+  }
+  top_->fill_en = 7;
+  top_->fill_half = half;
+  top_->fill_bank = bank;
+  top_->fill_addr = addr;
+  top_->fill_data = data;
+}
+
+void Bench::drive_tails(const Prepared& p) {
+  auto pack_tail = [](const int values[kTailSteps]) {
+    uint32_t word = 0;
+    for (int t = 0; t < kTailSteps; ++t) word |= (values[t] & 0x3F) << (6 * t);
+    return word;
+  };
+  top_->tail_en = 1;
+  top_->tail_slot = p.slot;
+  top_->tail_sys1 = pack_tail(p.input.tail.sys1);
+  top_->tail_par1 = pack_tail(p.input.tail.par1);
+  top_->tail_sys2 = pack_tail(p.input.tail.sys2);
+  top_->tail_par2 = pack_tail(p.input.tail.par2);
 }
 
 bool Bench::load(Prepared& p) {
@@ -758,73 +1116,22 @@ bool Bench::load(Prepared& p) {
   }
   top_->alloc_valid = 0;
 
-  if (duobinary(p.c)) {
-    load_couples(p);
-    return true;
-  }
-
-  // Channel values, one write per stream and cycle
-  const std::vector<int>* streams[3] = {&p.input.sys, &p.input.par1, &p.input.par2};
-  for (unsigned x = 0; x < p.c.k; ++x) {
-    const BankLocation location = bank_location(x, p.geometry, kNumSiso);
-    uint32_t half = 0, bank = 0, data = 0;
-    uint64_t addr = 0;
-    for (unsigned s = 0; s < 3; ++s) {
-      half |= location.half << s;
-      bank |= location.bank << (4 * s);
-      addr |= uint64_t{p.base + location.word} << ((kCbAddrW + 1) * s);
-      data |= ((*streams[s])[x] & 0x3F) << (6 * s);
-    }
-    top_->fill_en = 7;
-    top_->fill_half = half;
-    top_->fill_bank = bank;
-    top_->fill_addr = addr;
-    top_->fill_data = data;
-    tick();
-  }
-  top_->fill_en = 0;
-
-  auto pack_tail = [](const int values[kTailSteps]) {
-    uint32_t word = 0;
-    for (int t = 0; t < kTailSteps; ++t) word |= (values[t] & 0x3F) << (6 * t);
-    return word;
-  };
-  top_->tail_en = 1;
-  top_->tail_slot = p.slot;
-  top_->tail_sys1 = pack_tail(p.input.tail.sys1);
-  top_->tail_par1 = pack_tail(p.input.tail.par1);
-  top_->tail_sys2 = pack_tail(p.input.tail.sys2);
-  top_->tail_par2 = pack_tail(p.input.tail.par2);
-  tick();
-  top_->tail_en = 0;
-  return true;
-}
-
-// A couple row per cycle and half: A, Y1 and Y2 in the even half, B, W1 and W2 in the odd
-// half. Stream 2 holds the parity of interleaved step j at the row of couple j, and a
-// duo-binary block has no tails.
-void Bench::load_couples(const Prepared& p) {
-  const DbDecoderInput& in = p.db_input;
-  const std::vector<int>* streams[2][3] = {{&in.a, &in.y1, &in.y2}, {&in.b, &in.w1, &in.w2}};
-  for (unsigned j = 0; j < p.c.k; ++j) {
-    const BankLocation location = couple_location(j, p.geometry);
-    for (unsigned half = 0; half < 2; ++half) {
-      uint32_t bank = 0, data = 0;
-      uint64_t addr = 0;
-      for (unsigned s = 0; s < 3; ++s) {
-        bank |= location.bank << (4 * s);
-        addr |= uint64_t{p.base + location.word} << ((kCbAddrW + 1) * s);
-        data |= ((*streams[half][s])[j] & 0x3F) << (6 * s);
-      }
-      top_->fill_en = 7;
-      top_->fill_half = half ? 7 : 0;
-      top_->fill_bank = bank;
-      top_->fill_addr = addr;
-      top_->fill_data = data;
+  // One write per stream and cycle, in every group of the region
+  for (unsigned unit = 0; unit < p.positions; ++unit) {
+    for (unsigned copy = 0; copy < fill_copies(p); ++copy) {
+      drive_fill(fill_write(p, unit, copy), p.base);
       tick();
     }
   }
   top_->fill_en = 0;
+
+  // A duo-binary block has no tails
+  if (!duobinary(p.c)) {
+    drive_tails(p);
+    tick();
+    top_->tail_en = 0;
+  }
+  return true;
 }
 
 // Block configuration with seeds computed from their definition
@@ -845,10 +1152,11 @@ void Bench::drive_cfg(const Prepared& p) {
   top_->cfg_arp_lane_q0 = arp_lane_q0;
   top_->cfg_arp_increment_q = arp_increment_q;
   top_->cfg_arp_increment_r = arp_increment_r;
-  top_->cfg_skip = 0;
+  top_->cfg_skip = p.skip ? 1 : 0;
   top_->cfg_slot = p.slot;
   top_->cfg_k = p.c.k;
   top_->cfg_p = p.geometry.p;
+  top_->cfg_group_log = p.grouping.log;
   top_->cfg_m = p.geometry.m;
   top_->cfg_windows = p.geometry.windows;
   // One couple is one radix-4 step
@@ -870,18 +1178,6 @@ void Bench::drive_cfg(const Prepared& p) {
   top_->cfg_crc_poly = p.crc_poly;
   top_->cfg_cb_base = p.base;
   top_->cfg_out_addr = p.out_addr;
-}
-
-void Bench::start_tracker(const Prepared& p) {
-  tracker = ExtTracker();
-  tracker.active = true;
-  tracker.duobinary = duobinary(p.c);
-  tracker.positions = p.positions;
-  tracker.geometry = p.geometry;
-  tracker.count.assign(p.positions, 0);
-  tracker.value.assign(kMaxHalves, std::vector<int>(p.positions, 0));
-  tracker.writes.assign(kMaxHalves, 0);
-  tracker.done_cycle.assign(kMaxHalves, 0);
 }
 
 // Output bytes of a block that completed, and the iteration they match if they differ
@@ -996,14 +1292,11 @@ void Bench::run(const Case& c) {
   drive_cfg(p);
   if (c.fence_after < 0) top_->fence_mask = c.fence_mask;
 
-  start_tracker(p);
-  memory_.clear();
-  requests_.clear();
-  responses_.clear();
-  beats_.clear();
-  responses_sent_ = 0;
-  protocol_errors_ = 0;
-  busy_cycles_ = 0;
+  ExtTracker tracker = make_tracker(p);
+  tracker.region_live = true;
+  trackers = {&tracker};
+  orphans = 0;
+  clear_output();
 
   // Offer, commit and run to the result
   top_->cfg_valid = 1;
@@ -1021,7 +1314,7 @@ void Bench::run(const Case& c) {
       const std::string assertions = new_assertions();
       fail(c, std::string("timeout, committed ") + (committed ? "yes" : "no") + ", result " +
                   (have_result ? "yes" : "no") + (assertions.empty() ? "" : ", " + assertions));
-      tracker.active = false;
+      trackers.clear();
       stuck_ = !committed;
       top_->cfg_valid = committed ? 0 : 1;
       return;
@@ -1036,6 +1329,7 @@ void Bench::run(const Case& c) {
       if (released) protocol_error("second release");
       released = true;
       release_words = top_->release_words;
+      tracker.region_live = false;
     }
     if (top_->result_valid) {
       if (have_result) protocol_error("second result");
@@ -1062,7 +1356,7 @@ void Bench::run(const Case& c) {
     }
   }
   for (int i = 0; i < 40; ++i) step(c.dma_resp);
-  tracker.active = false;
+  trackers.clear();
   top_->out_req_ready = 0;
   top_->out_ready = 0;
 
@@ -1092,6 +1386,8 @@ void Bench::run(const Case& c) {
   expect(responses_at_result == expected_responses && expected_responses > 0,
          "result before the last output response");
   expect(protocol_errors_ == 0, first_protocol_error_);
+  expect(orphans == 0, first_orphan);
+  expect(tracker.reads_outside == 0, std::to_string(tracker.reads_outside) + " code block reads outside the block's group");
   const std::string assertions = new_assertions();
   expect(assertions.empty(), assertions);
 
@@ -1172,13 +1468,13 @@ void Bench::run_abort(const AbortCase& a) {
   if (!load(first) || !load(next)) return;
   new_assertions();
 
-  start_tracker(first);
-  memory_.clear();
-  requests_.clear();
-  responses_.clear();
-  beats_.clear();
-  responses_sent_ = 0;
-  protocol_errors_ = 0;
+  ExtTracker first_tracker = make_tracker(first);
+  ExtTracker next_tracker = make_tracker(next);
+  first_tracker.region_live = true;
+  next_tracker.region_live = true;
+  trackers = {&first_tracker, &next_tracker};
+  orphans = 0;
+  clear_output();
 
   // A bit that is already set when the block is offered
   bool abort_raised = false;
@@ -1205,10 +1501,7 @@ void Bench::run_abort(const AbortCase& a) {
   std::vector<unsigned> releases;
   unsigned commits = 0;
   uint64_t commit_cycle[2] = {0, 0};
-  ExtTracker first_tracker;
-  uint64_t first_last_read = 0, next_first_read = 0;
-  unsigned first_reads = 0;
-  bool next_read_seen = false, request_seen = false;
+  bool request_seen = false;
   uint64_t trigger_cycle = 0, abort_due = 0;
   bool triggered = false;
   unsigned writes_at_abort = 0;
@@ -1221,7 +1514,7 @@ void Bench::run_abort(const AbortCase& a) {
       fail(a.first, a.name + ": timeout with " + std::to_string(commits) + " commits and " +
                         std::to_string(results.size()) + " results" +
                         (assertions.empty() ? "" : ", " + assertions));
-      tracker.active = false;
+      trackers.clear();
       stuck_ = commits < 2;
       top_->abort_bits = 0;
       return;
@@ -1229,17 +1522,11 @@ void Bench::run_abort(const AbortCase& a) {
     top_->clk = 0;
     top_->eval();
     const bool committing = top_->commit && top_->cfg_valid;
-    if (top_->cb_read) {
-      if (commits < 2) {
-        first_last_read = cycle;
-        ++first_reads;
-      } else if (!next_read_seen) {
-        next_read_seen = true;
-        next_first_read = cycle;
-      }
-    }
     if (top_->out_req_valid) request_seen = true;
-    if (top_->release_valid) releases.push_back(top_->release_words);
+    if (top_->release_valid) {
+      (releases.empty() ? first_tracker : next_tracker).region_live = false;
+      releases.push_back(top_->release_words);
+    }
     if (top_->result_valid) {
       results.push_back({static_cast<unsigned>(top_->result_slot),
                          static_cast<unsigned>(top_->result_iterations), top_->result_aborted != 0,
@@ -1256,8 +1543,6 @@ void Bench::run_abort(const AbortCase& a) {
       drive_cfg(next);
     } else if (committing && commits == 2) {
       top_->cfg_valid = 0;
-      first_tracker = tracker;
-      start_tracker(next);
     }
 
     // Abort trigger, with the fence change ahead of it when the case has one
@@ -1265,7 +1550,7 @@ void Bench::run_abort(const AbortCase& a) {
       if (a.point == AbortPoint::kCycles) {
         triggered = cycle - commit_cycle[0] >= a.delay;
       } else if (a.point == AbortPoint::kHalfWrites) {
-        if (trigger_cycle == 0 && tracker.writes[a.half] >= threshold) trigger_cycle = cycle;
+        if (trigger_cycle == 0 && first_tracker.writes[a.half] >= threshold) trigger_cycle = cycle;
         triggered = trigger_cycle != 0 && cycle - trigger_cycle >= a.delay;
       }
     }
@@ -1279,12 +1564,12 @@ void Bench::run_abort(const AbortCase& a) {
       abort_cycle = cycle;
       const unsigned running = a.running_half >= 0 ? a.running_half
                                : a.point == AbortPoint::kHalfWrites ? a.half : 0;
-      writes_at_abort = commits == 1 ? tracker.writes[running] : positions;
+      writes_at_abort = commits == 1 ? first_tracker.writes[running] : positions;
       top_->abort_bits = 1u << first.slot;
     }
   }
   for (int i = 0; i < 40; ++i) step(0);
-  tracker.active = false;
+  trackers.clear();
   top_->out_req_ready = 0;
   top_->out_ready = 0;
 
@@ -1294,15 +1579,26 @@ void Bench::run_abort(const AbortCase& a) {
   };
   expect(abort_raised || a.point == AbortPoint::kNever, "the abort point was never reached");
   expect(protocol_errors_ == 0, first_protocol_error_);
+  expect(orphans == 0, first_orphan);
+  expect(first_tracker.reads_outside == 0 && next_tracker.reads_outside == 0,
+         "code block reads outside a block's group");
   const std::string assertions = new_assertions();
   expect(assertions.empty(), assertions);
   expect(releases.size() == 2 && releases[0] == first.words && releases[1] == next.words,
          "releases not in commit order with the regions' word counts");
-  expect(results.size() == 2 && results[0].slot == first.slot && results[1].slot == next.slot,
-         "results not in commit order");
+
+  // Results come with their slot, in any order
+  const Seen* first_seen = nullptr;
+  const Seen* next_seen = nullptr;
+  for (const Seen& r : results) {
+    if (r.slot == first.slot && first_seen == nullptr) first_seen = &r;
+    else if (r.slot == next.slot && next_seen == nullptr) next_seen = &r;
+  }
+  expect(results.size() == 2 && first_seen != nullptr && next_seen != nullptr,
+         "not one result with each block's slot");
   long long gap = -1;
   if (problems.str().empty()) {
-    const Seen& r = results[0];
+    const Seen& r = *first_seen;
     if (a.aborted) {
       expect(r.aborted, "first block not reported aborted");
       expect(r.iterations == 0 && !r.crc_checked && !r.crc_pass && !r.dma_error,
@@ -1312,17 +1608,17 @@ void Bench::run_abort(const AbortCase& a) {
       expect(written == 0, std::to_string(written) + " output bytes written for the aborted block");
       check_partial_extrinsics(first, first_tracker, expect);
       if (a.point == AbortPoint::kBeforeCommit) {
-        expect(first_reads == 0 && first_tracker.last_write == 0, "a block committed aborted was decoded");
+        expect(first_tracker.reads == 0 && first_tracker.last_write == 0, "a block committed aborted was decoded");
         expect(r.cycle - commit_cycle[0] <= 8, "a block committed aborted was not reported at once");
       } else {
         expect(writes_at_abort < positions, "the abort came after the half-iteration it was meant for");
       }
 
       // Idle array cycles from the abort point to the next block's first code block read
-      const uint64_t active_end = std::max(first_last_read, first_tracker.last_write);
+      const uint64_t active_end = std::max(first_tracker.last_read, first_tracker.last_write);
       const uint64_t abort_point = std::max({abort_cycle, commit_cycle[0], active_end});
-      gap = static_cast<long long>(next_first_read) - static_cast<long long>(abort_point) - 1;
-      expect(next_read_seen && gap >= 0 && gap <= 64,
+      gap = static_cast<long long>(next_tracker.first_read) - static_cast<long long>(abort_point) - 1;
+      expect(next_tracker.reads > 0 && gap >= 0 && gap <= 64,
              "idle array cycles after the abort " + std::to_string(gap) + ", budget 64");
     } else {
       expect(!r.aborted, "a retiring block was reported aborted");
@@ -1336,7 +1632,7 @@ void Bench::run_abort(const AbortCase& a) {
       check_extrinsics(first, first_tracker, expect);
     }
 
-    const Seen& n = results[1];
+    const Seen& n = *next_seen;
     expect(!n.aborted, "next block reported aborted");
     expect(n.iterations == next.expected.iterations, "next block iterations expected " +
                                                          std::to_string(next.expected.iterations) +
@@ -1346,7 +1642,7 @@ void Bench::run_abort(const AbortCase& a) {
     expect(!n.dma_error, "next block reported an output error");
     expect(n.responses == responses_sent_, "next block reported before its output response");
     check_output(next, expect);
-    check_extrinsics(next, tracker, expect);
+    check_extrinsics(next, next_tracker, expect);
 
     unsigned outside = 0;
     for (const auto& entry : memory_) {
@@ -1374,10 +1670,10 @@ void Bench::run_abort(const AbortCase& a) {
     if (gap >= 0) {
       abort_gaps.push_back(a.name + ": " + std::to_string(gap) + " idle array cycles from the abort point");
     }
-    if (a.point == AbortPoint::kNever && next_read_seen) {
-      const uint64_t first_end = std::max(first_last_read, first_tracker.last_write);
+    if (a.point == AbortPoint::kNever && next_tracker.reads > 0) {
+      const uint64_t first_end = first_tracker.last_access();
       pair_gaps.push_back(a.name + ": " +
-                          std::to_string(static_cast<long long>(next_first_read) -
+                          std::to_string(static_cast<long long>(next_tracker.first_read) -
                                          static_cast<long long>(first_end) - 1) +
                           " array cycles from the first block's last access to the next block's first read");
     }
@@ -1398,14 +1694,17 @@ void Bench::run_reset(const ResetCase& r) {
     Prepared first = prepare(r.first);
     Prepared next = prepare(r.next);
     next.slot = (first.slot + 1) % kJobSlots;
+    if (!first.setup.empty() || !next.setup.empty()) {
+      fail(r.first, !first.setup.empty() ? first.setup : next.setup);
+      return;
+    }
     if (!load(first)) return;
 
     // First block, reset in mid-decode
-    start_tracker(first);
-    memory_.clear();
-    requests_.clear();
-    responses_.clear();
-    beats_.clear();
+    ExtTracker first_tracker = make_tracker(first);
+    first_tracker.region_live = true;
+    trackers = {&first_tracker};
+    clear_output();
     drive_cfg(first);
     top_->cfg_valid = 1;
     top_->cfg_pending = 0;
@@ -1416,6 +1715,7 @@ void Bench::run_reset(const ResetCase& r) {
     while (!committed || cycle - commit_cycle < delay) {
       if (cycle - start > kCaseCycleLimit) {
         stuck_ = true;
+        trackers.clear();
         fail(r.first, "first block never committed");
         return;
       }
@@ -1429,21 +1729,15 @@ void Bench::run_reset(const ResetCase& r) {
       step(0);
       if (commit_now) top_->cfg_valid = 0;
     }
-    clear_inputs();
-    top_->rst_n = 0;
-    for (int i = 0; i < 3; ++i) tick();
-    top_->rst_n = 1;
-    tick();
+    reset_design();
 
     // Next block from a clean bench
     if (!load(next)) return;
-    start_tracker(next);
-    memory_.clear();
-    requests_.clear();
-    responses_.clear();
-    beats_.clear();
-    responses_sent_ = 0;
-    protocol_errors_ = 0;
+    ExtTracker tracker = make_tracker(next);
+    tracker.region_live = true;
+    trackers = {&tracker};
+    orphans = 0;
+    clear_output();
     drive_cfg(next);
     top_->cfg_valid = 1;
     serve_output(0);
@@ -1463,6 +1757,7 @@ void Bench::run_reset(const ResetCase& r) {
       if (top_->release_valid) {
         released = true;
         release_words = top_->release_words;
+        tracker.region_live = false;
       }
       if (top_->result_valid) {
         have_result = true;
@@ -1475,7 +1770,7 @@ void Bench::run_reset(const ResetCase& r) {
       if (commit_now) top_->cfg_valid = 0;
     }
     for (int i = 0; i < 40 && !timed_out; ++i) step(0);
-    tracker.active = false;
+    trackers.clear();
     top_->out_req_ready = 0;
     top_->out_ready = 0;
 
@@ -1495,6 +1790,7 @@ void Bench::run_reset(const ResetCase& r) {
              "CRC flags differ");
       expect(release_words == next.words, "release of " + std::to_string(release_words) + " words");
       expect(protocol_errors_ == 0, first_protocol_error_);
+      expect(orphans == 0, first_orphan);
       check_output(next, expect);
       check_extrinsics(next, tracker, expect);
     }
@@ -1517,6 +1813,616 @@ void Bench::run_reset(const ResetCase& r) {
     ++failed;
     std::printf("FAIL %s (%s): %u delays fail, first at %d cycles: %s\n", r.name.c_str(), figures, failing,
                 first_failing, problems.str().c_str());
+  }
+  std::fflush(stdout);
+}
+
+// Plays a packed case the way the context unit and rate recovery would: each block is given
+// its region and filled into every group of it, blocks are offered in order, and results and
+// releases are taken as they come. Returns the problems found, empty when the case passed.
+std::string Bench::play_pack(const PackCase& pc, unsigned slot_base, const StopPoint* stop,
+                             std::string* summary) {
+  const unsigned n = static_cast<unsigned>(pc.blocks.size());
+  if (n == 0 || n > kJobSlots) return "a packed case needs 1 to 8 blocks";
+  std::vector<std::unique_ptr<Flight>> flights;
+  for (unsigned i = 0; i < n; ++i) {
+    auto f = std::make_unique<Flight>();
+    f->spec = &pc.blocks[i];
+    f->p = prepare(pc.blocks[i].c);
+    if (!f->p.setup.empty()) return "block " + std::to_string(i) + ": " + f->p.setup;
+    if (f->p.words > pool_words()) return "block " + std::to_string(i) + " does not fit the code block pool";
+    f->p.skip = f->spec->skip;
+    f->p.slot = (slot_base + i) % kJobSlots;
+    f->p.out_addr = 0x100000ull * (i + 1) + 64 * (pc.blocks[i].c.seed % 16);
+    f->t = make_tracker(f->p);
+    f->tail_done = duobinary(f->p.c) || f->spec->skip;
+    if (f->spec->abort_half >= 0 && 2 * f->p.expected.iterations <= static_cast<unsigned>(f->spec->abort_half)) {
+      return "block " + std::to_string(i) + " ends before the half-iteration of its abort";
+    }
+    flights.push_back(std::move(f));
+  }
+  for (const FenceStep& s : pc.fences) {
+    if (s.mask == kAllEngines) return "a fence step leaves no engine unfenced";
+  }
+
+  // Blocks that fit the pool together are loaded before the first offer
+  unsigned preload = 0, held_words = 0;
+  while (preload < n && held_words + flights[preload]->p.words <= pool_words()) {
+    held_words += flights[preload++]->p.words;
+  }
+  if (pc.preload != 0) preload = std::min(preload, pc.preload);
+
+  if (stuck_) reset_design();
+  new_assertions();
+  clear_output();
+  trackers.clear();
+  for (auto& f : flights) trackers.push_back(&f->t);
+  orphans = 0;
+  engine_starts.clear();
+  engine_log = true;
+  auto owner_of = [&](uint64_t addr) -> Flight* {
+    for (auto& f : flights) {
+      if (addr >= f->p.out_addr && addr < f->p.out_addr + f->p.out_bytes) return f.get();
+    }
+    return nullptr;
+  };
+  response_of_ = [&](uint64_t addr) -> unsigned {
+    const Flight* f = owner_of(addr);
+    return f == nullptr ? 0 : f->p.c.dma_resp;
+  };
+  on_request_ = [&](uint64_t addr) {
+    if (Flight* f = owner_of(addr)) ++f->requests;
+  };
+  on_response_ = [&](uint64_t addr) {
+    if (Flight* f = owner_of(addr)) ++f->responses;
+  };
+  auto finish = [&]() {
+    engine_log = false;
+    response_of_ = nullptr;
+    on_request_ = nullptr;
+    on_response_ = nullptr;
+  };
+
+  // Fence state: the mask from each cycle on, and per engine the cycle after its acknowledge
+  // first showed while its fence held
+  const uint64_t start = cycle;
+  uint32_t mask = 0;
+  std::vector<std::pair<uint64_t, uint32_t>> masks = {{start, 0}};
+  std::vector<uint64_t> fired(pc.fences.size(), 0);
+  std::vector<std::vector<uint64_t>> held_ack(pc.fences.size(), std::vector<uint64_t>(kNumSiso, 0));
+  unsigned next_fence = 0;
+  uint64_t fence_trigger = 0;
+  std::vector<uint64_t> ack_since(kNumSiso, 0);
+  unsigned late_work = 0;
+  std::string first_late_work;
+  size_t starts_seen = 0;
+  uint32_t ack = 0;
+
+  for (auto& f : flights) {
+    if (f->spec->abort_early) {
+      f->abort_raised = true;
+      f->abort_cycle = cycle;
+    }
+  }
+
+  unsigned loading = 0, offered = 0, ready_count = 0, releases = 0;
+  uint64_t alloc_wait = 0;
+  bool started = false, timed_out = false;
+  std::ostringstream problems;
+  const Expect expect = [&](bool ok, const std::string& text) {
+    if (!ok) problems << text << "; ";
+  };
+  serve_output(0);
+
+  while (true) {
+    if (stop != nullptr && flights[stop->block]->committed &&
+        cycle - flights[stop->block]->commit_cycle >= stop->delay) {
+      finish();
+      trackers.clear();
+      return "";
+    }
+    bool done = loading == n && releases == n && responses_.empty();
+    for (auto& f : flights) done = done && f->results > 0;
+    if (done) break;
+    if (cycle - start > kPackCycleLimit) {
+      timed_out = true;
+      break;
+    }
+
+    // Fence steps in order
+    if (next_fence < pc.fences.size()) {
+      const FenceStep& s = pc.fences[next_fence];
+      if (fence_trigger == 0) {
+        bool hit = false;
+        if (s.trigger == Trigger::kStart) {
+          hit = true;
+        } else if (s.trigger == Trigger::kAfter) {
+          hit = next_fence > 0;
+        } else if (s.trigger == Trigger::kHalfWrites) {
+          const Flight& f = *flights[s.block];
+          hit = f.committed && f.t.writes[s.half] >= std::max(1u, f.p.positions * s.num / s.den);
+        } else if (s.trigger == Trigger::kAcknowledged) {
+          hit = (ack & s.acknowledged) == s.acknowledged;
+        }
+        if (hit) fence_trigger = cycle;
+      }
+      if (fence_trigger != 0 && cycle - fence_trigger >= s.delay) {
+        mask = s.mask;
+        top_->fence_mask = mask;
+        masks.push_back({cycle, mask});
+        fired[next_fence++] = cycle;
+        fence_trigger = 0;
+        if (next_fence < pc.fences.size() && pc.fences[next_fence].trigger == Trigger::kAfter) fence_trigger = cycle;
+      }
+    }
+
+    // Rate recovery: allocation, fill and tails of one block at a time
+    top_->alloc_valid = 0;
+    top_->fill_en = 0;
+    top_->tail_en = 0;
+    Flight* loader = loading < n ? flights[loading].get() : nullptr;
+    const unsigned fill_total = loader == nullptr || loader->spec->skip
+                                    ? 0
+                                    : loader->p.positions * fill_copies(loader->p);
+    bool filling = false, tailing = false;
+    if (loader != nullptr) {
+      if (!loader->allocated) {
+        top_->alloc_valid = 1;
+        top_->alloc_words = loader->p.words;
+      } else if (loader->fill_step < fill_total) {
+        const unsigned copies = fill_copies(loader->p);
+        drive_fill(fill_write(loader->p, loader->fill_step / copies, loader->fill_step % copies), loader->p.base);
+        filling = true;
+      } else if (!loader->tail_done) {
+        drive_tails(loader->p);
+        tailing = true;
+      }
+    }
+
+    // Head shadow slot, pending jobs and abort bits. Offers also start when the pool holds
+    // fewer regions than the sizes allow.
+    alloc_wait = loader != nullptr && !loader->allocated ? alloc_wait + 1 : 0;
+    started = started || ready_count >= preload || alloc_wait > 32;
+    Flight* head = offered < n ? flights[offered].get() : nullptr;
+    top_->cfg_valid = 0;
+    if (started && head != nullptr && head->ready) {
+      drive_cfg(head->p);
+      top_->cfg_valid = 1;
+      if (!head->offered) {
+        head->offered = true;
+        head->offer_cycle = cycle;
+      }
+    }
+    bool pending = false;
+    for (unsigned i = offered; i < n; ++i) pending = pending || !flights[i]->ready;
+    top_->cfg_pending = pending;
+    uint32_t bits = 0;
+    for (auto& f : flights) {
+      if (f->abort_raised) bits |= 1u << f->p.slot;
+    }
+    top_->abort_bits = bits;
+
+    top_->clk = 0;
+    top_->eval();
+
+    // Handshakes of this cycle
+    if (loader != nullptr) {
+      if (top_->alloc_valid && top_->alloc_ready) {
+        loader->allocated = true;
+        loader->p.base = top_->alloc_base;
+        loader->t.base = loader->p.base;
+        loader->t.region_live = true;
+      } else if (filling) {
+        ++loader->fill_step;
+      } else if (tailing) {
+        loader->tail_done = true;
+      }
+      if (loader->allocated && loader->fill_step == fill_total && loader->tail_done) {
+        loader->ready = true;
+        ++loading;
+        ++ready_count;
+      }
+    }
+    if (top_->cfg_valid && top_->commit) {
+      head->committed = true;
+      head->commit_cycle = cycle;
+      ++offered;
+      if (trace_) std::printf("trace cycle %llu commit of block %u\n", static_cast<unsigned long long>(cycle), offered - 1);
+    }
+    Flight* reported = nullptr;
+    if (top_->result_valid) {
+      const unsigned slot = top_->result_slot;
+      for (auto& f : flights) {
+        if (f->committed && f->p.slot == slot) reported = f.get();
+      }
+      if (reported == nullptr) {
+        protocol_error("result with slot " + std::to_string(slot) + ", which no committed block has");
+      } else if (reported->results++ == 0) {
+        reported->result_cycle = cycle;
+        reported->iterations = top_->result_iterations;
+        reported->aborted = top_->result_aborted;
+        reported->crc_checked = top_->result_crc_checked;
+        reported->crc_pass = top_->result_crc_pass;
+        reported->dma_error = top_->result_dma_error;
+        reported->dma_reason = top_->result_dma_reason;
+      }
+    }
+    if (top_->release_valid) {
+      if (releases < n) {
+        Flight& f = *flights[releases++];
+        f.released = true;
+        f.release_cycle = cycle;
+        f.release_words = top_->release_words;
+        f.t.region_live = false;
+      } else {
+        protocol_error("release beyond the last block");
+      }
+    }
+    ack = static_cast<uint32_t>(top_->fence_ack);
+    for (unsigned e = 0; e < kNumSiso; ++e) {
+      if (!((mask >> e) & 1u)) {
+        ack_since[e] = 0;
+      } else if (((ack >> e) & 1u) && ack_since[e] == 0) {
+        ack_since[e] = cycle + 1;
+      }
+    }
+    for (unsigned k = 0; k < next_fence; ++k) {
+      for (unsigned e = 0; e < kNumSiso; ++e) {
+        if (((pc.fences[k].held & ack) >> e) & 1u && held_ack[k][e] == 0) held_ack[k][e] = cycle;
+      }
+    }
+    const bool result_now = reported != nullptr;
+    step(0);
+
+    // A response in the same cycle as the result counts as before it
+    if (result_now) reported->responses_at_result = reported->responses;
+
+    // Work given to an engine after its acknowledge
+    for (; starts_seen < engine_starts.size(); ++starts_seen) {
+      const unsigned e = engine_number(engine_starts[starts_seen].first);
+      const uint64_t when = engine_starts[starts_seen].second;
+      if (e < kNumSiso && ack_since[e] != 0 && ack_since[e] - 1 < when && late_work++ == 0) {
+        first_late_work = "engine " + std::to_string(e) + " started work at cycle " + std::to_string(when) +
+                          " after its acknowledge at cycle " + std::to_string(ack_since[e] - 1);
+      }
+    }
+
+    // Aborts at a share of a half-iteration
+    for (auto& f : flights) {
+      const PackBlock& s = *f->spec;
+      if (s.abort_half < 0 || !f->committed || f->abort_raised) continue;
+      if (f->t.writes[s.abort_half] >= std::max(1u, f->p.positions * s.abort_num / s.abort_den)) {
+        f->abort_raised = true;
+        f->abort_cycle = cycle;
+        f->writes_at_abort = f->t.writes[s.abort_half];
+      }
+    }
+  }
+  top_->cfg_valid = 0;
+  top_->alloc_valid = 0;
+  top_->fill_en = 0;
+  top_->tail_en = 0;
+  for (int i = 0; i < 40 && !timed_out; ++i) step(0);
+  ack = static_cast<uint32_t>(top_->fence_ack);
+  for (; starts_seen < engine_starts.size(); ++starts_seen) {
+    const unsigned e = engine_number(engine_starts[starts_seen].first);
+    if (e < kNumSiso && ack_since[e] != 0 && late_work++ == 0) {
+      first_late_work = "engine " + std::to_string(e) + " started work after the case";
+    }
+  }
+  finish();
+  top_->out_req_ready = 0;
+  top_->out_ready = 0;
+
+  if (stop != nullptr) {
+    trackers.clear();
+    if (timed_out) reset_design();
+    return timed_out ? "timeout before the reset point" : "the case ended before the reset point";
+  }
+
+  if (timed_out) {
+    unsigned committed = 0, reported = 0;
+    for (auto& f : flights) {
+      committed += f->committed;
+      reported += f->results > 0;
+    }
+    expect(false, "timeout with " + std::to_string(loading) + " blocks loaded, " + std::to_string(committed) +
+                      " committed, " + std::to_string(reported) + " reported and " + std::to_string(releases) +
+                      " released");
+  }
+  expect(protocol_errors_ == 0, first_protocol_error_);
+  expect(orphans == 0, first_orphan);
+  const std::string assertions = new_assertions();
+  expect(assertions.empty(), assertions);
+
+  // Every block against the model
+  for (unsigned i = 0; i < n && !timed_out; ++i) {
+    Flight& f = *flights[i];
+    const PackBlock& s = *f.spec;
+    const Prepared& p = f.p;
+    std::ostringstream found;
+    const Expect check = [&](bool ok, const std::string& text) {
+      if (!ok) found << text << "; ";
+    };
+    unsigned written = 0;
+    for (unsigned b = 0; b < p.out_bytes; ++b) written += memory_.count(p.out_addr + b);
+    check(f.results == 1, std::to_string(f.results) + " results");
+    if (!f.takes_group()) {
+      check(f.t.reads == 0 && f.t.last_write == 0, "a skipped block was decoded");
+      check(f.iterations == 0 && !f.crc_checked && !f.crc_pass, "skipped block reported with iterations or flags");
+      check(!s.abort_early || f.aborted, "not reported aborted");
+      check(written == 0, std::to_string(written) + " output bytes written for a skipped block");
+    } else if (s.abort_half >= 0) {
+      check(f.abort_raised, "the abort point was never reached");
+      check(f.aborted, "not reported aborted");
+      check(f.iterations == 0 && !f.crc_checked && !f.crc_pass && !f.dma_error,
+            "aborted block reported with iterations or flags");
+      check(written == 0, std::to_string(written) + " output bytes written for the aborted block");
+      check(f.writes_at_abort < p.positions, "the abort came after the half-iteration it was meant for");
+      check_partial_extrinsics(p, f.t, check);
+    } else {
+      check(!f.aborted, "reported aborted without an abort");
+      check(f.iterations == p.expected.iterations, "iterations expected " + std::to_string(p.expected.iterations) +
+                                                       " seen " + std::to_string(f.iterations));
+      check(f.crc_checked == p.expected.crc_checked && f.crc_pass == p.expected.crc_pass, "CRC flags differ");
+      const bool error_expected = p.c.dma_resp >= 2;
+      check(f.dma_error == error_expected, std::string("dma_error expected ") + (error_expected ? "1" : "0"));
+      if (error_expected) {
+        const unsigned reason = kDmaChannelOutput + (p.c.dma_resp == 3 ? 128 : 0);
+        check(f.dma_reason == reason, "dma_reason expected " + std::to_string(reason) + " seen " +
+                                          std::to_string(f.dma_reason));
+      }
+      check(f.responses > 0 && f.responses_at_result == f.responses, "result before the last output response");
+      check_output(p, check);
+      check_extrinsics(p, f.t, check);
+    }
+    if (s.reported_before >= 0) {
+      const Flight& other = *flights[s.reported_before];
+      check(f.result_cycle < other.t.last_access(),
+            "reported at cycle " + std::to_string(f.result_cycle) + ", after block " +
+                std::to_string(s.reported_before) + " ended at cycle " + std::to_string(other.t.last_access()));
+    }
+    check(f.t.reads_outside == 0, std::to_string(f.t.reads_outside) + " code block reads outside its group");
+    check(f.t.stray == 0, f.t.first_stray);
+    check(f.released && f.release_words == p.words,
+          "release " + std::to_string(i) + " in allocation order has " + std::to_string(f.release_words) +
+              " words, expected " + std::to_string(p.words));
+    check(!f.released || (f.release_cycle >= f.commit_cycle && (f.t.reads == 0 || f.release_cycle > f.t.last_read)),
+          "region released at cycle " + std::to_string(f.release_cycle) + " while the block still read it");
+    if (!found.str().empty()) {
+      problems << "block " << i << " (" << size_text(p) << " " << code_text(p) << " stop=" << p.c.stop
+               << " seed=" << p.c.seed << "): " << found.str();
+    }
+  }
+
+  unsigned outside = 0;
+  for (const auto& entry : memory_) outside += owner_of(entry.first) == nullptr;
+  expect(outside == 0, std::to_string(outside) + " bytes written outside the output buffers");
+
+  // Fence steps, acknowledges and work
+  for (unsigned k = 0; k < pc.fences.size() && !timed_out; ++k) {
+    const FenceStep& s = pc.fences[k];
+    const std::string tag = "fence step " + std::to_string(k + 1) + " (mask " + engines_text(s.mask) + ")";
+    expect(fired[k] != 0, tag + " never fired");
+    if (fired[k] == 0) continue;
+    for (unsigned b = 0; b < n; ++b) {
+      if ((s.during >> b) & 1u) {
+        expect(fired[k] < flights[b]->t.last_access(),
+               tag + " fired at cycle " + std::to_string(fired[k]) + ", after block " + std::to_string(b) + " ended");
+      }
+    }
+    for (unsigned e = 0; e < kNumSiso && s.held_by >= 0; ++e) {
+      const uint64_t end = flights[s.held_by]->t.last_access();
+      if (((s.held >> e) & 1u) && held_ack[k][e] != 0 && held_ack[k][e] <= end) {
+        expect(false, tag + ": engine " + std::to_string(e) + " acknowledged at cycle " +
+                          std::to_string(held_ack[k][e]) + " while block " + std::to_string(s.held_by) +
+                          " still decoded with it, until cycle " + std::to_string(end));
+      }
+    }
+  }
+  expect(late_work == 0, std::to_string(late_work) + " starts of work after an acknowledge, first " + first_late_work);
+  if (!timed_out && engine_paths.size() != kNumSiso) {
+    expect(false, "the work monitor found " + std::to_string(engine_paths.size()) + " engines");
+  }
+  if (!timed_out && mask != 0) {
+    expect(ack == mask, "fence_ack " + engines_text(ack) + " once idle, fence mask " + engines_text(mask));
+  }
+
+  if (!timed_out) check_placement(flights, masks, pc, expect, summary);
+  trackers.clear();
+  top_->fence_mask = 0;
+  top_->abort_bits = 0;
+  for (int i = 0; i < 8; ++i) tick();
+
+  // A failed case may leave regions or blocks behind, so the next case starts from reset
+  if (!problems.str().empty()) reset_design();
+  return problems.str();
+}
+
+// Groups against the commit rule: no two running blocks share an engine, a block takes the
+// free group with the most unfenced engines, it commits soon after a group of its size is
+// free, and enough blocks decode at once
+void Bench::check_placement(const std::vector<std::unique_ptr<Flight>>& flights,
+                            const std::vector<std::pair<uint64_t, uint32_t>>& masks, const PackCase& pc,
+                            const Expect& expect, std::string* summary) {
+  const unsigned n = static_cast<unsigned>(flights.size());
+  auto mask_at = [&](uint64_t when) {
+    uint32_t value = 0;
+    for (const auto& m : masks) {
+      if (m.first <= when) value = m.second;
+    }
+    return value;
+  };
+  auto mask_changed = [&](uint64_t from, uint64_t to) {
+    for (const auto& m : masks) {
+      if (m.first > from && m.first <= to) return true;
+    }
+    return false;
+  };
+  auto group_bits = [](unsigned size, unsigned index) {
+    const uint32_t bits = size >= 32 ? 0xFFFFFFFFu : (1u << size) - 1;
+    return bits << (index * size);
+  };
+  std::ostringstream places;
+
+  for (unsigned i = 0; i < n; ++i) {
+    const Flight& f = *flights[i];
+    const unsigned size = f.p.grouping.size;
+    places << (i == 0 ? "" : ", ") << (duobinary(f.p.c) ? "N=" : "K=") << f.p.c.k;
+    if (!f.takes_group()) {
+      places << " skipped";
+    } else if (f.t.group >= 0) {
+      places << " on " << engines_text(f.t.engines());
+    }
+    const std::string tag = "block " + std::to_string(i) + " (" + size_text(f.p) + ")";
+
+    // No engine is shared while two blocks decode
+    for (unsigned j = 0; j < i; ++j) {
+      const Flight& g = *flights[j];
+      if (f.t.group < 0 || g.t.group < 0 || (f.t.engines() & g.t.engines()) == 0) continue;
+      if (f.t.first_read <= g.t.last_access() && g.t.first_read <= f.t.last_access()) {
+        expect(false, tag + " read engines " + engines_text(f.t.engines()) + " from cycle " +
+                          std::to_string(f.t.first_read) + " while block " + std::to_string(j) +
+                          " still worked there until cycle " + std::to_string(g.t.last_access()));
+      }
+    }
+
+    // Commit soon after a group of its size was certainly free: every block before it in that
+    // group has been reported. A skipped block takes no group and commits at once.
+    if (f.committed) {
+      uint64_t free_from = std::numeric_limits<uint64_t>::max();
+      if (!f.takes_group()) {
+        free_from = f.offer_cycle;
+      } else {
+        for (unsigned index = 0; index < kNumSiso / size; ++index) {
+          const uint32_t bits = group_bits(size, index);
+          uint64_t when = f.offer_cycle;
+          bool known = true;
+          for (unsigned j = 0; j < i; ++j) {
+            const Flight& g = *flights[j];
+            if (!g.takes_group()) continue;
+            if (g.t.group >= 0 && (g.t.engines() & bits) == 0) continue;
+            if (g.results == 0) known = false;
+            else when = std::max(when, g.result_cycle + 1);
+          }
+          if (!known || when > f.commit_cycle || mask_changed(when >= 16 ? when - 16 : 0, f.commit_cycle)) continue;
+          if (popcount(bits & ~mask_at(when)) == 0) continue;
+          free_from = std::min(free_from, when);
+        }
+      }
+      if (free_from != std::numeric_limits<uint64_t>::max() && f.commit_cycle > free_from + kCommitBudget) {
+        expect(false, tag + " committed at cycle " + std::to_string(f.commit_cycle) + ", " +
+                          std::to_string(f.commit_cycle - free_from) + " cycles after a group of its size was free");
+      }
+    }
+
+    // The group the commit rule gives, for every way the blocks whose end is unclear may stand
+    if (!f.takes_group() || f.t.group < 0) continue;
+    const uint64_t at = f.commit_cycle;
+    if (mask_changed(at >= 16 ? at - 16 : 0, at)) continue;
+    const uint32_t fenced = mask_at(at);
+    uint32_t busy = 0;
+    std::vector<uint32_t> unclear;
+    bool known = true;
+    for (unsigned j = 0; j < i; ++j) {
+      const Flight& g = *flights[j];
+      if (!g.takes_group()) continue;
+      const bool gone = g.results > 0 && g.result_cycle + 8 < at;
+      if (g.t.group < 0) {
+        known = known && gone;
+      } else if (g.t.last_access() >= at) {
+        busy |= g.t.engines();
+      } else if (!gone) {
+        unclear.push_back(g.t.engines());
+      }
+    }
+    if (!known || unclear.size() > 6) continue;
+    std::set<int> choices;
+    for (unsigned subset = 0; subset < (1u << unclear.size()); ++subset) {
+      uint32_t taken = busy;
+      for (unsigned u = 0; u < unclear.size(); ++u) {
+        if ((subset >> u) & 1u) taken |= unclear[u];
+      }
+      int best = -1;
+      unsigned most = 0;
+      for (unsigned index = 0; index < kNumSiso / size; ++index) {
+        const uint32_t bits = group_bits(size, index);
+        if (taken & bits) continue;
+        const unsigned unfenced = popcount(bits & ~fenced);
+        if (unfenced > most) {
+          most = unfenced;
+          best = static_cast<int>(index);
+        }
+      }
+      choices.insert(best);
+    }
+    if (!choices.count(f.t.group)) {
+      std::string expected;
+      for (int c : choices) {
+        expected += (expected.empty() ? "" : " or ") + (c < 0 ? std::string("no group") : engines_text(group_bits(size, c)));
+      }
+      expect(false, tag + " committed at cycle " + std::to_string(at) + " onto engines " +
+                        engines_text(f.t.engines()) + ", the commit rule gives " + expected);
+    }
+  }
+
+  // Blocks decoding at once, from their first read to their last access
+  std::vector<std::pair<uint64_t, int>> events;
+  for (const auto& f : flights) {
+    if (f->t.group < 0) continue;
+    events.push_back({f->t.first_read, 1});
+    events.push_back({f->t.last_access() + 1, -1});
+  }
+  std::sort(events.begin(), events.end());
+  int running = 0, most = 0;
+  for (const auto& e : events) {
+    running += e.second;
+    most = std::max(most, running);
+  }
+  expect(static_cast<unsigned>(most) >= pc.concurrent,
+         "at most " + std::to_string(most) + " blocks decoded at once, the case needs " + std::to_string(pc.concurrent));
+  if (summary != nullptr) *summary = places.str() + "; " + std::to_string(most) + " at once";
+}
+
+void Bench::run_pack(const PackCase& pc) {
+  std::string summary;
+  const std::string problems = play_pack(pc, pack_cases_++, nullptr, &summary);
+  if (problems.empty()) {
+    ++passed;
+    std::printf("PASS %s (%s)\n", pc.name.c_str(), summary.c_str());
+  } else {
+    ++failed;
+    std::printf("FAIL %s (%s): %s\n", pc.name.c_str(), summary.c_str(), problems.c_str());
+  }
+  std::fflush(stdout);
+}
+
+void Bench::run_pack_reset(const PackResetCase& r) {
+  unsigned failing = 0;
+  std::string first_problem;
+  for (unsigned delay : r.delays) {
+    StopPoint stop;
+    stop.block = r.block;
+    stop.delay = delay;
+    std::string problems = play_pack(r.first, pack_cases_, &stop, nullptr);
+    if (problems.empty()) {
+      reset_design();
+      problems = play_pack(r.next, pack_cases_ + 1, nullptr, nullptr);
+    } else {
+      problems = "before the reset: " + problems;
+    }
+    if (!problems.empty() && failing++ == 0) first_problem = "at " + std::to_string(delay) + " cycles: " + problems;
+  }
+  pack_cases_ += 2;
+  char figures[160];
+  std::snprintf(figures, sizeof figures, "%zu then %zu blocks, reset at %zu delays after the commit of block %u",
+                r.first.blocks.size(), r.next.blocks.size(), r.delays.size(), r.block);
+  if (failing == 0) {
+    ++passed;
+    std::printf("PASS %s (%s)\n", r.name.c_str(), figures);
+  } else {
+    ++failed;
+    std::printf("FAIL %s (%s): %u delays fail, first %s\n", r.name.c_str(), figures, failing, first_problem.c_str());
   }
   std::fflush(stdout);
 }
@@ -2177,6 +3083,399 @@ std::vector<AbortCase> abort_cases() {
   return list;
 }
 
+
+// Packed cases. Each name runs in both builds with sizes that pack there, in groups of 4, 8
+// and 16 engines in the large build and of 2 and 4 in the small one.
+struct PackLists {
+  std::vector<PackCase> cases;
+  std::vector<PackResetCase> resets;
+};
+
+uint32_t engines(std::initializer_list<unsigned> list) {
+  uint32_t bits = 0;
+  for (unsigned e : list) bits |= 1u << e;
+  return bits;
+}
+
+PackLists pack_cases() {
+  PackLists lists;
+  const bool large = kNumSiso >= 16;
+  uint64_t seed = 9000;
+
+  // Algorithms alternate. A stop rule other than none must show in the model's run, after
+  // more than one iteration and before it_max, so seeds and noise are stepped until it does.
+  auto block = [&](unsigned code, unsigned k, unsigned stop, unsigned it_max, bool shown = true) {
+    PackBlock b;
+    b.c.code = code;
+    b.c.k = k;
+    b.c.stop = stop;
+    b.c.it_max = it_max;
+    b.c.seed = seed++;
+    b.c.algo = b.c.seed % 2 ? kAlgoLogMap : kAlgoMaxLog;
+    b.c.scale = b.c.algo == kAlgoLogMap ? 16 : 12;
+    if (stop == kStopCrc || stop == kStopEither) {
+      b.c.crc = b.c.seed % 4 < 2 ? kCrcPoly1 : kCrcPoly2;
+      b.c.crc_attach = b.c.crc;
+    }
+    b.c.ebn0_db = 0.8;
+    b.c.stop_early = shown && stop != kStopNone;
+    for (unsigned tries = 0; b.c.stop_early && tries < 48; ++tries) {
+      b.c.ebn0_db = 0.5 + 0.25 * (tries % 8);
+      if (prepare(b.c).setup.empty()) break;
+      b.c.seed = seed++;
+    }
+    return b;
+  };
+  auto lte = [&](unsigned k, unsigned stop = kStopNone, unsigned it_max = 4) {
+    return block(kCodeLte, k, stop, it_max);
+  };
+  auto db = [&](unsigned n, unsigned stop = kStopNone, unsigned it_max = 4) {
+    return block(kCodeDuoBinary, n, stop, it_max);
+  };
+  auto skipped = [](PackBlock b, int before) {
+    b.skip = true;
+    b.c.it_max = 1;
+    b.c.stop_early = false;
+    b.reported_before = before;
+    return b;
+  };
+  auto aborted_early = [](PackBlock b, int before) {
+    b.abort_early = true;
+    b.c.it_max = 1;
+    b.c.stop_early = false;
+    b.reported_before = before;
+    return b;
+  };
+  auto aborted = [](PackBlock b, int half, unsigned num, unsigned den) {
+    b.abort_half = half;
+    b.abort_num = num;
+    b.abort_den = den;
+    return b;
+  };
+  auto add = [&](const std::string& group, const std::string& name, std::vector<PackBlock> blocks,
+                 unsigned concurrent) -> PackCase& {
+    PackCase pc;
+    pc.group = group;
+    pc.name = name;
+    pc.blocks = std::move(blocks);
+    pc.concurrent = concurrent;
+    for (auto& b : pc.blocks) {
+      b.c.group = group;
+      b.c.name = name;
+    }
+    lists.cases.push_back(pc);
+    return lists.cases.back();
+  };
+  auto fence_at_start = [](uint32_t mask) {
+    FenceStep s;
+    s.mask = mask;
+    return s;
+  };
+  auto fence_at_half = [](unsigned block, unsigned half, uint32_t mask) {
+    FenceStep s;
+    s.trigger = Trigger::kHalfWrites;
+    s.block = block;
+    s.half = half;
+    s.mask = mask;
+    s.during = 1u << block;
+    return s;
+  };
+  // The fence of one engine of a running block is acknowledged, then the rest of its group is
+  // fenced, which would leave the block no engine, so it keeps the mask it had
+  auto keep_mask = [](unsigned block, uint32_t mask, uint32_t held) {
+    FenceStep s;
+    s.trigger = Trigger::kAcknowledged;
+    s.acknowledged = mask & ~held;
+    s.mask = mask;
+    s.during = 1u << block;
+    s.held = held;
+    s.held_by = static_cast<int>(block);
+    return s;
+  };
+  auto fence_after = [](unsigned delay, uint32_t mask, uint32_t during) {
+    FenceStep s;
+    s.trigger = Trigger::kAfter;
+    s.delay = delay;
+    s.mask = mask;
+    s.during = during;
+    return s;
+  };
+
+  // Blocks of one size in every group, with different data and stop rules
+  if (large) {
+    add("pack", "pack_four", {lte(128, kStopNone, 6), lte(128, kStopCrc, 8), lte(128, kStopStability, 8),
+                              lte(128, kStopEither, 8)}, 4);
+  } else {
+    add("pack", "pack_four", {lte(64, kStopNone, 6), lte(64, kStopCrc, 8), lte(64, kStopStability, 8),
+                              lte(64, kStopEither, 8)}, 2);
+  }
+
+  // Different sizes side by side: a group of 8 beside two of 4, lane counts of 1 to 8
+  if (large) {
+    add("pack", "pack_sizes", {lte(256), lte(128, kStopCrc, 6), lte(96), lte(160, kStopEither, 6), lte(40)}, 3);
+  } else {
+    add("pack", "pack_sizes", {lte(40), lte(104, kStopCrc, 6), lte(56, kStopStability, 6), lte(64)}, 2);
+  }
+
+  // Window counts and stop rules that differ between neighbours. The small build packs
+  // only one window a lane, so there the last windows differ (40, 56, 44 and 36 steps).
+  if (large) {
+    add("pack", "pack_windows", {lte(592, kStopCrc, 6), lte(296, kStopStability, 6), lte(424),
+                                 lte(488, kStopEither, 6)}, 3);
+  } else {
+    add("pack", "pack_windows", {lte(40), lte(112, kStopCrc, 6), lte(88, kStopStability, 6),
+                                 lte(72, kStopEither, 6)}, 2);
+  }
+
+  // One engine of a packed group fenced in the middle of a half-iteration
+  if (large) {
+    add("pack", "pack_fence_mid", {lte(128, kStopNone, 6), lte(296, kStopNone, 6), lte(128, kStopNone, 6), lte(424)}, 4)
+        .fences = {fence_at_half(1, 2, engines({5}))};
+  } else {
+    add("pack", "pack_fence_mid", {lte(64, kStopNone, 6), lte(104, kStopNone, 6)}, 2).fences = {
+        fence_at_half(0, 2, engines({1}))};
+  }
+
+  // Blocks committed into groups with fenced engines, each into the free group with the
+  // most unfenced engines
+  if (large) {
+    add("pack", "pack_fence_commit", {lte(128), lte(128), lte(128), lte(128), lte(96)}, 4).fences = {
+        fence_at_start(engines({1, 6, 7}))};
+  } else {
+    add("pack", "pack_fence_commit", {lte(64), lte(40), lte(104)}, 2).fences = {fence_at_start(engines({1}))};
+  }
+
+  // A block keeps its mask when a later fence would leave its group without an engine
+  if (large) {
+    add("pack", "pack_fence_keep", {lte(424, kStopNone, 8), lte(488, kStopNone, 8), lte(128, kStopNone, 6),
+                                    lte(296, kStopNone, 6)}, 4)
+        .fences = {fence_at_half(1, 2, engines({5})), keep_mask(1, engines({4, 5, 6, 7}), engines({4, 6, 7}))};
+  } else {
+    add("pack", "pack_fence_keep", {lte(104, kStopNone, 8), lte(112, kStopNone, 8)}, 2).fences = {
+        fence_at_half(1, 2, engines({3})), keep_mask(1, engines({2, 3}), engines({2}))};
+  }
+
+  // A fence applied to the block in group 0 while the block in group 1 keeps its old mask,
+  // with sizes, windows and passes that differ between the groups
+  if (large) {
+    add("pack", "pack_fence_groups", {lte(424, kStopNone, 8), lte(488, kStopNone, 8), lte(128, kStopNone, 8),
+                                      lte(96, kStopNone, 8)}, 4)
+        .fences = {fence_at_half(1, 2, engines({5})), keep_mask(1, engines({4, 5, 6, 7}), engines({4, 6, 7})),
+                   fence_after(30, engines({1, 4, 5, 6, 7}), 0x3),
+                   fence_after(40, engines({1, 4, 5, 6, 7, 14}), 0xB)};
+  } else {
+    add("pack", "pack_fence_groups", {lte(104, kStopNone, 8), lte(112, kStopNone, 8)}, 2).fences = {
+        fence_at_half(1, 2, engines({3})), keep_mask(1, engines({2, 3}), engines({2})),
+        fence_after(20, engines({1, 2, 3}), 0x3)};
+  }
+
+  // A whole-array block behind packed ones waits for every group, and the blocks behind it
+  // wait with it
+  if (large) {
+    add("pack", "pack_whole_after", {lte(128, kStopNone, 6), lte(296, kStopCrc, 6), lte(128, kStopStability, 6),
+                                     lte(1544, kStopNone, 3), lte(128), lte(256)}, 3);
+  } else {
+    add("pack", "pack_whole_after", {lte(64, kStopNone, 6), lte(40, kStopCrc, 6), lte(1544, kStopNone, 3),
+                                     lte(64)}, 2);
+  }
+
+  // Skipped whole-array blocks behind a running packed one take no group and are reported
+  // at once, and the packed blocks behind them commit without waiting
+  if (large) {
+    add("pack", "pack_skip", {lte(488, kStopNone, 8), skipped(lte(6144), 0), lte(128, kStopNone, 6),
+                              aborted_early(lte(2048), 0), lte(96, kStopCrc, 6)}, 3);
+  } else {
+    add("pack", "pack_skip", {lte(112, kStopNone, 8), skipped(lte(6144), 0), lte(64, kStopNone, 6),
+                              aborted_early(lte(2048), 0), lte(40)}, 2);
+  }
+
+  // One packed block aborted while its neighbours run on
+  if (large) {
+    add("pack", "pack_abort", {lte(128, kStopNone, 6), aborted(lte(296, kStopNone, 6), 2, 1, 2), lte(424),
+                               aborted(lte(128, kStopNone, 6), 0, 1, 4), lte(96, kStopStability, 6)}, 4);
+  } else {
+    add("pack", "pack_abort", {aborted(lte(64, kStopNone, 6), 2, 1, 2), lte(104, kStopCrc, 6),
+                               aborted(lte(40, kStopNone, 6), 1, 1, 3), lte(64)}, 2);
+  }
+
+  // Whole-array blocks through the same runner: one at a time, in order
+  if (large) {
+    add("pack", "pack_whole", {lte(512, kStopNone, 3), aborted(lte(1024, kStopNone, 4), 2, 1, 2), skipped(lte(6144), -1),
+                               lte(2048, kStopCrc, 6), db(752, kStopNone, 2)}, 1)
+        .fences = {fence_at_half(3, 1, 0x00FF)};
+  } else {
+    add("pack", "pack_whole", {lte(128, kStopNone, 3), aborted(lte(512, kStopNone, 4), 2, 1, 2), skipped(lte(6144), -1),
+                               lte(1024, kStopCrc, 6), db(752, kStopNone, 2)}, 1)
+        .fences = {fence_at_half(3, 1, 0x3)};
+  }
+
+  // The same for the duo-binary code, with LTE blocks beside some of them
+  if (large) {
+    add("db_pack", "db_pack_four", {db(64, kStopCrc, 8), db(212, kStopStability, 6), db(24, kStopNone, 6),
+                                    db(104, kStopEither, 8)}, 4);
+    add("db_pack", "db_pack_sizes", {db(128), db(64, kStopCrc, 6), db(212, kStopNone, 3), db(284, kStopNone, 3),
+                                     db(80, kStopStability, 6)}, 3);
+  } else {
+    add("db_pack", "db_pack_four", {db(40, kStopCrc, 8), db(212, kStopStability, 6), db(88), db(24, kStopEither, 8)}, 2);
+    add("db_pack", "db_pack_sizes", {db(808, kStopNone, 2), db(40, kStopCrc, 6), db(152), db(36)}, 2);
+  }
+
+  // LTE and duo-binary blocks packed together, two of them with output write errors
+  {
+    PackBlock slverr = large ? lte(296) : db(40);
+    slverr.c.dma_resp = 2;
+    PackBlock decerr = large ? db(24) : db(88);
+    decerr.c.dma_resp = 3;
+    if (large) {
+      add("db_pack", "db_pack_mixed", {lte(128, kStopCrc, 6), db(64), slverr, db(212, kStopStability, 6), lte(96), decerr}, 4);
+    } else {
+      add("db_pack", "db_pack_mixed", {lte(64, kStopNone, 6), slverr, lte(40, kStopCrc, 6), decerr}, 2);
+    }
+  }
+
+  if (large) {
+    add("db_pack", "db_pack_fence_keep", {db(104, kStopNone, 8), db(212, kStopNone, 6), db(64, kStopNone, 6),
+                                          lte(128, kStopNone, 6)}, 4)
+        .fences = {fence_at_half(1, 2, engines({5})), keep_mask(1, engines({4, 5, 6, 7}), engines({4, 6, 7}))};
+    add("db_pack", "db_pack_fence_groups", {db(212, kStopNone, 6), db(104, kStopNone, 8), db(64, kStopNone, 8),
+                                            db(24, kStopNone, 8)}, 4)
+        .fences = {fence_at_half(1, 2, engines({5})), keep_mask(1, engines({4, 5, 6, 7}), engines({4, 6, 7})),
+                   fence_after(30, engines({1, 4, 5, 6, 7}), 0x3),
+                   fence_after(40, engines({1, 4, 5, 6, 7, 12}), 0xB)};
+    add("db_pack", "db_pack_fence_commit", {db(64), db(212, kStopNone, 3), db(24), db(104)}, 4).fences = {
+        fence_at_start(engines({2, 4, 5, 8, 9, 10}))};
+    add("db_pack", "db_pack_whole_after", {db(64, kStopNone, 6), db(212, kStopCrc, 6), db(752, kStopNone, 3),
+                                           db(24)}, 2);
+    add("db_pack", "db_pack_skip", {db(212, kStopNone, 6), skipped(db(2400), 0), db(64, kStopNone, 6),
+                                    aborted_early(db(1024), 0), db(24, kStopNone, 6)}, 3);
+    add("db_pack", "db_pack_abort", {aborted(db(212, kStopNone, 6), 3, 1, 2), db(64, kStopNone, 6),
+                                     db(104, kStopCrc, 8), aborted(db(24, kStopNone, 6), 1, 1, 3), db(128)}, 4);
+  } else {
+    add("db_pack", "db_pack_fence_keep", {db(88, kStopNone, 8), db(212, kStopNone, 6)}, 2).fences = {
+        fence_at_half(1, 2, engines({3})), keep_mask(1, engines({2, 3}), engines({2}))};
+    add("db_pack", "db_pack_fence_groups", {db(212, kStopNone, 6), db(88, kStopNone, 8)}, 2).fences = {
+        fence_at_half(1, 2, engines({3})), keep_mask(1, engines({2, 3}), engines({2})),
+        fence_after(20, engines({0, 2, 3}), 0x3)};
+    add("db_pack", "db_pack_fence_commit", {db(40), db(24), db(88)}, 2).fences = {fence_at_start(engines({0}))};
+    add("db_pack", "db_pack_whole_after", {db(40, kStopNone, 6), db(88, kStopCrc, 6), db(752, kStopNone, 3),
+                                           db(24)}, 2);
+    add("db_pack", "db_pack_skip", {db(212, kStopNone, 6), skipped(db(2400), 0), db(40, kStopNone, 6),
+                                    aborted_early(db(1024), 0), db(24, kStopNone, 6)}, 2);
+    add("db_pack", "db_pack_abort", {aborted(db(212, kStopNone, 6), 3, 1, 2), db(40, kStopNone, 6), db(88)}, 2);
+  }
+
+  // Resets while packed blocks run, after the commit of the last of them, each followed by
+  // packed blocks that must decode exactly
+  auto reset_case = [&](const std::string& group, const std::string& name, std::vector<PackBlock> first,
+                        std::vector<PackBlock> next, std::vector<unsigned> delays) {
+    PackResetCase r;
+    r.group = group;
+    r.name = name;
+    r.first.group = r.next.group = group;
+    r.first.name = r.next.name = name;
+    r.first.blocks = std::move(first);
+    r.next.blocks = std::move(next);
+    r.next.concurrent = 2;
+    r.block = static_cast<unsigned>(r.first.blocks.size() - 1);
+    r.delays = std::move(delays);
+    lists.resets.push_back(r);
+  };
+  const std::vector<unsigned> delays = {0, 1, 2, 3, 4, 6, 9, 13, 19, 28, 41, 60, 88, 129, 190};
+  std::vector<unsigned> every(240);
+  std::iota(every.begin(), every.end(), 0u);
+  for (const bool longer : {false, true}) {
+    const std::string prefix = longer ? "long_" : "";
+    const std::vector<unsigned>& at = longer ? every : delays;
+    if (large) {
+      reset_case(prefix + "pack", prefix + "pack_reset",
+                 {lte(128, kStopNone, 6), lte(296, kStopNone, 6), lte(128, kStopNone, 6), lte(96, kStopNone, 6)},
+                 {lte(128, kStopCrc, 6), lte(96)}, at);
+      reset_case(prefix + "db_pack", prefix + "db_pack_reset",
+                 {db(64, kStopNone, 6), db(212, kStopNone, 6), db(24, kStopNone, 6), lte(128, kStopNone, 6)},
+                 {db(24, kStopStability, 6), db(64)}, at);
+    } else {
+      reset_case(prefix + "pack", prefix + "pack_reset", {lte(64, kStopNone, 6), lte(104, kStopNone, 6)},
+                 {lte(64, kStopCrc, 6), lte(40)}, at);
+      reset_case(prefix + "db_pack", prefix + "db_pack_reset", {db(40, kStopNone, 6), db(88, kStopNone, 6)},
+                 {db(24, kStopStability, 6), db(40)}, at);
+    }
+  }
+
+  // Long cases: a stream of the smallest packed blocks filled while the others run, and
+  // random sequences of both codes, whole-array and packed, with fences, aborts and skips
+  {
+    std::vector<PackBlock> stream;
+    for (unsigned i = 0; i < kJobSlots; ++i) stream.push_back(lte(large ? 128 : 64, kStopNone, 6));
+    add("long_pack", "long_pack_stream", stream, groups::segments(kNumSiso)).preload = 2;
+  }
+  const std::vector<unsigned> lte_sizes = large ? std::vector<unsigned>{40, 64, 96, 128, 160, 256, 296, 424, 488, 592, 1024, 1544, 6144}
+                                                : std::vector<unsigned>{40, 56, 64, 104, 112, 512, 1544, 6144};
+  const std::vector<unsigned> db_sizes = large ? std::vector<unsigned>{24, 64, 104, 128, 212, 284, 752, 1024}
+                                               : std::vector<unsigned>{24, 40, 88, 212, 808, 752};
+  Rng rng(6060);
+  for (unsigned r = 0; r < 6; ++r) {
+    std::vector<PackBlock> blocks;
+    for (unsigned i = 0; i < kJobSlots; ++i) {
+      const bool duo = rng.below(2) != 0;
+      const unsigned size = duo ? db_sizes[rng.below(static_cast<unsigned>(db_sizes.size()))]
+                                : lte_sizes[rng.below(static_cast<unsigned>(lte_sizes.size()))];
+      const unsigned stop = rng.below(4);
+      PackBlock b = block(duo ? kCodeDuoBinary : kCodeLte, size, stop, 2 + rng.below(5), false);
+      b.c.ebn0_db = 0.5 + 0.25 * rng.below(8);
+      const unsigned roll = rng.below(20);
+      if (roll == 0) {
+        b = skipped(b, -1);
+      } else if (roll == 1) {
+        b = aborted_early(b, -1);
+      } else if (roll <= 3) {
+        b = aborted(b, static_cast<int>(rng.below(2 * b.c.it_max > 1 ? 2 : 1)), 1 + rng.below(3), 4);
+      }
+      blocks.push_back(b);
+    }
+    PackCase& pc = add("long_pack", "long_pack_random_" + std::to_string(r), blocks, 1);
+    pc.fences.push_back(fence_at_start(rng.below(2) ? 0 : rng.below(kAllEngines) & ~(1u << rng.below(kNumSiso))));
+    for (unsigned f = rng.below(4); f > 0; --f) {
+      pc.fences.push_back(fence_after(100 + rng.below(2000), rng.below(kAllEngines) & ~(1u << rng.below(kNumSiso)), 0));
+    }
+  }
+  return lists;
+}
+
+// The bench's group rule against the examples and store depths of the microarchitecture
+bool check_group_rule(const std::string& name) {
+  const groups::Depths d = groups::depths(kNumSiso);
+  std::ostringstream problems;
+  const bool large = kNumSiso >= 16;
+  const unsigned want[5] = {large ? 196u : 768u, large ? 196u : 192u, large ? 12u : 48u, large ? 416u : 1632u,
+                            large ? 69u : 408u};
+  const unsigned seen[5] = {d.ext, d.hd, d.bnd, d.pool, d.cap};
+  for (unsigned i = 0; i < 5; ++i) {
+    if (want[i] != seen[i]) problems << "store depth " << i << " is " << seen[i] << ", expected " << want[i] << "; ";
+  }
+  struct Example {
+    bool duo;
+    unsigned size, group, words;
+  };
+  const std::vector<Example> examples =
+      large ? std::vector<Example>{{false, 128, 4, 16}, {false, 6088, 16, 0}, {true, 752, 16, 0}, {false, 1544, 16, 0}}
+            : std::vector<Example>{{false, 64, 2, 16}};
+  for (const Example& e : examples) {
+    const LaneGeometry g = e.duo ? couple_geometry(e.size) : lane_geometry(e.size, kNumSiso);
+    const groups::Grouping grouping = groups::grouping(g, e.duo, kNumSiso);
+    if (grouping.size != e.group || (e.words != 0 && grouping.words != e.words)) {
+      problems << (e.duo ? "N=" : "K=") << e.size << " takes G=" << grouping.size << " with " << grouping.words
+               << " words; ";
+    }
+  }
+  if (!problems.str().empty()) {
+    std::printf("FAIL %s: %s\n", name.c_str(), problems.str().c_str());
+    return false;
+  }
+  std::printf("PASS %s (store depths %u, %u, %u, pool %u, packed region cap %u)\n", name.c_str(), d.ext, d.hd,
+              d.bnd, d.pool, d.cap);
+  return true;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2200,9 +3499,11 @@ int main(int argc, char** argv) {
     }
   }
 
-  // "lte" and "db" select every group of one code, the duo-binary groups being the db_ ones
+  // "lte" and "db" select every group of one code, the duo-binary groups being the db_ ones.
+  // The long_ groups run only when named, with "long" or with "all".
   auto selected = [&](const std::string& group, const std::string& name) {
     if (wanted.empty() || wanted.count("all") || wanted.count(group) || wanted.count(name)) return true;
+    if (group.rfind("long_", 0) == 0) return wanted.count("long") != 0;
     return wanted.count(group.rfind("db_", 0) == 0 ? "db" : "lte") != 0;
   };
 
@@ -2215,6 +3516,14 @@ int main(int argc, char** argv) {
   }
   for (const ResetCase& r : reset_cases()) {
     if (selected(r.first.group, r.name)) bench.run_reset(r);
+  }
+  if (selected("pack", "pack_rule")) ++(check_group_rule("pack_rule") ? bench.passed : bench.failed);
+  const PackLists packed = pack_cases();
+  for (const PackCase& pc : packed.cases) {
+    if (selected(pc.group, pc.name)) bench.run_pack(pc);
+  }
+  for (const PackResetCase& r : packed.resets) {
+    if (selected(r.group, r.name)) bench.run_pack_reset(r);
   }
   for (const auto& line : bench.half_lengths) std::printf("timing %s\n", line.c_str());
   for (const auto& line : bench.abort_gaps) std::printf("abort %s\n", line.c_str());

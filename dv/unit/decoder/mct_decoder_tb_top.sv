@@ -35,6 +35,7 @@ module mct_decoder_tb_top
     input  logic [  JobSlotW-1:0]              cfg_slot,
     input  logic [        KW-1:0]              cfg_k,
     input  logic [LaneCountW-1:0]              cfg_p,
+    input  logic [ GroupLogW-1:0]              cfg_group_log,
     input  logic [        KW-1:0]              cfg_m,
     input  logic [  WindowsW-1:0]              cfg_windows,
     input  logic [           4:0]              cfg_last_window_r4,
@@ -139,7 +140,7 @@ module mct_decoder_tb_top
     ctx_dec_cfg.slot            = cfg_slot;
     ctx_dec_cfg.k               = cfg_k;
     ctx_dec_cfg.p               = cfg_p;
-    ctx_dec_cfg.group_log       = GroupLogW'($clog2(pack_segments(NumSiso)));
+    ctx_dec_cfg.group_log       = cfg_group_log;
     ctx_dec_cfg.m               = cfg_m;
     ctx_dec_cfg.windows         = cfg_windows;
     ctx_dec_cfg.last_window_r4  = cfg_last_window_r4;
