@@ -8,6 +8,7 @@
 #include <string>
 #include <vector>
 
+#include "../decoder/decoder_groups.h"
 #include "Vmct_decoder_smoke_top.h"
 #include "mct_model.h"
 #include "verilated.h"
@@ -69,6 +70,7 @@ struct Prepared {
   DecoderInput input;
   DecoderResult expected;
   LaneGeometry geometry;
+  groups::Grouping grouping;
   QppSeed seed;
   uint32_t poly = 0;
   unsigned slot = 0;
@@ -148,7 +150,8 @@ Prepared Bench::prepare(const Block& block, unsigned index) {
   if (block.skip) p.expected = DecoderResult();
   p.geometry = lane_geometry(block.k, kNumSiso);
   p.seed = qpp_seed(block.k, p.job.f1, p.job.f2, p.geometry);
-  p.words = region_words(p.geometry, kNumSiso);
+  p.grouping = groups::grouping(p.geometry, false, kNumSiso);
+  p.words = p.grouping.words;
   p.slot = index % kJobSlots;
   p.out_addr = 0x100000ull * (index + 1);
   return p;
@@ -176,7 +179,7 @@ void Bench::drive_cfg(const Prepared& p) {
   cfg.put(p.geometry.last_window_steps / 2, 5);
   cfg.put(p.geometry.windows, 8);
   cfg.put(p.geometry.m, 13);
-  cfg.put(kNumSiso >= 16 ? 2 : 1, 2);  // group_log of a whole-array block
+  cfg.put(p.grouping.log, 2);
   cfg.put(p.geometry.p, 5);
   cfg.put(p.block.k, 13);
   cfg.put(p.slot, 3);
@@ -227,16 +230,22 @@ bool Bench::run(const Sequence& sequence) {
       if (!allocated) {
         top_->alloc_valid = 1;
         top_->alloc_words = p.words;
-      } else if (fill_pos < p.block.k) {
-        const BankLocation location = bank_location(fill_pos, p.geometry, kNumSiso);
+      } else if (fill_pos < p.block.k * (kNumSiso / p.grouping.size)) {
+        // Every group of the region gets its copy, since the group is chosen only at commit
+        const unsigned copies = kNumSiso / p.grouping.size;
+        const unsigned x = fill_pos / copies;
+        const unsigned lane = x / p.geometry.m;
+        const unsigned offset = x - lane * p.geometry.m;
+        const BankLocation location = groups::group_location(lane, offset / 2, p.grouping.size, p.geometry.p);
+        const unsigned target = fill_pos % copies * p.grouping.size + location.bank;
         const std::vector<int>* streams[3] = {&p.input.sys, &p.input.par1, &p.input.par2};
         uint32_t half = 0, bank = 0, data = 0;
         uint64_t addr = 0;
         for (unsigned s = 0; s < 3; ++s) {
-          half |= location.half << s;
-          bank |= location.bank << (4 * s);
+          half |= (offset % 2) << s;
+          bank |= target << (4 * s);
           addr |= uint64_t{p.base + location.word} << ((kCbAddrW + 1) * s);
-          data |= ((*streams[s])[fill_pos] & 0x3F) << (6 * s);
+          data |= ((*streams[s])[x] & 0x3F) << (6 * s);
         }
         top_->fill_en = 7;
         top_->fill_half = half;
@@ -325,13 +334,18 @@ bool Bench::run(const Sequence& sequence) {
       const unsigned slot = (r >> 16) & 7, iterations = (r >> 11) & 15;
       const bool aborted = (r >> 15) & 1;
       const bool checked = (r >> 10) & 1, pass = (r >> 9) & 1, error = (r >> 8) & 1;
-      if (results >= blocks.size()) {
-        problems.push_back("result beyond the last block");
+
+      // Packed blocks end in any order, so a result finds its block by slot
+      unsigned index = blocks.size();
+      for (unsigned i = 0; i < offered; ++i) {
+        if (blocks[i].slot == slot && result_cycle[i] == 0) index = i;
+      }
+      if (index == blocks.size()) {
+        problems.push_back("result with slot " + std::to_string(slot) + " of no block in flight");
       } else {
-        const Prepared& p = blocks[results];
-        const std::string tag = "block " + std::to_string(results) + " (K=" +
+        const Prepared& p = blocks[index];
+        const std::string tag = "block " + std::to_string(index) + " (K=" +
                                 std::to_string(p.block.k) + "): ";
-        if (slot != p.slot) problems.push_back(tag + "slot out of order");
         if (iterations != p.expected.iterations) {
           problems.push_back(tag + "iterations " + std::to_string(iterations) + " expected " +
                              std::to_string(p.expected.iterations));
@@ -347,7 +361,7 @@ bool Bench::run(const Sequence& sequence) {
           if (found == memory.end() || found->second != p.expected.bytes[i]) ++differ;
         }
         if (differ != 0) problems.push_back(tag + std::to_string(differ) + " output bytes differ");
-        result_cycle[results] = cycle_;
+        result_cycle[index] = cycle_;
       }
       ++results;
     }
