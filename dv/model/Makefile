@@ -3,7 +3,7 @@ BUILD_DIR ?= ../../build/model
 CXX ?= g++
 CXXFLAGS ?= -O2 -std=c++17 -Wall -Wextra -pthread
 
-LIB_SOURCES := mct_codec.cpp mct_decoder_model.cpp mct_logmap.cpp mct_job.cpp mct_duobinary.cpp mct_db_logmap.cpp mct_db_decoder.cpp
+LIB_SOURCES := mct_codec.cpp mct_decoder_model.cpp mct_logmap.cpp mct_job.cpp mct_duobinary.cpp mct_db_logmap.cpp mct_db_decoder.cpp mct_packing.cpp
 LIB_OBJECTS := $(LIB_SOURCES:%.cpp=$(BUILD_DIR)/%.o)
 LIB := $(BUILD_DIR)/libmct_model.a
 

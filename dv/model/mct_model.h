@@ -420,6 +420,31 @@ struct DbDoubleInput {
 std::vector<uint8_t> db_decode_double(const DbDoubleInput& input, const ArpParams& params,
                                       unsigned iterations);
 
+// Packing of small blocks onto engine groups
+
+// Words a bank of the layout-indexed stores of a build, each the worst case over every
+// legal LTE K, and the code block pool with the largest region a packed block may take
+struct StoreWords {
+  unsigned ext_bank = 0;
+  unsigned hd = 0;
+  unsigned boundary = 0;
+  unsigned cb_pool = 0;
+  unsigned region_cap = 0;
+};
+StoreWords store_words(unsigned num_siso);
+// Blocks that can decode at once (Q); segment j is engines jE to jE + E - 1, E = S/Q
+unsigned pack_segments(unsigned num_siso);
+
+// Group of a block: G = (S/Q) << group_log engines, and the code block region in words
+// a bank. k_or_n is K for the LTE code and N for the duo-binary code.
+struct GroupChoice {
+  unsigned group_log = 0;
+  unsigned g = 0;
+  unsigned p = 0;
+  unsigned region = 0;
+};
+GroupChoice group_size(unsigned code, unsigned k_or_n, unsigned num_siso);
+
 std::vector<uint8_t> pack_bits(const std::vector<uint8_t>& bits);
 std::vector<uint8_t> unpack_bits(const std::vector<uint8_t>& bytes, unsigned count);
 

@@ -1240,6 +1240,54 @@ void test_db_geometry() {
   check(db_region_words(db_lane_geometry(3036, 16), 16) == 198, "N=3036 would need 198 words");
 }
 
+void test_group_size() {
+  const StoreWords large = store_words(16);
+  const StoreWords small = store_words(4);
+  check(large.ext_bank == 196 && large.hd == 196 && large.boundary == 12 &&
+            large.cb_pool == 416 && large.region_cap == 69,
+        "store words a bank, S=16");
+  check(small.ext_bank == 768 && small.hd == 192 && small.boundary == 48 &&
+            small.cb_pool == 1632 && small.region_cap == 408,
+        "store words a bank, S=4");
+
+  struct Example {
+    unsigned code, k_or_n, siso, p, group_log, g, region;
+  };
+  const Example examples[] = {{kCodeLte, 128, 16, 4, 0, 4, 16},
+                              {kCodeLte, 64, 4, 2, 0, 2, 16},
+                              {kCodeLte, 6088, 16, 4, 2, 16, 192},
+                              {kCodeDuoBinary, 752, 16, 4, 2, 16, 48},
+                              {kCodeLte, 1544, 16, 4, 2, 16, 52},
+                              {kCodeLte, 6144, 16, 16, 2, 16, 192},
+                              {kCodeLte, 6144, 4, 4, 1, 4, 768},
+                              {kCodeLte, 40, 16, 1, 0, 4, 5}};
+  for (const Example& e : examples) {
+    const GroupChoice choice = group_size(e.code, e.k_or_n, e.siso);
+    check(choice.p == e.p && choice.group_log == e.group_log && choice.g == e.g &&
+              choice.region == e.region,
+          std::string(e.code ? "N=" : "K=") + std::to_string(e.k_or_n) +
+              " S=" + std::to_string(e.siso) + " takes G=" + std::to_string(e.g));
+  }
+
+  // Every legal size: G a power of two from S/Q, at least P, region within its limits
+  bool legal = true;
+  for (unsigned siso : {16u, 4u}) {
+    const StoreWords words = store_words(siso);
+    const unsigned smallest = siso / pack_segments(siso);
+    auto inspect = [&](unsigned code, unsigned size) {
+      const GroupChoice c = group_size(code, size, siso);
+      if (c.g != smallest << c.group_log || c.g < c.p || c.g > siso) legal = false;
+      if (c.g < siso && c.region > words.region_cap) legal = false;
+      if (c.region > words.ext_bank) legal = false;
+    };
+    for (unsigned k = 40; k <= 6144; k += 8) inspect(kCodeLte, k);
+    for (unsigned n = kDbMinCouples; n <= kDbMaxCouples; n += 4) {
+      if (n % 7 != 0) inspect(kCodeDuoBinary, n);
+    }
+  }
+  check(legal, "every legal K and N gets a group of at least P within the region limits");
+}
+
 DbDoubleInput db_double_input(const DbStreams& s, double amplitude, double ebn0_db, Rng* rng) {
   DbDoubleInput in;
   in.n = s.n;
@@ -1527,6 +1575,7 @@ int main() {
   test_db_noiseless_decode();
   test_db_stop_rules();
   test_db_job_level();
+  test_group_size();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
