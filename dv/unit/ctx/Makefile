@@ -7,7 +7,7 @@ RTL := $(REPO)/rtl
 BENCH := $(REPO)/dv/unit/ctx
 BUILD := $(REPO)/build/ctx
 MODEL := $(REPO)/dv/model
-MODEL_SOURCES := $(addprefix $(MODEL)/,mct_codec.cpp mct_duobinary.cpp)
+MODEL_SOURCES := $(addprefix $(MODEL)/,mct_codec.cpp mct_duobinary.cpp mct_decoder_model.cpp mct_packing.cpp)
 
 CTX_RTL := $(addprefix $(RTL)/,mct_pkg.sv mct_desc_ctx_pkg.sv mct_fifo.sv mct_desc_ctx_fetch.sv \
 	mct_desc_ctx_check.sv mct_desc_ctx_setup.sv mct_desc_ctx_jobs.sv mct_desc_ctx_enc.sv \

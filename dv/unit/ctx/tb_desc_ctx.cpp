@@ -318,6 +318,8 @@ class Bench {
   unsigned full_runs() const { return full_runs_; }
   unsigned status_count(unsigned status) const { return status_count_[status & 7]; }
   unsigned db_decode_ok() const { return db_decode_ok_; }
+  unsigned region_checks() const { return region_checks_; }
+  unsigned group_checks() const { return group_checks_; }
 
   // Runs until every submitted job completed or the watchdog fires
   bool run_until_drained(uint64_t limit) {
@@ -639,11 +641,12 @@ class Bench {
     }
     if (dut_->ctx_cb_alloc_valid && dut_->cb_ctx_alloc_ready && !hand_.empty()) {
       Job& job = *hand_.front();
-      const unsigned words = job.db ? db_expected(job.desc).region_words : derive(job).cb_words;
+      const unsigned words = group_of(job).region;
       if (dut_->ctx_cb_alloc_words != words) {
         fail("alloc words " + std::to_string(dut_->ctx_cb_alloc_words) + ", expected " +
-             std::to_string(words) + " for K=" + std::to_string(job.desc.k));
+             std::to_string(words) + " for " + (job.db ? "N=" : "K=") + std::to_string(job.desc.k));
       }
+      region_checks_++;
       job.cb_base = cb_next_;
       cb_next_ = (cb_next_ + 37) % pool_words();
       rr_wait_.push_back(hand_.front());
@@ -760,6 +763,11 @@ class Bench {
     }
   }
 
+  // Group and region of a decode block by the model's rule
+  static mct::GroupChoice group_of(const Job& job) {
+    return mct::group_size(job.db ? mct::kCodeDuoBinary : mct::kCodeLte, job.desc.k, kSiso);
+  }
+
   ctx_ref::Derived derive(const Job& job) const {
     return ctx_ref::derive(kSiso, job.desc.k, job.desc.f1, job.desc.f2, job.desc.ncb,
                            job.desc.rv);
@@ -801,16 +809,19 @@ class Bench {
       // Rate recovery ignores filler, rv, rows, ncb, k0, colperm and the HARQ addresses here
       const DbExpected db = db_expected(job.desc);
       check_db_fields("rr", v, kRrJob, job, &db);
+      group_checks_++;
       expect_field("rr k", field("k", 13), db.job.k, job);
       expect_field("rr e", field("e", 20), db.job.e, job);
       expect_field("rr harq", field("harq", 2), 0, job);
       expect_field("rr p", field("p", 5), db.geometry.p, job);
+      expect_field("rr group_log", field("group_log", 2), group_of(job).group_log, job);
       expect_field("rr m", field("m", 13), db.geometry.m, job);
       expect_field("rr cb_base", field("cb_base", 11), job.cb_base, job);
       expect_field("rr llr_addr", field("llr_addr", 40), job.desc.in, job);
       return;
     }
     const auto d = derive(job);
+    group_checks_++;
     check_db_fields("rr", v, kRrJob, job, nullptr);
     expect_field("rr k", field("k", 13), job.desc.k, job);
     expect_field("rr filler", field("filler", 13), job.desc.filler, job);
@@ -825,6 +836,7 @@ class Bench {
                    job);
     }
     expect_field("rr p", field("p", 5), d.p, job);
+    expect_field("rr group_log", field("group_log", 2), group_of(job).group_log, job);
     expect_field("rr m", field("m", 13), d.m, job);
     expect_field("rr cb_base", field("cb_base", 11), job.cb_base, job);
     expect_field("rr llr_addr", field("llr_addr", 40), job.desc.in, job);
@@ -894,6 +906,7 @@ class Bench {
     const unsigned skip = field("skip", 1);
     if ((must_skip && !skip) || (!may_skip && skip)) expect_field("cfg skip", skip, must_skip, job);
     expect_field("cfg code", field("code", 1), job.db, job);
+    group_checks_++;
     expect_field("cfg k", field("k", 13), job.desc.k, job);
     expect_field("cfg f1", field("f1", 13), job.desc.f1, job);
     expect_field("cfg f2", field("f2", 13), job.desc.f2, job);
@@ -902,6 +915,7 @@ class Bench {
       const DbExpected db = db_expected(job.desc);
       if (!db.seed_form) fail("a lane of the model's ARP does not start at remainder 1");
       expect_field("cfg p", field("p", 5), db.geometry.p, job);
+      expect_field("cfg group_log", field("group_log", 2), group_of(job).group_log, job);
       expect_field("cfg m", field("m", 13), db.geometry.m, job);
       expect_field("cfg windows", field("windows", 8), db.geometry.windows, job);
       expect_field("cfg last_window_r4", field("last_window_r4", 5),
@@ -912,6 +926,7 @@ class Bench {
       const unsigned zero[16] = {};
       check_arp("cfg", v, kDecCfg, job, zero, zero, zero);
       expect_field("cfg p", field("p", 5), d.p, job);
+      expect_field("cfg group_log", field("group_log", 2), group_of(job).group_log, job);
       expect_field("cfg m", field("m", 13), d.m, job);
       expect_field("cfg windows", field("windows", 8), d.windows, job);
       expect_field("cfg last_window_r4", field("last_window_r4", 5), d.last_window_r4, job);
@@ -1045,6 +1060,7 @@ class Bench {
   unsigned status_count_[8] = {};
   unsigned early_stops_ = 0, full_runs_ = 0;
   unsigned db_decode_ok_ = 0;
+  unsigned region_checks_ = 0, group_checks_ = 0;
   unsigned ring_log2_[8] = {4, 4, 4, 4, 4, 4, 4, 4};
   unsigned tail_[8] = {}, head_seen_[8] = {};
   unsigned rr_queue_ = 0;
@@ -1845,6 +1861,33 @@ void test_db_sizes(Bench& bench, std::mt19937_64& rng) {
   fill(bench, rng, cases.size(), [&](unsigned i) { return cases[i]; });
 }
 
+// Group size and region of every legal K and N against the model's rule. Each block is seen three
+// times: the region request, the rate recovery job and the decoder configuration.
+void test_group_rule(Bench& bench, std::mt19937_64& rng) {
+  std::vector<ctx_ref::Descriptor> cases;
+  std::map<unsigned, unsigned> per_group;
+  for (unsigned k : every_k(true)) {
+    cases.push_back(valid_decode(rng, k, cases.size()));
+    per_group[mct::group_size(mct::kCodeLte, k, kSiso).g]++;
+  }
+  for (unsigned n = mct::kDbMinCouples; n <= mct::kDbMaxCouples; n += 4) {
+    if (n % 7 == 0) continue;
+    cases.push_back(to_desc(valid_db_job(rng, n, false, cases.size())));
+    per_group[mct::group_size(mct::kCodeDuoBinary, n, kSiso).g]++;
+  }
+  fill(bench, rng, cases.size(), [&](unsigned i) { return cases[i]; });
+
+  std::string spread;
+  for (const auto& [g, count] : per_group) spread += " G=" + std::to_string(g) + ": " + std::to_string(count);
+  std::printf("  group rule over %zu blocks,%s\n", cases.size(), spread.c_str());
+  if (per_group.size() < 2) bench.fail("every block took one group size, so packing is never asked for");
+  if (bench.region_checks() != cases.size() || bench.group_checks() != 2 * cases.size()) {
+    bench.fail("group rule checked " + std::to_string(bench.region_checks()) + " regions and " +
+               std::to_string(bench.group_checks()) + " group fields for " + std::to_string(cases.size()) +
+               " blocks");
+  }
+}
+
 // Every N that is a multiple of 4 from 24 to 2,400, as a decode and as an encode job
 void test_db_every_n(Bench& bench, std::mt19937_64& rng) {
   decode_reports(bench, rng);
@@ -1972,6 +2015,7 @@ int main(int argc, char** argv) {
       {"db_rates", test_db_rates},
       {"db_random_words", test_db_random_words},
       {"db_mixed", test_db_mixed},
+      {"group_rule", test_group_rule},
   };
   if (!every_k(false).empty()) tests.push_back({"every_k_beyond_pool", test_every_k_beyond_pool});
   const char* only = argc > 1 && argv[argc - 1][0] != '+' ? argv[argc - 1] : nullptr;
