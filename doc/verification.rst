@@ -185,7 +185,10 @@ ctx                    ``mct_desc_ctx``                            every validat
                                                                    every standard rate against the model, and
                                                                    P, M, windows, region size and ARP seeds of
                                                                    the decode and encode jobs against the model's
-                                                                   geometry and interleaver
+                                                                   geometry and interleaver, and the group size
+                                                                   code and region of every legal K and N in the
+                                                                   region request, rate recovery job and decoder
+                                                                   configuration against the model's group rule
 decoder_large          ``mct_decoder`` with ``mct_cb_buffer``      every half-iteration's extrinsics, output
                                                                    bytes, iteration counts and CRC flags against
                                                                    the model, P from 1 to S, fences, stops
@@ -622,6 +625,62 @@ The targets of the half-iteration are M + L + 14 for each build, so 72 + 24
 + 14 and 216 + 24 + 14 for N = 864, and 160 + 16 + 14 and 600 + 24 + 14 for
 N = 2,400. A trial run of the small build gave the same half-iterations from
 blocks at one and two iterations as from three and six.
+
+Packing top-level tests
+~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests decode several small blocks at once on engine groups and are in
+the CI list of both builds. A size that packs in one build may take the whole
+array in the other, so most lines give a value per build (``k=large:128,small:64``).
+K = 128 (P = 4) takes a group of four engines in the large build, and K = 64
+(P = 2) a group of two in the small one. K = 536 (P = 4, M = 134) and K = 104
+(P = 2, M = 52) are the long packed LTE blocks, and N = 212 (P = 1) is a long
+packed duo-binary block in both builds. Every record, output and iteration
+count is checked against the model as in the rest of the list, so a test
+that only checks results passes on a design that runs one block at a time.
+Where a finding needs blocks at once, the test also fails without packing:
+it compares PERF_BUSY with that of the same blocks run one at a time, or
+checks that a long packed block is still outstanding when the blocks behind
+it have completed.
+
+=================  =======  ========================================================
+test               finding  purpose
+=================  =======  ========================================================
+pack_decisions     K1       four small blocks of different data and stop rules (none,
+                            CRC, stability, either) once one at a time and once
+                            together, PERF_BUSY of the second run at most 0.85 of
+                            the first, then K = 1,544, which the region cap puts on
+                            the whole array, between small blocks of other queues
+pack_fence_rank    K2       a fence of one engine of a running packed block in mid
+                            half-iteration, then a block on every queue, the last of
+                            them committing into the group with the fenced engine
+pack_throughput    K3       back-to-back K = 128 blocks (K = 64 in the small build)
+                            from every queue at rate 1/3 and six iterations behind
+                            the 100-cycle memory, at least 0.7 bits a clock (0.18),
+                            and PERF_IDLE_MAX at most 64
+pack_skip          K4       a K = 6,144 job failed by SLVERR, and one aborted after
+                            rate recovery, behind a long N = 212 block. The small
+                            blocks behind them complete while the N = 212 block is
+                            still outstanding
+pack_reconfig      K5       K = 1,544, K = 6,144 and then small blocks, with packed
+                            and whole-array blocks of both codes alternating behind
+                            the 100-cycle memory, PERF_IDLE_MAX at most 64 and at
+                            most 64 idle-ready cycles a block boundary
+pack_fence_keep    K7       FENCE_SET 5 acknowledged, then FENCE_SET 4, 6 and 7 while
+                            the block in engines 4 to 7 runs (3, then 2 in the small
+                            build). The acknowledge of 4, 6 and 7 must wait for the
+                            block's end, and a later block decodes elsewhere
+pack_mixed         all      ``mix seed=1 blocks=60``: whole-array and packed blocks of
+                            both codes in turn, each kind walking its sizes from the
+                            smallest to the largest, over every queue, with random
+                            fences, aborts and flushes, at least three ABORTED and
+                            three FLUSHED records
+=================  =======  ========================================================
+
+K6's group rule is checked in the context unit bench over every legal K and
+N of both builds, and K8 in the decoder bench. The existing ``throughput``,
+``reconfig``, ``db_reconfig`` and ``db_throughput_*`` tests keep their targets
+unchanged.
 
 Mutants
 -------

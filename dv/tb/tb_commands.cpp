@@ -118,6 +118,18 @@ uint64_t build_number(const std::string& text, const std::string& build) {
 
 unsigned gcd(unsigned a, unsigned b) { return b == 0 ? a : gcd(b, a % b); }
 
+// A word or value written "large:A,small:B" takes the part of the running build
+std::string for_build(const std::string& text, const std::string& build) {
+  if (text.rfind("large:", 0) != 0 && text.rfind("small:", 0) != 0) return text;
+  std::stringstream list(text);
+  std::string item;
+  while (std::getline(list, item, ',')) {
+    size_t colon = item.find(':');
+    if (item.substr(0, colon) == build) return item.substr(colon + 1);
+  }
+  throw TestAbort("no value for build " + build + " in " + text);
+}
+
 unsigned radical(unsigned value) {
   unsigned result = 1;
   for (unsigned prime = 2; prime <= value; prime++) {
@@ -189,9 +201,9 @@ void CommandRunner::run_line(const std::string& raw, TestOutcome& outcome) {
   while (stream >> token) {
     size_t equals = token.find('=');
     if (equals != std::string::npos && token.find("==") == std::string::npos) {
-      args[token.substr(0, equals)] = token.substr(equals + 1);
+      args[token.substr(0, equals)] = for_build(token.substr(equals + 1), env_.build.name);
     } else {
-      words.push_back(token);
+      words.push_back(for_build(token, env_.build.name));
     }
   }
   if (words.empty()) return;
@@ -315,6 +327,8 @@ void CommandRunner::run_line(const std::string& raw, TestOutcome& outcome) {
     }
   } else if (command == "stress") {
     stress(args, outcome);
+  } else if (command == "mix") {
+    mix(args, outcome);
   } else if (command == "irq" && words.size() > 1 && words[1] == "rise") {
     // Wait for irq, which may rise only after the B response of a record that came in meanwhile
     unsigned before = env_.completions_total();
@@ -838,7 +852,31 @@ void CommandRunner::perf(const std::vector<std::string>& words, const Args& args
   // Half-iteration of a duo-binary block from two runs of one N at different iteration counts. The
   // difference in busy cycles per block drops the block's start and end, which do not depend on it_max.
   unsigned iterations = static_cast<unsigned>(get(args, "iterations", 0));
-  if (has(args, "save") && blocks) saved_busy_[args.at("save")] = {static_cast<double>(busy) / blocks, iterations};
+  if (has(args, "save") && blocks) {
+    saved_busy_[args.at("save")] = {static_cast<double>(busy) / blocks, iterations, busy, blocks};
+  }
+
+  // Blocks that decode at once keep the array busy for less time than the same blocks one by one
+  if (has(args, "overlap_from")) {
+    auto found = saved_busy_.find(args.at("overlap_from"));
+    if (found == saved_busy_.end()) throw TestAbort("perf report: nothing saved as " + args.at("overlap_from"));
+    const BusyPerBlock& alone = found->second;
+    double ratio = alone.total ? static_cast<double>(busy) / alone.total : 0.0;
+    if (!has(args, "overlap_max")) throw TestAbort("perf report: overlap_from needs overlap_max");
+    double limit = std::stod(args.at("overlap_max"));
+    std::snprintf(text, sizeof text, ", busy %.2f of the %u cycles of one block at a time (limit %.2f, %s)", ratio,
+                  alone.total, limit, ratio <= limit ? "met" : "MISSED");
+    note += text;
+    if (alone.blocks != blocks) {
+      checks.fail(name + ": " + std::to_string(blocks) + " blocks against " + std::to_string(alone.blocks) +
+                  " in the run saved as " + args.at("overlap_from"));
+    }
+    if (ratio > limit) {
+      checks.fail(name + ": PERF_BUSY " + std::to_string(busy) + " is " + std::to_string(ratio) +
+                  " of the busy cycles of the same blocks one at a time, above " + args.at("overlap_max") +
+                  ", so they did not decode at once");
+    }
+  }
   if (has(args, "half_from") && blocks) {
     auto found = saved_busy_.find(args.at("half_from"));
     if (found == saved_busy_.end()) throw TestAbort("perf report: nothing saved as " + args.at("half_from"));

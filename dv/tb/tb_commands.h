@@ -46,6 +46,7 @@ class CommandRunner {
   void check_share(const Args& args);
   void check_grant_order(const Args& args);
   void stress(const Args& args, TestOutcome& outcome);
+  void mix(const Args& args, TestOutcome& outcome);
   void reset(const Args& args);
   void sweep_map();
   uint32_t register_address(const std::string& name);
@@ -60,6 +61,8 @@ class CommandRunner {
   struct BusyPerBlock {
     double cycles = 0;
     unsigned iterations = 0;
+    uint32_t total = 0;
+    uint32_t blocks = 0;
   };
   std::map<std::string, BusyPerBlock> saved_busy_;
   struct Snapshot {

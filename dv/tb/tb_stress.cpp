@@ -1,4 +1,5 @@
 // Seeded random traffic and queue commands for the top-level testbench
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
@@ -226,6 +227,171 @@ void CommandRunner::stress(const Args& args, TestOutcome& outcome) {
     checks.fail("stress reached " + std::to_string(total.aborted) + " ABORTED and " +
                 std::to_string(total.flushed) + " FLUSHED records, below the " +
                 std::to_string(min_aborted) + " and " + std::to_string(min_flushed) + " asked for");
+  }
+}
+
+// mix seed=S blocks=N [it_max=I] [stops=0] [fences=0] [min_aborted=N] [min_flushed=N] [log=1]
+// Whole-array and packed decode blocks of both codes in turn, each kind walking its sizes from the
+// smallest to the largest, over every queue, with fences, aborts and flushes between them
+void CommandRunner::mix(const Args& args, TestOutcome& outcome) {
+  static const char* const kRates[] = {"1/3", "2/5", "1/2", "2/3", "3/4", "4/5", "6/7"};
+  Random random(get_number(args, "seed", 1));
+  unsigned blocks = static_cast<unsigned>(get_number(args, "blocks", 40));
+  unsigned it_max = static_cast<unsigned>(get_number(args, "it_max", 4));
+  bool log = get_number(args, "log", 0) != 0;
+  bool stops = get_number(args, "stops", 1) != 0;
+  bool fences = get_number(args, "fences", 1) != 0;
+  unsigned queues = env_.build.num_queues;
+  unsigned engines = env_.build.num_siso;
+  std::deque<std::string> recent;
+  bool reported = checks.failures() != 0;
+
+  auto run = [&](const std::string& line) {
+    if (log) std::printf("  > %s\n", line.c_str());
+    recent.push_back(line);
+    if (recent.size() > kLogLines) recent.pop_front();
+    run_line(line, outcome);
+    if (!reported && checks.failures() != 0) {
+      reported = true;
+      std::printf("  stimulus up to the first failure:\n");
+      for (const auto& text : recent) std::printf("  > %s\n", text.c_str());
+    }
+  };
+  auto pick = [&](unsigned bound) { return static_cast<unsigned>(random.below(bound)); };
+
+  // Every legal size of both codes by information bits, split by the group the model gives it
+  struct Size {
+    unsigned code;
+    unsigned value;
+  };
+  std::vector<Size> packed;
+  std::vector<Size> whole;
+  std::vector<std::pair<unsigned, Size>> sizes;
+  for (unsigned k = 40; k <= 6144; k += 8) sizes.push_back({k, {mct::kCodeLte, k}});
+  for (unsigned n = mct::kDbMinCouples; n <= mct::kDbMaxCouples; n += 4) {
+    if (n % 7) sizes.push_back({2 * n, {mct::kCodeDuoBinary, n}});
+  }
+  std::stable_sort(sizes.begin(), sizes.end(),
+                   [](const auto& a, const auto& b) { return a.first < b.first; });
+  for (const auto& [bits, size] : sizes) {
+    (mct::group_size(size.code, size.value, engines).g < engines ? packed : whole).push_back(size);
+  }
+  if (packed.empty() || whole.empty()) throw TestAbort("mix: this build has no packed or no whole-array size");
+  auto walk = [&](const std::vector<Size>& list, unsigned step, unsigned count) {
+    return list[count > 1 ? static_cast<size_t>(step) * (list.size() - 1) / (count - 1) : 0];
+  };
+
+  auto descriptor = [&](unsigned q, const Size& size) {
+    std::string line = "submit q=" + std::to_string(q);
+    if (size.code == mct::kCodeDuoBinary) {
+      mct::ArpParams params;
+      params.n = size.value;
+      do {
+        params.p0 = pick(size.value);
+        params.p1 = pick(size.value);
+        params.p2 = pick(size.value);
+        params.p3 = pick(size.value);
+      } while (!mct::arp_is_permutation(params));
+      line += " code=db n=" + std::to_string(size.value) + " p0=" + std::to_string(params.p0) +
+              " p1=" + std::to_string(params.p1) + " p2=" + std::to_string(params.p2) +
+              " p3=" + std::to_string(params.p3) + " rate=" + kRates[pick(7)];
+    } else {
+      unsigned k = size.value;
+      unsigned e = pick(3) ? 3 * k + 12 : k + pick(3 * k + 12);
+      const char* harq[] = {"none", "store", "combine"};
+      line += " k=" + std::to_string(k) + " f1=auto e=" + std::to_string(e) + " rv=" + std::to_string(pick(4)) +
+              " harq=" + harq[pick(3)];
+    }
+    line += pick(2) ? " algo=logmap" : " algo=maxlog scale=0.75";
+    const char* crc[] = {"none", "poly1", "poly2"};
+    const char* stop[] = {"none", "crc", "stability", "either"};
+    const char* snr[] = {"0.5", "1.5", "3", "8"};
+    line += std::string(" crc=") + crc[pick(3)] + " stop=" + stop[pick(4)] + " it_min=" + std::to_string(pick(2)) +
+            " it_max=" + std::to_string(2 + pick(it_max - 1)) + " snr=" + snr[pick(4)] +
+            " seed=" + std::to_string(random.below(1000000));
+    run(line);
+  };
+
+  for (unsigned q = 0; q < queues; q++) {
+    if (!env_.queues[q].configured) run("queue " + std::to_string(q) + " setup sq=3 cq=3");
+  }
+
+  unsigned half = (blocks + 1) / 2;
+  for (unsigned index = 0; index < blocks; index++) {
+    const Size& size = index % 2 ? walk(whole, index / 2, blocks / 2) : walk(packed, index / 2, half);
+    unsigned q = pick(queues);
+    while (!env_.ring_has_room(q) || env_.queues[q].flushing) {
+      run("wait 64");
+      q = pick(queues);
+    }
+    descriptor(q, size);
+
+    unsigned action = pick(100);
+    if (action < 40) {
+      continue;
+    } else if (action < 60) {
+      run("wait " + std::to_string(50 + pick(1500)));
+    } else if (action < 68) {
+      if (!fences) continue;
+      unsigned first = pick(engines);
+      unsigned last = first + pick(std::min(engines - first, engines / 2));
+      if (first == 0 && last == engines - 1) last--;
+      uint32_t all = (1u << engines) - 1;
+      uint32_t range = ((2u << last) - 1) & ~((1u << first) - 1);
+      bool refused = ((env_.read_ok(reg::kFenceMask) | range) & all) == all;
+      run("fence siso=" + std::to_string(first) + "-" + std::to_string(last) + (refused ? " err" : ""));
+    } else if (action < 74) {
+      if (fences) run("unfence siso=all");
+    } else if (action < 82) {
+      // An abort of a queue with work, soon after its descriptors are rung in
+      if (!stops) continue;
+      std::vector<unsigned> busy;
+      for (unsigned other = 0; other < queues; other++) {
+        const QueueState& state = env_.queues[other];
+        if (!state.pending.empty() && state.enabled && !state.paused && !state.flushing) busy.push_back(other);
+      }
+      if (busy.empty()) continue;
+      run("wait " + std::to_string(pick(600)));
+      run("queue " + std::to_string(busy[pick(static_cast<unsigned>(busy.size()))]) + " abort");
+    } else if (action < 88) {
+      // A paused queue takes one or two blocks and is flushed before it accepts them
+      if (!stops || env_.queues[q].flushing) continue;
+      run("queue " + std::to_string(q) + " pause");
+      for (unsigned count = 1 + pick(2); count > 0 && env_.ring_has_room(q); count--) {
+        descriptor(q, pick(2) ? walk(packed, pick(half), half) : walk(whole, pick(blocks / 2), blocks / 2));
+      }
+      run("wait " + std::to_string(pick(100)));
+      run("queue " + std::to_string(q) + " flush");
+      run("queue " + std::to_string(q) + " resume");
+    } else {
+      run("wait " + std::to_string(pick(200)));
+    }
+  }
+
+  if (fences) run("unfence siso=all");
+  for (unsigned q = 0; q < queues; q++) run("queue " + std::to_string(q) + " resume");
+  run("wait idle");
+
+  QueueStats total;
+  for (unsigned q = 0; q < queues; q++) {
+    const QueueStats& stats = env_.queues[q].stats;
+    total.ok += stats.ok;
+    total.crc_fail += stats.crc_fail;
+    total.aborted += stats.aborted;
+    total.flushed += stats.flushed;
+    total.early_stop += stats.early_stop;
+  }
+  std::printf("  mix seed %llu: %zu packed and %zu whole-array sizes, ok %u crc_fail %u aborted %u flushed %u "
+              "early_stop %u\n",
+              static_cast<unsigned long long>(get_number(args, "seed", 1)), packed.size(), whole.size(), total.ok,
+              total.crc_fail, total.aborted, total.flushed, total.early_stop);
+  run("qstat check");
+  unsigned min_aborted = static_cast<unsigned>(get_number(args, "min_aborted", 0));
+  unsigned min_flushed = static_cast<unsigned>(get_number(args, "min_flushed", 0));
+  if (total.aborted < min_aborted || total.flushed < min_flushed) {
+    checks.fail("mix reached " + std::to_string(total.aborted) + " ABORTED and " + std::to_string(total.flushed) +
+                " FLUSHED records, below the " + std::to_string(min_aborted) + " and " + std::to_string(min_flushed) +
+                " asked for");
   }
 }
 
