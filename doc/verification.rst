@@ -188,7 +188,9 @@ ctx                    ``mct_desc_ctx``                            every validat
                                                                    geometry and interleaver, and the group size
                                                                    code and region of every legal K and N in the
                                                                    region request, rate recovery job and decoder
-                                                                   configuration against the model's group rule
+                                                                   configuration against the model's group rule,
+                                                                   and decoder results of up to five blocks
+                                                                   reported by slot in any order
 decoder_large          ``mct_decoder`` with ``mct_cb_buffer``      every half-iteration's extrinsics, output
                                                                    bytes, iteration counts and CRC flags against
                                                                    the model, P from 1 to S, fences, stops

@@ -232,6 +232,8 @@ class Bench {
   unsigned rr_latency = 40, dec_latency = 60, enc_latency = 40;
   unsigned accept_block = 0;  // queues the queue manager does not accept from
   bool dec_hold = false;      // decoder keeps its results back
+  unsigned dec_blocks = 2;    // blocks the decoder holds at once, retiring ones included
+  bool dec_any_order = false; // any block whose time has come may report first
   bool enc_hold = false;      // encoder takes no job
   bool change_tables = false;
 
@@ -478,7 +480,7 @@ class Bench {
 
     // Decoder: the front block retires, the one behind it is active
     dut_->dec_ctx_commit = 0;
-    if (dut_->ctx_dec_cfg_valid && dec_busy_.size() < 2 && percent(commit_percent)) {
+    if (dut_->ctx_dec_cfg_valid && dec_busy_.size() < dec_blocks && percent(commit_percent)) {
       dut_->dec_ctx_commit = 1;
     }
     for (auto& busy : dec_busy_) {
@@ -493,12 +495,20 @@ class Bench {
         busy.due = cycle_ + 1 + rng_() % 4;
       }
     }
-    for (size_t i = 1; i < dec_busy_.size(); i++) {
+    for (size_t i = 1; i < dec_busy_.size() && !dec_any_order; i++) {
       dec_busy_[i].due = std::max(dec_busy_[i].due, dec_busy_[i - 1].due);
     }
     dut_->dec_ctx_result_valid = 0;
-    if (!dec_hold && !dec_busy_.empty() && dec_busy_.front().due <= cycle_) {
-      const Job& job = *dec_busy_.front().job;
+    dec_report_ = 0;
+    if (dec_any_order) {
+      std::vector<size_t> ready;
+      for (size_t i = 0; i < dec_busy_.size(); i++) {
+        if (dec_busy_[i].due <= cycle_) ready.push_back(i);
+      }
+      if (!ready.empty()) dec_report_ = ready[rng_() % ready.size()];
+    }
+    if (!dec_hold && !dec_busy_.empty() && dec_busy_[dec_report_].due <= cycle_) {
+      const Job& job = *dec_busy_[dec_report_].job;
       dut_->dec_ctx_result_valid = 1;
       uint32_t result = 0;
       set_bits(result, kDecResult.lsb("slot"), 3, job.slot);
@@ -694,7 +704,7 @@ class Bench {
         dec_busy_.push_back({job, due});
       }
     }
-    if (dut_->dec_ctx_result_valid) dec_busy_.pop_front();
+    if (dut_->dec_ctx_result_valid) dec_busy_.erase(dec_busy_.begin() + dec_report_);
 
     // Encoder hand-over
     while (!enc_hand_.empty() && !enc_hand_.front()->asked &&
@@ -1074,6 +1084,7 @@ class Bench {
   uint64_t last_due_ = 0, rr_last_due_ = 0, dec_last_due_ = 0;
   unsigned cb_next_ = 0;
   std::deque<Busy> rr_busy_, dec_busy_, enc_busy_;
+  size_t dec_report_ = 0;
   uint32_t poly1_, poly2_;
   std::array<unsigned, 32> colperm_;
 };
@@ -1888,6 +1899,33 @@ void test_group_rule(Bench& bench, std::mt19937_64& rng) {
   }
 }
 
+// Packed blocks end in any order, so the decoder reports up to five blocks by slot as each ends,
+// with aborts and rate recovery errors among them
+void test_results_any_order(Bench& bench, std::mt19937_64& rng) {
+  decode_reports(bench, rng);
+  bench.dec_blocks = 5;
+  bench.dec_any_order = true;
+  bench.dec_latency = 400;
+  bench.commit_percent = 80;
+  bench.on_rr_job = [&](Job& job) {
+    if (rng() % 12 == 0) {
+      job.rr_error = true;
+      job.rr_reason = 1 + rng() % 3;
+    }
+  };
+  unsigned sent = 0;
+  while (sent < 300) {
+    const unsigned q = rng() % kQueues;
+    const unsigned tag = 0x7000 + sent;
+    const ctx_ref::Descriptor d = rng() % 3 ? valid_decode(rng, random_k(rng), tag)
+                                            : to_desc(valid_db_job(rng, random_n(rng), false, tag));
+    if (bench.submit(q, d)) sent++;
+    if (rng() % 150 == 0) bench.abort(rng() % kQueues);
+    bench.step();
+  }
+  bench.run_until_drained(400000);
+}
+
 // Every N that is a multiple of 4 from 24 to 2,400, as a decode and as an encode job
 void test_db_every_n(Bench& bench, std::mt19937_64& rng) {
   decode_reports(bench, rng);
@@ -2016,6 +2054,7 @@ int main(int argc, char** argv) {
       {"db_random_words", test_db_random_words},
       {"db_mixed", test_db_mixed},
       {"group_rule", test_group_rule},
+      {"results_any_order", test_results_any_order},
   };
   if (!every_k(false).empty()) tests.push_back({"every_k_beyond_pool", test_every_k_beyond_pool});
   const char* only = argc > 1 && argv[argc - 1][0] != '+' ? argv[argc - 1] : nullptr;
