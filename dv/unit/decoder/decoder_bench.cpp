@@ -41,7 +41,7 @@ constexpr unsigned kCbAddrW = CB_ADDR_W;
 constexpr uint32_t kAllEngines = kNumSiso >= 32 ? 0xFFFFFFFFu : (1u << kNumSiso) - 1;
 
 // Code block pool of the build: two of the largest regions plus an eighth of one
-unsigned pool_words() { return groups::depths(kNumSiso).pool; }
+unsigned pool_words() { return store_words(kNumSiso).cb_pool; }
 constexpr uint64_t kCaseCycleLimit = 400000;
 constexpr uint64_t kPackCycleLimit = 150000;
 constexpr unsigned kDmaChannelOutput = 4;
@@ -585,8 +585,8 @@ std::string engines_text(uint32_t engines) {
 // The group layout, taken over the whole array, must be the model's layout and its region,
 // and the bench's inverse must find every position in the block's own group
 void check_layout(Prepared& p) {
-  if (p.grouping.size == 0) {
-    p.setup = "no group size holds the block";
+  if (p.grouping.size == 0 || p.grouping.p != p.geometry.p) {
+    p.setup = "the model's group rule gives no group or other lanes";
     return;
   }
   const bool db = duobinary(p.c);
@@ -714,7 +714,7 @@ void prepare_duobinary(Prepared& p) {
     p.setup = "lane geometry differs from the model's";
     return;
   }
-  p.grouping = groups::grouping(p.geometry, true, kNumSiso);
+  p.grouping = groups::grouping(p.geometry, true, n, kNumSiso);
   p.words = p.grouping.words;
   check_layout(p);
   p.arp = arp_seed(params, p.geometry);
@@ -793,7 +793,7 @@ Prepared prepare(const Case& c) {
 
   p.geometry = lane_geometry(c.k, kNumSiso);
   p.seed = qpp_seed(c.k, p.job.f1, p.job.f2, p.geometry);
-  p.grouping = groups::grouping(p.geometry, false, kNumSiso);
+  p.grouping = groups::grouping(p.geometry, false, c.k, kNumSiso);
   p.words = p.grouping.words;
   check_layout(p);
   check_stop_rule(p);
@@ -3406,7 +3406,7 @@ PackLists pack_cases() {
   {
     std::vector<PackBlock> stream;
     for (unsigned i = 0; i < kJobSlots; ++i) stream.push_back(lte(large ? 128 : 64, kStopNone, 6));
-    add("long_pack", "long_pack_stream", stream, groups::segments(kNumSiso)).preload = 2;
+    add("long_pack", "long_pack_stream", stream, pack_segments(kNumSiso)).preload = 2;
   }
   const std::vector<unsigned> lte_sizes = large ? std::vector<unsigned>{40, 64, 96, 128, 160, 256, 296, 424, 488, 592, 1024, 1544, 6144}
                                                 : std::vector<unsigned>{40, 56, 64, 104, 112, 512, 1544, 6144};
@@ -3441,14 +3441,15 @@ PackLists pack_cases() {
   return lists;
 }
 
-// The bench's group rule against the examples and store depths of the microarchitecture
+// The model's group rule and store depths, which the bench relies on, against the examples
+// and the store table of the microarchitecture
 bool check_group_rule(const std::string& name) {
-  const groups::Depths d = groups::depths(kNumSiso);
+  const StoreWords d = store_words(kNumSiso);
   std::ostringstream problems;
   const bool large = kNumSiso >= 16;
   const unsigned want[5] = {large ? 196u : 768u, large ? 196u : 192u, large ? 12u : 48u, large ? 416u : 1632u,
                             large ? 69u : 408u};
-  const unsigned seen[5] = {d.ext, d.hd, d.bnd, d.pool, d.cap};
+  const unsigned seen[5] = {d.ext_bank, d.hd, d.boundary, d.cb_pool, d.region_cap};
   for (unsigned i = 0; i < 5; ++i) {
     if (want[i] != seen[i]) problems << "store depth " << i << " is " << seen[i] << ", expected " << want[i] << "; ";
   }
@@ -3461,7 +3462,7 @@ bool check_group_rule(const std::string& name) {
             : std::vector<Example>{{false, 64, 2, 16}};
   for (const Example& e : examples) {
     const LaneGeometry g = e.duo ? couple_geometry(e.size) : lane_geometry(e.size, kNumSiso);
-    const groups::Grouping grouping = groups::grouping(g, e.duo, kNumSiso);
+    const groups::Grouping grouping = groups::grouping(g, e.duo, e.size, kNumSiso);
     if (grouping.size != e.group || (e.words != 0 && grouping.words != e.words)) {
       problems << (e.duo ? "N=" : "K=") << e.size << " takes G=" << grouping.size << " with " << grouping.words
                << " words; ";
@@ -3471,8 +3472,8 @@ bool check_group_rule(const std::string& name) {
     std::printf("FAIL %s: %s\n", name.c_str(), problems.str().c_str());
     return false;
   }
-  std::printf("PASS %s (store depths %u, %u, %u, pool %u, packed region cap %u)\n", name.c_str(), d.ext, d.hd,
-              d.bnd, d.pool, d.cap);
+  std::printf("PASS %s (store depths %u, %u, %u, pool %u, packed region cap %u)\n", name.c_str(), d.ext_bank, d.hd,
+              d.boundary, d.cb_pool, d.region_cap);
   return true;
 }
 

@@ -150,7 +150,7 @@ Prepared Bench::prepare(const Block& block, unsigned index) {
   if (block.skip) p.expected = DecoderResult();
   p.geometry = lane_geometry(block.k, kNumSiso);
   p.seed = qpp_seed(block.k, p.job.f1, p.job.f2, p.geometry);
-  p.grouping = groups::grouping(p.geometry, false, kNumSiso);
+  p.grouping = groups::grouping(p.geometry, false, block.k, kNumSiso);
   p.words = p.grouping.words;
   p.slot = index % kJobSlots;
   p.out_addr = 0x100000ull * (index + 1);
