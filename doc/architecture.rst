@@ -757,6 +757,99 @@ context issues a step to an engine of its group after that engine's fence
 acknowledge. It also repeats the stability compare on the write side for each
 context.
 
+Packed decoder datapath
+-----------------------
+
+The datapath of ``mct_decoder`` is cut into Q segments of E = S/Q engines
+and the E banks of the same indices in every store (four segments of four
+in the large build, two of two in the small one). A block on context j uses the
+segments of its group, j to j + G/E - 1, and its first bank is B = j·E. The
+read and write pipelines, the networks and the memories are shared, and
+everything that depends on a block is kept per context, per segment, or per
+engine and bank port under the owner of its segment. A block of G = S runs on
+context 0 through the same stages on the same cycles as before packing.
+
+**Address units.** Every segment has its own read, parity and write address
+unit, each with E lanes. A segment takes the configuration and the commands
+of the context that owns it (``agu_init``, ``agu_forward``, ``half`` and the
+replay commands of the write side), and its units get the lane base
+(s - j)·E, so unit lane l serves lane (s - j)·E + l of the block. All lanes
+of a block share the remainder R(t), so the segments of one group step
+together and give the same row. Lane l of the block on context j is therefore
+slot j·E + l of the S-wide vectors of sub-block indices that the units of all
+segments form side by side. For example, a K = 512 block (P = 16, G = 16) in
+the large build has segment 2 serve lanes 8 to 11, and a K = 256 block
+(P = 8, G = 8) on context 2 has segment 3 serve lanes 4 to 7 in slots 12
+to 15.
+
+**Pipelines.** The read pipeline (stages s1 to s4) and the write side (window
+FIFO, load delay, replay and stages w1 to w3) are kept per context. Each
+context has its own valid bits, step fields (``issue_t``) and level-1 swap
+bit in every stage, so blocks start, drain and stop on their own. The rows of
+a segment and the selects and addresses of an engine or bank port load
+under the valid of their owner.
+
+=========================================  ===============================================
+state                                      kept per
+=========================================  ===============================================
+valid, step fields, swap (s1 to s4,        context
+w1 to w3), window FIFO, load delay,
+replay count, write pass base and half
+rows from the address units (s1, w1)       segment
+sub-block indices (s1, w1)                 lane slot
+network selects, lane, active flag         engine
+bank enables and words, decision word      bank port
+and column
+tail betas (one ``mct_tail_beta`` pair)    context
+=========================================  ===============================================
+
+The window FIFO of a context holds the read state of every lane of the group
+(the common remainder and step, and the quotients of all its segments), and
+each write unit loads its own slice of it when the window replays.
+
+**Bank addressing.** Every bank takes its address from the row of its own
+segment's unit and from the configuration of its segment's owner (P,
+``group_log`` and ``cb_base``). With G = E << group_log, bank B + k of a
+group serves sub-block b = (k - row) mod G in a cycle, which is simply
+(bank - row) mod G because B is a multiple of G. The bank is read when b is
+below P, at word floor(row/G)·P + b (plus ``cb_base`` in the code block
+buffer). An engine of the group works on lane pass_base + rank, where rank
+counts the unfenced engines of the group below it, and selects bank
+B + (row + b) mod G for the sub-block b of its lane. Parity reads use the
+natural row and b equal to the lane. The selects of all engines go into the
+same S-port networks, and two groups never have a bank in common, so reads
+and writes of different blocks never meet.
+
+For example, in the large build step 70 of a K = 128 block (P = 4, M = 32,
+G = 4) on context 1 is sub-block 2, row 3 of the even half. In constituent 1
+it sits in bank 4 + (3 + 2) mod 4 = 5 at word 0·4 + 2 = 2 of the block's
+region, and the engine of lane 2 selects bank 5.
+
+The hard-decision write of a bank port gives its word and column. A chunk of
+a group-G block holds 16·G/S rows, so row r of sub-block b goes to word
+floor(r/(16·G/S))·P + b and column floor(r/G) mod (16/S) of the bank. For the
+step above that is word 2 and column 0. G = S gives every address of the
+memory layout section.
+
+**Engines and tails.** At ``ctx_commit[j]`` every engine of the group takes
+the context, algorithm, scale and code of the block into its own registers.
+The engine takes its step fields and pass base from its own context in stage
+4, and ``engine_busy`` shows an engine with a step in that cycle. The tails
+of a block are read while its ``tail_valid[j]`` is high, with the slot of that
+context on ``dec_cb_tail_rd_slot``, and each context has its own pair of tail
+beta units, so a commit never disturbs the tails of a running block.
+``pipe_idle[j]`` is high when nothing of context j is in flight in its read
+stages, its write side, its part of the boundary store and the engines of
+its segments.
+
+The bound checker ``mct_decoder_checker`` asserts, for every cycle and every
+running block, that no two engines read or write one bank of a half or
+store, that every engine reads and writes only banks of its own block's
+group, that every bank read belongs to a block that owns the bank's segment,
+and that an engine works only for the block that owns its segment and
+changes block only while idle. Per context it keeps the pass coverage, lane
+uniqueness, window spacing and swap checks of the single-block decoder.
+
 QPP address unit
 ----------------
 
@@ -774,6 +867,13 @@ One step adds the remainders with one conditional subtract of M and adds the
 quotients modulo P. The backward pass runs the same recurrence in reverse
 from the state that the forward pass had at the window end. Natural order is
 the same unit with π the identity (lane_q0(b) = b and all increments 1).
+
+**Lane base.** A unit can serve a slice of a larger block's lanes. With
+``cfg_lane_base`` = a, unit lane l is lane a + l of the block, so it seeds
+from lane_q0(a + l) and lane_c(a + l), or from a + l in natural order. The
+ARP mode takes lane_q0(a + l) of its seed in the same way. The packed decoder
+gives the units of each segment the lane base of that segment in its block,
+and the encoder keeps the default of 0.
 
 **ARP mode.** For the duo-binary code the unit steps one couple per command
 on a small datapath of its own beside the QPP one, and the code select picks
