@@ -156,6 +156,13 @@ qpp                    ``mct_qpp_agu``, ``mct_perm_net``           rows and sub-
                                                                    couple parities, full passes visiting every
                                                                    couple once, and the encoder mode
 cb_buffer              ``mct_cb_buffer``                           allocation, wrap, bank data and tails
+hd_store               ``mct_iter_hd_store``, ``mct_iter_reader``  decisions written in the columns of every
+                                                                   group size and lead of both builds, with
+                                                                   random bits in every other column, read back
+                                                                   against words built from the layout rule,
+                                                                   with and without the CRC pad and under
+                                                                   backpressure, and the stability compare with
+                                                                   an equal and a changed other buffer
 rr                     ``mct_rate_recovery``                       code block writes, tails and HARQ-out bytes
                                                                    against an independent model, rv 0 to 3,
                                                                    repetition, filler, short Ncb, saturation,
