@@ -526,31 +526,84 @@ Boundary store
 
 ``mct_bnd_store`` keeps the window-end betas of both constituents in S banks
 of ``mct_ram_1r1w`` (2 × 12 words of 80 bits in the large build, 2 × 48 in the
-small one), and the lane-end alphas in registers. A window start is announced
-in stage 1 of the read pipeline. The banks are read in stage 3 and their
-output register feeds the gather network combinationally, so the start values
-reach the engines in stage 4 with the other engine inputs. Results are
-scattered and written in the cycle the engines give them. Window-0 betas and
-lane-end alphas wait in pending registers until the commit two cycles after
-the last beta of the half-iteration.
+small one), and the lane-end alphas in registers. A running block uses only
+the banks of its own group. On context j, with group size G and base bank
+B = j·E, the beta that window w of lane b leaves at its start is index
+n = w·P + b of its constituent and is placed in bank B + n mod G at word
+floor(n/G). Constituent 2 uses the upper half of every bank. For example, a
+block with P = 3 and G = 4 on context 2 of the large build keeps index 5
+(window 1 of lane 2) in bank 8 + 5 mod 4 = 9 at word 1. A whole-array block
+has G = S and B = 0, which gives bank n mod S at word floor(n/S).
 
-For a duo-binary block the store keeps two wrap registers a constituent,
+Every context has its own read pipeline. A window start is announced in
+stage 1 (``rd_valid[j]``, ``rd_issue[j]``), and each bank takes its address in
+stage 2 from the context that owns its segment. The banks are read in stage 3
+and their output register feeds the gather network combinationally, so the
+start values reach the engines in stage 4 with the other engine inputs.
+Results are scattered and written in the cycle the engines give them. The
+engines of a group give their results in lockstep, so any valid among them
+pops the context's window FIFO (betas) or lane FIFO (alphas), which hold the
+window, pass and half of every window and lane in flight.
+
+Window-0 betas and lane-end alphas are lane-boundary values. They wait in
+pending registers, one a bank, until the context's commit two cycles after
+the last beta of its half-iteration. The commit copies the pending alphas of
+the group's banks into that constituent's committed alphas and writes the
+pending betas of the group's first P banks to word 0, so every lane reads the
+previous iteration's values in whatever pass it runs. Contexts commit
+independently, because no two running blocks share a bank.
+
+For a duo-binary block the context keeps two wrap registers a constituent,
 which take the place of the known state and the tail betas. At the commit
-they copy lane P-1's end alpha from pending bank P mod S and lane 0's first
-beta from pending bank 0. The alpha scatter puts the end alpha of lane b in
-bank (b + 1) mod S, where lane b + 1 starts, which is why the alpha comes
-from bank P mod S. In the next iteration of that constituent lane 0 starts
-from the first register and lane P-1's last window ends on the second. A
-first iteration still takes zero, as for every other boundary value.
+they copy lane P-1's end alpha from pending bank B + P mod G and lane 0's
+first beta from pending bank B. The alpha scatter puts the end alpha of lane
+b in bank B + (b + 1) mod G, where lane b + 1 starts, which is why the alpha
+comes from bank B + P mod G. In the next iteration of that constituent lane 0
+starts from the first register and lane P-1's last window ends on the second.
+A first iteration still takes zero, as for every other boundary value.
 
-Engine e works on lane pass_base + rank(e), so all four networks between
-banks and engines (beta and alpha, gather and scatter) are a compaction over
-the fence mask followed by a rotation by one amount for the whole pass.
-``mct_lane_net`` builds each from 2·log2(S) stages of two-way selects and
-takes its control from the fence mask alone. Its bound checker asserts that
-no scattered value is lost and that every stored beta an engine takes comes
-from a bank that was read.
+Engine e works on lane pass_base + rank(e), where rank(e) counts the unfenced
+engines below e in its group under the block's effective fence mask. All four
+networks between banks and engines (beta and alpha, gather and scatter) are
+therefore a compaction over the mask followed by a rotation inside the group.
+Blocks in different groups stand at different passes and windows and can have
+different masks, so ``mct_lane_net`` takes a group size code and a shift per
+segment, both from the segment's owner. A segment without a block is treated
+as a group of E engines with shift 0. The compaction counts fenced engines
+from the first engine of the group, so no value moves past a group edge. The
+rotation stage of 2^i takes the entry 2^i away, and where that would cross
+the edge of the group a wrap select takes the entry G - 2^i back instead.
+Stages with 2^i at least G leave the group alone, so the shift is taken
+modulo G. Each network keeps 2·log2(S) stages of two-way selects plus the wrap
+selects and stays combinational. A whole-array block sees the network it had
+before groups existed, with the same values on the same cycles.
 
+The store's ports are per context, except where the table says otherwise.
+
+========================================  =========  =============================================================
+port                                      direction  meaning
+========================================  =========  =============================================================
+``ctx_cfg[j]``                            in         block of context j (code, p and group_log are used)
+``seg_ctx[s]``, ``seg_owned[s]``          in         context that owns segment s, and whether a block owns it, per segment
+``fence_mask[e]``                         in         effective fence mask, per engine
+``engine_rank[e]``                        in         rank of engine e in its group, per engine
+``rd_valid[j]``, ``rd_issue[j]``          in         window start of context j in read stage 1
+``tail_beta[j][half]``                    in         LTE trellis-end betas of context j
+``init_alpha[e]``, ``init_beta[e]``       out        start values in stage 4, per engine
+``out_beta_valid[e]``, ``out_beta[e]``    in         window-start betas from the engines, per engine
+``out_alpha_valid[e]``, ``out_alpha[e]``  in         lane-end alphas from the engines, per engine
+``idle[j]``                               out        nothing of context j in the store's pipeline, FIFOs or commit
+========================================  =========  =============================================================
+
+The bound checker asserts, for every context, that no scattered value is
+lost or leaves its group and that the window and lane FIFOs neither overflow
+nor underflow. It also asserts that every owned segment lies in the aligned
+group of its block, that no scatter writes a bank without a block, and that
+every stored beta an engine takes comes from a bank that was read for its
+block. The network itself is proved against a reference of rank and rotation
+within the group (see the verification plan).
+
+The figures below are from the store as it was before groups were added.
 The store used to take about 500,000 ASAP7 cells (508,640 in the
 whole-design synthesis) for 51,200 bits of banks.
 Two things were structural. The old layout (bank (w + b) mod S at word
@@ -1411,8 +1464,9 @@ crossbar with a select width parameter ``SelW``. In gather mode output i takes
 input sel[i] when sel_valid[i] is set, and in scatter mode input j goes to
 output sel[j] when in_valid[j] is set. Output data holds while its valid is
 low. ``mct_lane_net`` is the combinational network of the boundary store
-between engines and lane-ordered slots, with ``fence_mask`` and ``shift`` as
-its only controls (see Boundary store). The RAM wrappers ``mct_ram_1r1w`` and
+between engines and lane-ordered slots, with ``fence_mask`` and a
+``group_log`` and ``shift`` per segment as its only controls (see Boundary
+store). The RAM wrappers ``mct_ram_1r1w`` and
 ``mct_ram_1p`` have one cycle of read latency, and read data is defined only
 in the cycle after a read. A read and a write of one address in one cycle
 return the old word. How an array is built for synthesis is described under

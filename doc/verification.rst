@@ -896,6 +896,16 @@ module                    properties                                      size  
                           engines share a bank, a port without a
                           lane stays invalid, data held while invalid
 ``mct_perm_net``          the same                                        S 8, P 1 to 8   k-induction, depth 3  pass    10 s
+``mct_lane_net``          gather and scatter over random engine groups,   N 4, 2          k-induction, depth 3  pass    2 s
+                          fence masks and shifts: every unfenced engine   segments
+                          reaches slot B + (rank + shift) mod G of its
+                          group and takes or leaves exactly that slot's
+                          value, a fenced engine or empty slot stays
+                          invalid
+``mct_lane_net``          the same                                        N 8, 4          k-induction, depth 3  pass    5 s
+                                                                          segments
+``mct_lane_net``          the same                                        N 16, 4         k-induction, depth 3  pass    170 s
+                                                                          segments
 ``mct_desc_ctx_retire``   records of one queue leave in acceptance        2 queues        k-induction, depth 5  pass    30 s
                           order, FLUSHED records follow the queue's
                           accepted jobs with consecutive ring slots and
@@ -941,6 +951,20 @@ identity with any other, which reaches every assignment of sub-blocks to
 engines. A bank holds the value of the sub-block that the layout places there,
 so a gather that reads the wrong bank, or a scatter that writes one, returns
 the wrong value. S must be a power of two, and the proofs cover S = 4 and 8.
+
+The lane network harness checks the boundary store's networks the same way.
+Each cycle it draws a fence mask, slot valids and a partition of the segments
+into aligned groups, taking at every group start the largest aligned size up
+to the one requested there. Every segment of a group gets the shift drawn at
+its start, with random bits above log2(G) that the network must ignore. The
+reference counts the unfenced engines of the group below each engine and puts
+the engine in slot B + (rank + shift) mod G. The values are the position
+indices mixed with a common random word, so a value that comes from the wrong
+position is seen. The three sizes are the small build (4 engines, 2
+segments), a smaller segment (8 engines, 4 segments) and the large build (16
+engines, 4 segments). Removing the per-group reset of the fenced count, or one
+wrap select of the gather, makes the proof fail with a counterexample and the
+simulation fail within a few cycles.
 
 The retire harness plays the queue manager and the job table. Every accepted
 record carries a per-queue sequence number in its tag and the next slot of a
