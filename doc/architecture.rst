@@ -541,9 +541,9 @@ stage 1 (``rd_valid[j]``, ``rd_issue[j]``), and each bank takes its address in
 stage 2 from the context that owns its segment. The banks are read in stage 3
 and their output register feeds the gather network combinationally, so the
 start values reach the engines in stage 4 with the other engine inputs.
-Results are scattered and written in the cycle the engines give them. The
-engines of a group give their results in lockstep, so any valid among them
-pops the context's window FIFO (betas) or lane FIFO (alphas), which hold the
+Results are scattered and written in the cycle the engines give them.
+Because the engines of a group give their results in lockstep, any valid
+among them pops the context's window FIFO (betas) or lane FIFO (alphas), which hold the
 window, pass and half of every window and lane in flight.
 
 Window-0 betas and lane-end alphas are lane-boundary values. They wait in
@@ -570,14 +570,18 @@ therefore a compaction over the mask followed by a rotation inside the group.
 Blocks in different groups stand at different passes and windows and can have
 different masks, so ``mct_lane_net`` takes a group size code and a shift per
 segment, both from the segment's owner. A segment without a block is treated
-as a group of E engines with shift 0. The compaction counts fenced engines
-from the first engine of the group, so no value moves past a group edge. The
+as a group of E engines with shift 0. Because the compaction counts fenced
+engines from the first engine of the group, no value moves past a group edge.
+The
 rotation stage of 2^i takes the entry 2^i away, and where that would cross
 the edge of the group a wrap select takes the entry G - 2^i back instead.
-Stages with 2^i at least G leave the group alone, so the shift is taken
+Stages with 2^i at least G leave the group alone, which takes the shift
 modulo G. Each network keeps 2·log2(S) stages of two-way selects plus the wrap
 selects and stays combinational. A whole-array block sees the network it had
-before groups existed, with the same values on the same cycles.
+before groups existed, with the same values on the same cycles. The wrap
+selects cost area. In generic cells (Yosys ``synth`` of one network of the
+large build, 80 bits) a gather grows from 9,438 to 13,911 cells and a scatter
+from 13,084 to 18,563.
 
 The store's ports are per context, except where the table says otherwise.
 
