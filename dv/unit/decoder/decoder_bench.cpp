@@ -574,6 +574,7 @@ std::string engines_text(uint32_t engines) {
   if (engines == 0) return "none";
   const unsigned low = static_cast<unsigned>(__builtin_ctz(engines));
   const unsigned high = 31 - static_cast<unsigned>(__builtin_clz(engines));
+  if (low == high) return std::to_string(low);
   if (popcount(engines) == high - low + 1) return std::to_string(low) + " to " + std::to_string(high);
   std::string text;
   for (unsigned e = 0; e < 32; ++e) {
@@ -2221,6 +2222,18 @@ std::string Bench::play_pack(const PackCase& pc, unsigned slot_base, const StopP
     }
   }
   expect(late_work == 0, std::to_string(late_work) + " starts of work after an acknowledge, first " + first_late_work);
+
+  // The work monitor must see each decoding block start engines of its own group
+  for (unsigned i = 0; i < n && !timed_out; ++i) {
+    const ExtTracker& t = flights[i]->t;
+    if (t.group < 0) continue;
+    bool seen = false;
+    for (const auto& start_of : engine_starts) {
+      const unsigned e = engine_number(start_of.first);
+      seen = seen || (((t.engines() >> e) & 1u) && start_of.second >= t.first_read && start_of.second <= t.last_access());
+    }
+    expect(seen, "block " + std::to_string(i) + ": no engine of its group started work while it decoded");
+  }
   if (!timed_out && engine_paths.size() != kNumSiso) {
     expect(false, "the work monitor found " + std::to_string(engine_paths.size()) + " engines");
   }
@@ -2229,6 +2242,14 @@ std::string Bench::play_pack(const PackCase& pc, unsigned slot_base, const StopP
   }
 
   if (!timed_out) check_placement(flights, masks, pc, expect, summary);
+  if (summary != nullptr) {
+    for (unsigned k = 0; k < pc.fences.size(); ++k) {
+      *summary += "; fence " + engines_text(pc.fences[k].mask) + " at +" + std::to_string(fired[k] - start);
+      if (pc.fences[k].held_by >= 0) {
+        *summary += ", held to +" + std::to_string(flights[pc.fences[k].held_by]->t.last_access() - start);
+      }
+    }
+  }
   trackers.clear();
   top_->fence_mask = 0;
   top_->abort_bits = 0;
