@@ -94,7 +94,10 @@ module mct_decoder_tb_top
     output logic               perf_busy,
     output logic               perf_block,
     output logic               perf_idle_ready,
-    output logic               perf_idle_not_ready
+    output logic               perf_idle_not_ready,
+    output logic               perf_drain_wait,
+    output logic [        2:0] perf_blocks,
+    output logic [        4:0] perf_engines
 );
 
   localparam int unsigned Streams = 3;
@@ -234,7 +237,10 @@ module mct_decoder_tb_top
       .dec_regs_perf_busy          (perf_busy),
       .dec_regs_perf_block         (perf_block),
       .dec_regs_perf_idle_ready    (perf_idle_ready),
-      .dec_regs_perf_idle_not_ready(perf_idle_not_ready)
+      .dec_regs_perf_idle_not_ready(perf_idle_not_ready),
+      .dec_regs_perf_drain_wait    (perf_drain_wait),
+      .dec_regs_perf_blocks        (perf_blocks),
+      .dec_regs_perf_engines       (perf_engines)
   );
 
 endmodule
