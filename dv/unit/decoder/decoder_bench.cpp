@@ -1894,6 +1894,14 @@ std::string Bench::play_pack(const PackCase& pc, unsigned slot_base, const StopP
   unsigned next_fence = 0;
   uint64_t fence_trigger = 0;
   std::vector<uint64_t> ack_since(kNumSiso, 0);
+
+  // Counters of the decoder, sampled every cycle of the case
+  std::vector<uint8_t> blocks_seen, drain_seen;
+  unsigned counter_errors = 0;
+  std::string first_counter_error;
+  auto counter_error = [&](const std::string& text) {
+    if (counter_errors++ == 0) first_counter_error = text + " at cycle " + std::to_string(cycle);
+  };
   unsigned late_work = 0;
   std::string first_late_work;
   size_t starts_seen = 0;
@@ -2059,6 +2067,12 @@ std::string Bench::play_pack(const PackCase& pc, unsigned slot_base, const StopP
         protocol_error("release beyond the last block");
       }
     }
+    blocks_seen.push_back(static_cast<uint8_t>(top_->perf_blocks));
+    drain_seen.push_back(top_->perf_drain_wait);
+    if (top_->perf_blocks > pack_segments(kNumSiso)) counter_error("perf_blocks above the segment count");
+    if (top_->perf_engines > kNumSiso) counter_error("perf_engines above the engine count");
+    if (top_->perf_drain_wait && top_->perf_idle_ready) counter_error("perf_drain_wait and perf_idle_ready together");
+    if (top_->perf_drain_wait && !top_->cfg_valid) counter_error("perf_drain_wait with no block offered");
     ack = static_cast<uint32_t>(top_->fence_ack);
     for (unsigned e = 0; e < kNumSiso; ++e) {
       if (!((mask >> e) & 1u)) {
@@ -2222,6 +2236,30 @@ std::string Bench::play_pack(const PackCase& pc, unsigned slot_base, const StopP
     }
   }
   expect(late_work == 0, std::to_string(late_work) + " starts of work after an acknowledge, first " + first_late_work);
+
+  // perf_blocks counts at least the blocks seen decoding, give or take two cycles, and a head
+  // that waited long for a group was counted as waiting for most of it
+  for (uint64_t c = 0; c < blocks_seen.size() && !timed_out; ++c) {
+    unsigned active = 0;
+    for (auto& f : flights) active += f->t.group >= 0 && f->t.first_read <= start + c && f->t.last_access() >= start + c;
+    unsigned most = 0;
+    for (uint64_t d = c >= 2 ? c - 2 : 0; d <= c + 2 && d < blocks_seen.size(); ++d) most = std::max<unsigned>(most, blocks_seen[d]);
+    if (most < active && counter_errors++ == 0) {
+      first_counter_error = "perf_blocks " + std::to_string(most) + " while " + std::to_string(active) +
+                            " blocks decoded at cycle " + std::to_string(start + c);
+    }
+  }
+  for (unsigned i = 0; i < n && !timed_out; ++i) {
+    const Flight& f = *flights[i];
+    if (!f.takes_group() || !f.committed || f.commit_cycle - f.offer_cycle <= kCommitBudget) continue;
+    uint64_t waiting = 0;
+    for (uint64_t c = f.offer_cycle; c < f.commit_cycle; ++c) waiting += drain_seen[c - start];
+    if (waiting + kCommitBudget < f.commit_cycle - f.offer_cycle && counter_errors++ == 0) {
+      first_counter_error = "block " + std::to_string(i) + " waited " + std::to_string(f.commit_cycle - f.offer_cycle) +
+                            " cycles for a group, perf_drain_wait counted " + std::to_string(waiting);
+    }
+  }
+  expect(counter_errors == 0, std::to_string(counter_errors) + " counter errors, first " + first_counter_error);
 
   // The work monitor must see each decoding block start engines of its own group
   for (unsigned i = 0; i < n && !timed_out; ++i) {
