@@ -1,9 +1,9 @@
 // Derived values of one decode job, computed bit-serially without a divider.
 // We first take K/2 modulo every candidate p at once to pick P, then divide
 // K by P while reducing f1, f2 and M modulo P from the same bit stream. The
-// last phase runs the lane recurrences for the QPP seeds, the two small
-// quotients by M and the code block region size. A job takes about 50 cycles
-// whatever its K. A duo-binary job takes the same path in couples, picks P from
+// last phase runs the lane recurrences for the QPP seeds and the two small
+// quotients by M, and picks the group size G with its code block region from
+// shift-and-add products of P. A job takes about 50 cycles whatever its K. A duo-binary job takes the same path in couples, picks P from
 // N/4 and divides its four ARP increments by M where the QPP quotients are.
 module mct_desc_ctx_setup
   import mct_pkg::*;
@@ -33,10 +33,13 @@ module mct_desc_ctx_setup
   localparam int unsigned QuotientBits = 4;
   localparam int unsigned RepeatW = 7;
   localparam int unsigned LaneStart = QuotientBits + 1;
-  localparam int unsigned RegionBits = HalfKW;
-  localparam int unsigned RegionEnd = RegionBits + LaneCountW + 1;
+  // The group pick is ready after LaneCountW + 1 cycles, but the phase lasts at least 18.
+  // The small build's job timing at the top level was measured with that length, so we
+  // keep it rather than shorten setup by nine cycles.
+  localparam int unsigned FinishMin = 18;
   localparam int unsigned FinishCycles =
-      (LaneStart + NumSiso > RegionEnd) ? LaneStart + NumSiso : RegionEnd;
+      (LaneStart + NumSiso > FinishMin) ? LaneStart + NumSiso : FinishMin;
+  localparam int unsigned RegionW = HalfKW;
   localparam int unsigned StepW = 5;
   localparam int unsigned ResidueW = SisoIdW + 1;
   localparam int unsigned SpanW = 16;
@@ -253,7 +256,7 @@ module mct_desc_ctx_setup
     end
   end
 
-  // Finish: g = f2·M mod P, lane seeds, quotients by M and the region size
+  // Finish: g = f2·M mod P, lane seeds and quotients by M
   logic [ResidueW-1:0] g_q;
   logic [QuotientBits-1:0] g_bits_q;
   logic [ResidueW-1:0] lane_value_q;
@@ -266,21 +269,12 @@ module mct_desc_ctx_setup
   logic [KW-1:0] delta_r_q;
   logic [QuotientBits-1:0] second_q_q;
   logic [KW-1:0] second_r_q;
-  logic [RegionBits-1:0] region_bits_q;
-  logic [ResidueW-1:0] region_rest_q;
-  logic [RegionBits-1:0] region_rows_q;
-  logic [KW-1:0] region_words_q;
-  logic [LaneCountW-1:0] region_p_q;
-  logic [ResidueW:0] region_next;
-  logic region_bit;
   logic [ResidueW+1:0] g_next;
   logic [3:0][SpanW-1:0] arp_rest_q;
   logic [3:0][QuotientBits-1:0] arp_quotient_q;
   logic [ResidueW-1:0] arp_lane_value_q;
   int unsigned lane;
 
-  assign region_next = {region_rest_q, region_bits_q[RegionBits-1]};
-  assign region_bit = (region_next >= (ResidueW + 1)'(NumSiso));
   assign lane = int'(step_q) - LaneStart;
 
   always_comb begin
@@ -302,12 +296,6 @@ module mct_desc_ctx_setup
       second_r_q <= f_twice_q;
       delta_q_q <= '0;
       second_q_q <= '0;
-      // A duo-binary row holds one couple, an LTE row one step pair
-      region_bits_q <= (db_q ? RegionBits'(m_final) : RegionBits'(m_final >> 1)) - RegionBits'(1);
-      region_rest_q <= '0;
-      region_rows_q <= '0;
-      region_words_q <= '0;
-      region_p_q <= LaneCountW'(p_q);
       setup_result.qpp <= '0;
       setup_result.arp <= '0;
       for (int unsigned c = 0; c < 4; c++) begin
@@ -356,17 +344,6 @@ module mct_desc_ctx_setup
         arp_lane_value_q <= residue_add(arp_lane_value_q, f1_residue_q, p_q);
       end
 
-      if (int'(step_q) < RegionBits) begin
-        region_bits_q <= region_bits_q << 1;
-        region_rest_q <= region_bit ? ResidueW'(region_next - (ResidueW + 1)'(NumSiso)) :
-            ResidueW'(region_next);
-        region_rows_q <= {region_rows_q[RegionBits-2:0], region_bit};
-      end else if (int'(step_q) < RegionBits + LaneCountW) begin
-        region_words_q <= (region_words_q << 1) +
-            (region_p_q[LaneCountW-1] ? KW'(region_rows_q) + KW'(1) : '0);
-        region_p_q <= region_p_q << 1;
-      end
-
       if (phase_end) begin
         setup_result.qpp.delta_q0 <= delta_q_q;
         setup_result.qpp.delta_r0 <= delta_r_q;
@@ -376,6 +353,80 @@ module mct_desc_ctx_setup
           setup_result.arp.increment_q[c] <= SisoIdW'(arp_quotient_q[c]);
           setup_result.arp.increment_r[c] <= DbNW'(arp_rest_q[c]);
         end
+      end
+    end
+  end
+
+  // Group size: the smallest G from S/Q up that covers P and whose layout fits every store.
+  // Each candidate multiplies its rows and decision chunks by P, MSB of P first.
+  localparam int unsigned Segments = pack_segments(NumSiso);
+  localparam int unsigned GroupSizes = $clog2(Segments) + 1;
+  localparam int unsigned SegmentLog = $clog2(NumSiso / Segments);
+  localparam int unsigned ChunkLog = $clog2(32 / Segments);
+  localparam int unsigned RegionCap = region_cap_words(NumSiso);
+  localparam int unsigned BankWords = ext_bank_words(NumSiso);
+  localparam int unsigned BoundaryWords = bnd_words(NumSiso);
+  localparam int unsigned DecisionWords = hd_words(NumSiso);
+
+  logic [RegionW-1:0] region_last_q;
+  logic [LaneCountW-1:0] group_p_q;
+  logic [GroupSizes-1:0][KW-1:0] region_words_q;
+  logic [GroupSizes-1:0][KW-1:0] decision_words_q;
+  logic [KW-1:0] boundary_windows_q;
+  logic [KW:0] decisions;
+  logic [GroupSizes-1:0][KW-1:0] region_rows;
+  logic [GroupSizes-1:0][KW-1:0] decision_chunks;
+  logic [GroupSizes-2:0] group_fits;
+  logic [GroupLogW-1:0] group_pick;
+  logic [CbWordsW-1:0] group_region_words;
+
+  assign decisions = db_q ? {setup_result.m, 1'b0} : {1'b0, setup_result.m};
+
+  always_comb begin
+    for (int unsigned g = 0; g < GroupSizes; g++) begin
+      region_rows[g] = KW'(region_last_q >> (SegmentLog + g)) + KW'(1);
+      decision_chunks[g] =
+          KW'((decisions + (((KW + 1)'(1) << (ChunkLog + g)) - (KW + 1)'(1))) >> (ChunkLog + g));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == SETUP_DIVIDE && phase_end) begin
+      // A duo-binary row holds one couple, an LTE row one step pair
+      region_last_q <= (db_q ? RegionW'(m_final) : RegionW'(m_final >> 1)) - RegionW'(1);
+      group_p_q <= LaneCountW'(p_q);
+      region_words_q <= '0;
+      decision_words_q <= '0;
+      boundary_windows_q <= '0;
+    end else if (state_q == SETUP_FINISH && int'(step_q) < LaneCountW) begin
+      for (int unsigned g = 0; g < GroupSizes; g++) begin
+        region_words_q[g] <= (region_words_q[g] << 1) +
+            (group_p_q[LaneCountW-1] ? region_rows[g] : '0);
+        decision_words_q[g] <= (decision_words_q[g] << 1) +
+            (group_p_q[LaneCountW-1] ? decision_chunks[g] : '0);
+      end
+      boundary_windows_q <= (boundary_windows_q << 1) +
+          (group_p_q[LaneCountW-1] ? KW'(setup_result.windows) : '0);
+      group_p_q <= group_p_q << 1;
+    end
+  end
+
+  // The boundary rule ceil(P·windows/G) <= BoundaryWords is compared as
+  // P·windows <= BoundaryWords·G, which needs no rounding.
+  always_comb begin
+    for (int unsigned g = 0; g + 1 < GroupSizes; g++) begin
+      group_fits[g] = ((NumSiso / Segments) << g) >= int'(setup_result.p) &&
+          int'(region_words_q[g]) <= RegionCap && int'(region_words_q[g]) <= BankWords &&
+          int'(boundary_windows_q) <= (BoundaryWords << (SegmentLog + g)) &&
+          int'(decision_words_q[g]) <= DecisionWords;
+    end
+
+    group_pick = GroupLogW'(GroupSizes - 1);
+    group_region_words = CbWordsW'(region_words_q[GroupSizes-1]);
+    for (int g = int'(GroupSizes) - 2; g >= 0; g--) begin
+      if (group_fits[g]) begin
+        group_pick = GroupLogW'(g);
+        group_region_words = CbWordsW'(region_words_q[g]);
       end
     end
   end
@@ -397,8 +448,8 @@ module mct_desc_ctx_setup
       setup_result.k0 <= (k0_q >= setup_result.ncb) ? k0_q - setup_result.ncb : k0_q;
     end
     if (state_q == SETUP_FINISH && phase_end) begin
-      setup_result.cb_words <= CbWordsW'(region_words_q);
-      setup_result.group_log <= GroupLogW'($clog2(pack_segments(NumSiso)));
+      setup_result.cb_words  <= group_region_words;
+      setup_result.group_log <= group_pick;
     end
   end
 

@@ -76,6 +76,7 @@ module mct_desc_ctx_checker
     input logic      [  WindowsW-1:0] setup_windows,
     input logic      [           4:0] setup_last_window_r4,
     input logic      [   CbAddrW-1:0] setup_cb_words,
+    input logic      [ GroupLogW-1:0] setup_group_log,
     input logic      [        KW-1:0] setup_k,
     input code_e                      setup_code,
     input arp_seed_t                  setup_arp,
@@ -225,10 +226,27 @@ module mct_desc_ctx_checker
   assert property (@(posedge clk) disable iff (!checks_on) shadow_count <= 2'd2);
 
   // Setup values in range
+  localparam int unsigned Segments = pack_segments(NumSiso);
+  localparam int unsigned GroupLogMax = $clog2(Segments);
+  localparam int unsigned RegionCap = region_cap_words(NumSiso);
+  localparam int unsigned BoundaryWords = bnd_words(NumSiso);
+  localparam int unsigned DecisionWords = hd_words(NumSiso);
+
   logic        [CbAddrW+1:0] setup_region_words;
   int unsigned               setup_rows;
+  int unsigned               setup_group;
+  int unsigned               setup_chunk;
+  int unsigned               setup_decisions;
+  int unsigned               setup_boundary_words;
+  int unsigned               setup_decision_words;
   assign setup_rows = (setup_code == CODE_DB) ? int'(setup_m) : int'(setup_m) / 2;
-  assign setup_region_words = (CbAddrW + 2)'(((setup_rows - 1) / NumSiso + 1) * int'(setup_p));
+  assign setup_group = (NumSiso / Segments) << setup_group_log;
+  assign setup_region_words = (CbAddrW + 2)'(((setup_rows - 1) / setup_group + 1) * int'(setup_p));
+  assign setup_chunk = 32 * setup_group / NumSiso;
+  assign setup_decisions = (setup_code == CODE_DB) ? 2 * int'(setup_m) : int'(setup_m);
+  assign setup_boundary_words =
+      (int'(setup_p) * int'(setup_windows) + setup_group - 1) / setup_group;
+  assign setup_decision_words = (setup_decisions + setup_chunk - 1) / setup_chunk * int'(setup_p);
 
   setup_p_in_range :
   assert property (@(posedge clk) disable iff (!checks_on)
@@ -241,6 +259,16 @@ module mct_desc_ctx_checker
   setup_windows_in_range :
   assert property (@(posedge clk) disable iff (!checks_on)
       setup_done_valid |-> setup_windows >= 1 && setup_last_window_r4 >= 5'd16);
+
+  setup_group_covers_lanes :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      setup_done_valid |-> int'(setup_group_log) <= GroupLogMax && setup_group >= int'(setup_p));
+
+  // A packed block must fit its share of the pool and every store at its group size
+  setup_packed_group_fits :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      setup_done_valid && setup_group < NumSiso |-> int'(setup_region_words) <= RegionCap &&
+      setup_boundary_words <= BoundaryWords && setup_decision_words <= DecisionWords);
 
   setup_region_fits_pool :
   assert property (@(posedge clk) disable iff (!checks_on)
@@ -651,6 +679,7 @@ bind mct_desc_ctx mct_desc_ctx_checker #(
     .setup_windows       (setup_result.windows),
     .setup_last_window_r4(setup_result.last_window_r4),
     .setup_cb_words      (setup_result.cb_words),
+    .setup_group_log     (setup_result.group_log),
     .setup_arp           (setup_result.arp),
     .shadow_count        (u_jobs.shadow_count_q),
     .*

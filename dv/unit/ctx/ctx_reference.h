@@ -1,6 +1,7 @@
 // Descriptor rules and derived job values, written from the specification
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <numeric>
@@ -139,8 +140,60 @@ inline unsigned validate(const Words& w) {
   return kNone;
 }
 
+// LTE lane count: the largest p up to the engine count with 2p | K and K/p >= 32
+inline unsigned lte_lanes(unsigned siso, unsigned k) {
+  for (unsigned p = siso; p > 1; p--) {
+    if (k % (2 * p) == 0 && k / p >= 32) return p;
+  }
+  return 1;
+}
+
+// Store depths of a build, each the worst case over every legal K of a whole-array block
+struct StoreWords {
+  unsigned bank = 0, decisions = 0, boundary = 0, region_cap = 0;
+};
+
+inline StoreWords store_words(unsigned siso) {
+  StoreWords words;
+  for (unsigned k = 40; k <= 6144; k += 8) {
+    const unsigned p = lte_lanes(siso, k), m = k / p;
+    words.bank = std::max(words.bank, ((m / 2 - 1) / siso + 1) * p);
+    words.decisions = std::max(words.decisions, (m + 31) / 32 * p);
+    words.boundary = std::max(words.boundary, ((m / 32) * p + siso - 1) / siso);
+  }
+  const unsigned segments = siso >= 16 ? 4 : 2;
+  words.region_cap = (2 * words.bank + words.bank / 8) / (segments + 2);
+  return words;
+}
+
+// Group of a block: the smallest G from S/Q up with G >= P that, below S, keeps its code block
+// region within the cap and its boundary and hard-decision words within their stores.
+// Rows are step pairs (LTE) or couples (duo-binary), decisions are M or 2M.
+struct Group {
+  unsigned log = 0, size = 0, region_words = 0;
+};
+
+inline Group group_of(unsigned siso, unsigned p, unsigned rows, unsigned windows,
+                      unsigned decisions) {
+  static const StoreWords words = store_words(siso);
+  const unsigned segments = siso >= 16 ? 4 : 2;
+  Group group;
+  for (group.size = siso / segments;; group.size *= 2, group.log++) {
+    group.region_words = ((rows - 1) / group.size + 1) * p;
+    if (group.size == siso) break;
+    const unsigned chunk = 32 * group.size / siso;
+    if (group.size >= p && group.region_words <= words.region_cap &&
+        group.region_words <= words.bank &&
+        (p * windows + group.size - 1) / group.size <= words.boundary &&
+        (decisions + chunk - 1) / chunk * p <= words.decisions) {
+      break;
+    }
+  }
+  return group;
+}
+
 struct Derived {
-  unsigned p = 0, m = 0, windows = 0, last_window_r4 = 0;
+  unsigned p = 0, m = 0, windows = 0, last_window_r4 = 0, group_log = 0;
   unsigned lane_q0[16] = {}, lane_c[16] = {};
   unsigned delta_q0 = 0, delta_r0 = 0, second_q = 0, second_r = 0;
   unsigned rows = 0, ncb = 0, k0 = 0, cb_words = 0;
@@ -173,7 +226,9 @@ inline Derived derive(unsigned siso, unsigned k, unsigned f1, unsigned f2, unsig
   d.ncb = ncb ? ncb : kw_of(k);
   const unsigned repeat = (d.ncb + 8 * d.rows - 1) / (8 * d.rows);
   d.k0 = (d.rows * (2 * repeat * rv + 2)) % d.ncb;
-  d.cb_words = ((d.m / 2 - 1) / siso + 1) * d.p;
+  const Group group = group_of(siso, d.p, d.m / 2, d.windows, d.m);
+  d.group_log = group.log;
+  d.cb_words = group.region_words;
   return d;
 }
 

@@ -169,7 +169,8 @@ DbExpected db_expected(const ctx_ref::Descriptor& desc) {
   const mct::Puncturing punct = mct::puncturing(expected.job);
   for (unsigned j = 0; j < n; j++) expected.y_kept += punct.keeps_y(j);
   expected.n_mod7 = n % 7;
-  expected.region_words = mct::db_region_words(expected.geometry, kSiso);
+  expected.region_words =
+      ctx_ref::group_of(kSiso, p, m, expected.geometry.windows, 2 * m).region_words;
   return expected;
 }
 
