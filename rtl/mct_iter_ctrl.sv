@@ -79,7 +79,7 @@ module mct_iter_ctrl
     input logic [1:0][GroupW-1:0] hd_wr_group
 );
 
-  localparam int unsigned BankBits = (NumSiso > 1) ? $clog2(NumSiso) : 1;
+  localparam int unsigned SegmentBits = $clog2(NumSiso / pack_segments(NumSiso));
   localparam int unsigned SetupCycles = 3;
   localparam int unsigned StaleW = $clog2(PostDepth + 1);
 
@@ -110,13 +110,13 @@ module mct_iter_ctrl
   logic release_q;
   post_job_t retire_job_q;
 
-  // Region size (floor((rows - 1)/S) + 1)·P of a block, with M/2 rows a sub-block or M for
-  // the duo-binary code
-  function automatic logic [CbAddrW-1:0] region_words(code_e code, logic [KW-1:0] m,
-                                                      logic [LaneCountW-1:0] p);
+  // Region size (floor((rows - 1)/G) + 1)·P of a block on G = (S/Q) << group_log engines, with
+  // M/2 rows a sub-block or M for the duo-binary code. It must match the size setup allocated.
+  function automatic logic [CbAddrW-1:0] region_words(
+      code_e code, logic [KW-1:0] m, logic [LaneCountW-1:0] p, logic [GroupLogW-1:0] group_log);
     logic [KW-1:0] rows;
     rows = (code == CODE_DB) ? m : (m >> 1);
-    return CbAddrW'((((rows - 1'b1) >> BankBits) + 1'b1) * KW'(p));
+    return CbAddrW'((((rows - 1'b1) >> (SegmentBits + int'(group_log))) + 1'b1) * KW'(p));
   endfunction
 
   // Decisions of the block and of a sub-block
@@ -383,7 +383,9 @@ module mct_iter_ctrl
       region_words_q <= '0;
     end else if (commit) begin
       cfg_q <= ctx_dec_cfg;
-      region_words_q <= region_words(ctx_dec_cfg.code, ctx_dec_cfg.m, ctx_dec_cfg.p);
+      region_words_q <= region_words(
+          ctx_dec_cfg.code, ctx_dec_cfg.m, ctx_dec_cfg.p, ctx_dec_cfg.group_log
+      );
     end
   end
 
@@ -501,7 +503,8 @@ module mct_iter_ctrl
     if (!rst_n) begin
       dec_cb_release_words <= '0;
     end else if (report_now) begin
-      dec_cb_release_words <= region_words(ctx_dec_cfg.code, ctx_dec_cfg.m, ctx_dec_cfg.p);
+      dec_cb_release_words <=
+          region_words(ctx_dec_cfg.code, ctx_dec_cfg.m, ctx_dec_cfg.p, ctx_dec_cfg.group_log);
     end else if (state_q == ST_RETIRE) begin
       dec_cb_release_words <= region_words_q;
     end
