@@ -428,19 +428,42 @@ offset  name                 access  reset         fields
 0x0AC   FENCE_ACK            RO      0             fenced engines that have gone idle
 0x0C0   PERF_CTRL            WO      -             0 write 1 to clear every performance counter
 0x0C4   PERF_CYCLES          RO      0             cycles since the last clear
-0x0C8   PERF_BUSY            RO      0             cycles with the array decoding
+0x0C8   PERF_BUSY            RO      0             cycles with at least one block decoding
 0x0CC   PERF_BLOCKS          RO      0             decoded blocks
-0x0D0   PERF_IDLE_READY      RO      0             idle array cycles with the next block ready
-0x0D4   PERF_IDLE_NOT_READY  RO      0             idle array cycles with a block accepted and
-                                                   not yet ready
-0x0D8   PERF_IDLE_MAX        RO      0             longest single run of idle array cycles with
-                                                   the next block ready
+0x0D0   PERF_IDLE_READY      RO      0             cycles with the next block ready and a free
+                                                   group of its size
+0x0D4   PERF_IDLE_NOT_READY  RO      0             cycles with a free segment and a block
+                                                   accepted and not yet ready
+0x0D8   PERF_IDLE_MAX        RO      0             longest single run of PERF_IDLE_READY cycles
+0x0DC   PERF_ENGINE_BUSY     RO      0             engine cycles with a lane at work
+0x0E0   PERF_RUNNING_MAX     RO      0             most blocks decoding at once
+0x0E4   PERF_DRAIN_WAIT      RO      0             cycles with the next block ready and no free
+                                                   group of its size
 ======  ===================  ======  ============  ===============================================
 
-Performance counters saturate at 0xFFFFFFFF. PERF_IDLE_MAX holds the largest
-number of consecutive cycles counted by PERF_IDLE_READY since the last clear,
-so it bounds the idle time of every block boundary at which the next block was
-ready. The APPLY write is refused with PSLVERR when the staged column
+Performance counters saturate at 0xFFFFFFFF, and a PERF_CTRL clear sets every
+one of them to 0, PERF_IDLE_MAX and PERF_RUNNING_MAX included. The idle and
+drain counters follow the head shadow slot, which holds the next block to
+commit. That block is ready once rate recovery has filled it, and a skipped
+block (aborted, flushed or failed in rate recovery) never counts as ready. A
+group is free when no running block owns any of its segments. In a cycle in
+which the head block is ready, PERF_IDLE_READY counts if a free group of its
+size exists (the commit cycle included) and PERF_DRAIN_WAIT counts if none
+does. A whole-array block behind packed ones therefore shows up as drain wait
+and not as idle time. PERF_IDLE_NOT_READY counts cycles with at least one free
+segment and an accepted decode block that is not yet ready. PERF_IDLE_MAX
+holds the largest number of consecutive cycles counted by PERF_IDLE_READY
+since the last clear, so it bounds the idle time of every block boundary at
+which the next block was ready and had a group to go to.
+
+PERF_ENGINE_BUSY adds, every cycle, the number of engines that run a step of
+a lane in that cycle. Divided by S times PERF_CYCLES it gives the share of the
+array at work (a K = 128 block on its own keeps at most 4 of 16 engines
+busy). PERF_RUNNING_MAX is the largest number of blocks that decoded in one
+cycle since the last clear, at most 4 in the large build and 2 in the small
+one. A whole-array block counts as one.
+
+The APPLY write is refused with PSLVERR when the staged column
 permutation is not a permutation of 0..31. IRQ_STATUS and IRQ_ENABLE bits of
 queues that the build does not have read as 0 and ignore writes.
 

@@ -7,9 +7,11 @@
 module mct_regs_queues
   import mct_pkg::*;
 #(
-    parameter int unsigned NumSiso   = 16,
-    parameter int unsigned NumQueues = 8,
-    parameter int unsigned AxiDataW  = 256
+    parameter  int unsigned NumSiso   = 16,
+    parameter  int unsigned NumQueues = 8,
+    parameter  int unsigned AxiDataW  = 256,
+    localparam int unsigned BlocksW   = $clog2(pack_segments(NumSiso) + 1),
+    localparam int unsigned EnginesW  = $clog2(NumSiso + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -54,13 +56,16 @@ module mct_regs_queues
     output logic        [SubblockCols-1:0][         4:0] regs_ctx_colperm,
 
     // Decoder and DMA status
-    output logic [NumSiso-1:0] regs_dec_fence_mask,
-    input  logic [NumSiso-1:0] dec_regs_fence_ack,
-    input  logic               dec_regs_perf_busy,
-    input  logic               dec_regs_perf_block,
-    input  logic               dec_regs_perf_idle_ready,
-    input  logic               dec_regs_perf_idle_not_ready,
-    input  logic               dma_regs_idle,
+    output logic [ NumSiso-1:0] regs_dec_fence_mask,
+    input  logic [ NumSiso-1:0] dec_regs_fence_ack,
+    input  logic                dec_regs_perf_busy,
+    input  logic                dec_regs_perf_block,
+    input  logic                dec_regs_perf_idle_ready,
+    input  logic                dec_regs_perf_idle_not_ready,
+    input  logic                dec_regs_perf_drain_wait,
+    input  logic [ BlocksW-1:0] dec_regs_perf_blocks,
+    input  logic [EnginesW-1:0] dec_regs_perf_engines,
+    input  logic                dma_regs_idle,
 
     // Completion write client
     output logic                  regs_dma_cpl_req_valid,
@@ -93,6 +98,9 @@ module mct_regs_queues
   localparam logic [11:0] AddrPerfIdleReady = 12'h0D0;
   localparam logic [11:0] AddrPerfIdleNotReady = 12'h0D4;
   localparam logic [11:0] AddrPerfIdleMax = 12'h0D8;
+  localparam logic [11:0] AddrPerfEngineBusy = 12'h0DC;
+  localparam logic [11:0] AddrPerfRunningMax = 12'h0E0;
+  localparam logic [11:0] AddrPerfDrainWait = 12'h0E4;
 
   localparam logic [31:0] IdValue = 32'h4D43_5444;
   localparam logic [31:0] VersionValue = 32'h0001_0000;
@@ -147,6 +155,9 @@ module mct_regs_queues
   logic        [         31:0]               perf_idle_ready;
   logic        [         31:0]               perf_idle_not_ready;
   logic        [         31:0]               perf_idle_max;
+  logic        [         31:0]               perf_engine_busy;
+  logic        [         31:0]               perf_running_max;
+  logic        [         31:0]               perf_drain_wait;
 
   // Queue state
   logic        [NumQueues-1:0]               enable;
@@ -282,6 +293,18 @@ module mct_regs_queues
           read_data = perf_idle_max;
           error = pwrite;
         end
+        AddrPerfEngineBusy[7:0]: begin
+          read_data = perf_engine_busy;
+          error = pwrite;
+        end
+        AddrPerfRunningMax[7:0]: begin
+          read_data = perf_running_max;
+          error = pwrite;
+        end
+        AddrPerfDrainWait[7:0]: begin
+          read_data = perf_drain_wait;
+          error = pwrite;
+        end
         default: begin
           read_data = tables_data;
           error = !tables_hit || tables_error;
@@ -389,7 +412,9 @@ module mct_regs_queues
   assign cpl_error = done_valid && !done_ok;
 
   // Performance counters
-  mct_regs_perf u_perf (
+  mct_regs_perf #(
+      .NumSiso(NumSiso)
+  ) u_perf (
       .clk                         (clk),
       .rst_n                       (rst_n),
       .clear                       (perf_clear),
@@ -397,12 +422,18 @@ module mct_regs_queues
       .dec_regs_perf_block         (dec_regs_perf_block),
       .dec_regs_perf_idle_ready    (dec_regs_perf_idle_ready),
       .dec_regs_perf_idle_not_ready(dec_regs_perf_idle_not_ready),
+      .dec_regs_perf_drain_wait    (dec_regs_perf_drain_wait),
+      .dec_regs_perf_blocks        (dec_regs_perf_blocks),
+      .dec_regs_perf_engines       (dec_regs_perf_engines),
       .perf_cycles                 (perf_cycles),
       .perf_busy                   (perf_busy),
       .perf_blocks                 (perf_blocks),
       .perf_idle_ready             (perf_idle_ready),
       .perf_idle_not_ready         (perf_idle_not_ready),
-      .perf_idle_max               (perf_idle_max)
+      .perf_idle_max               (perf_idle_max),
+      .perf_engine_busy            (perf_engine_busy),
+      .perf_running_max            (perf_running_max),
+      .perf_drain_wait             (perf_drain_wait)
   );
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_error_pause

@@ -111,7 +111,16 @@ module mct_top
   logic dec_regs_perf_block;
   logic dec_regs_perf_idle_ready;
   logic dec_regs_perf_idle_not_ready;
+  logic dec_regs_perf_drain_wait;
+  logic [$clog2(pack_segments(NumSiso) + 1)-1:0] dec_regs_perf_blocks;
+  logic [$clog2(NumSiso + 1)-1:0] dec_regs_perf_engines;
   logic dma_regs_idle;
+
+  // The decoder does not report drain waits, running blocks or busy engines yet, so those
+  // counters read 0.
+  assign dec_regs_perf_drain_wait = 1'b0;
+  assign dec_regs_perf_blocks = '0;
+  assign dec_regs_perf_engines = '0;
 
   // Context unit, rate recovery, code block buffer and decoder
   logic ctx_cb_alloc_valid;
@@ -235,6 +244,9 @@ module mct_top
       .dec_regs_perf_block         (dec_regs_perf_block),
       .dec_regs_perf_idle_ready    (dec_regs_perf_idle_ready),
       .dec_regs_perf_idle_not_ready(dec_regs_perf_idle_not_ready),
+      .dec_regs_perf_drain_wait    (dec_regs_perf_drain_wait),
+      .dec_regs_perf_blocks        (dec_regs_perf_blocks),
+      .dec_regs_perf_engines       (dec_regs_perf_engines),
       .dma_regs_idle               (dma_regs_idle),
       .regs_dma_cpl_req_valid      (clients_dma_wr_req_valid[WrClientCpl]),
       .dma_regs_cpl_req_ready      (dma_clients_wr_req_ready[WrClientCpl]),

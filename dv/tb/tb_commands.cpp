@@ -46,6 +46,9 @@ const NamedRegister kRegisters[] = {
     {"PERF_IDLE_READY", reg::kPerfIdleReady, false},
     {"PERF_IDLE_NOT_READY", reg::kPerfIdleNotReady, false},
     {"PERF_IDLE_MAX", reg::kPerfIdleMax, false},
+    {"PERF_ENGINE_BUSY", reg::kPerfEngineBusy, false},
+    {"PERF_RUNNING_MAX", reg::kPerfRunningMax, false},
+    {"PERF_DRAIN_WAIT", reg::kPerfDrainWait, false},
     {"Q_CTRL", reg::kQCtrl, true},
     {"Q_CMD", reg::kQCmd, true},
     {"Q_STATUS", reg::kQStatus, true},
@@ -990,7 +993,8 @@ void CommandRunner::sweep_map() {
         {reg::kFenceSet, kWriteOnly},   {reg::kFenceClear, kWriteOnly},   {reg::kFenceMask, kReadOnly},
         {reg::kFenceAck, kReadOnly},    {reg::kPerfCtrl, kWriteOnly},     {reg::kPerfCycles, kReadOnly},
         {reg::kPerfBusy, kReadOnly},    {reg::kPerfBlocks, kReadOnly},    {reg::kPerfIdleReady, kReadOnly},
-        {reg::kPerfIdleNotReady, kReadOnly}, {reg::kPerfIdleMax, kReadOnly}};
+        {reg::kPerfIdleNotReady, kReadOnly}, {reg::kPerfIdleMax, kReadOnly}, {reg::kPerfEngineBusy, kReadOnly},
+        {reg::kPerfRunningMax, kReadOnly},   {reg::kPerfDrainWait, kReadOnly}};
     static const Access queue_access[16] = {kReadWrite, kWriteOnly, kReadOnly, kReadWrite, kReadWrite, kReadWrite,
                                             kReadWrite, kReadOnly,  kReadWrite, kReadWrite, kReadWrite, kReadOnly,
                                             kReadWrite, kReadWrite, kReadOnly,  kReadOnly};

@@ -90,6 +90,9 @@ void check_globals(Env& env) {
   expect_equal("PERF_IDLE_READY", read_named(env, "PERF_IDLE_READY", MCT_PERF_IDLE_READY), 0);
   expect_equal("PERF_IDLE_NOT_READY", read_named(env, "PERF_IDLE_NOT_READY", MCT_PERF_IDLE_NOT_READY), 0);
   expect_equal("PERF_IDLE_MAX", read_named(env, "PERF_IDLE_MAX", MCT_PERF_IDLE_MAX), 0);
+  expect_equal("PERF_ENGINE_BUSY", read_named(env, "PERF_ENGINE_BUSY", MCT_PERF_ENGINE_BUSY), 0);
+  expect_equal("PERF_RUNNING_MAX", read_named(env, "PERF_RUNNING_MAX", MCT_PERF_RUNNING_MAX), 0);
+  expect_equal("PERF_DRAIN_WAIT", read_named(env, "PERF_DRAIN_WAIT", MCT_PERF_DRAIN_WAIT), 0);
 }
 
 void check_queue(Env& env, unsigned q) {

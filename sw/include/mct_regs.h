@@ -30,6 +30,9 @@
 #define MCT_PERF_IDLE_READY       0x0D0u
 #define MCT_PERF_IDLE_NOT_READY   0x0D4u
 #define MCT_PERF_IDLE_MAX         0x0D8u
+#define MCT_PERF_ENGINE_BUSY      0x0DCu
+#define MCT_PERF_RUNNING_MAX      0x0E0u
+#define MCT_PERF_DRAIN_WAIT       0x0E4u
 
 #define MCT_COLPERM_REGS          8u
 

@@ -11,7 +11,7 @@ write 0x07C 1 err
 read 0x0B4 err
 read 0x0B8 err
 write 0x0BC 1 err
-read 0x0E0 err
+read 0x0EC err
 write 0x0F0 1 err
 
 # Past the queues and past the statistics, in both builds
@@ -62,6 +62,9 @@ each_queue write QSTAT_ITERATIONS(@) 1 err
 write PERF_BUSY 1 err
 write PERF_IDLE_READY 1 err
 write PERF_IDLE_NOT_READY 1 err
+write PERF_ENGINE_BUSY 1 err
+write PERF_RUNNING_MAX 1 err
+write PERF_DRAIN_WAIT 1 err
 write LIVE_COLPERM7 0 err
 read LIVE_COLPERM7 value=0x1F0F1707
 each_queue read QSTAT_CRC_FAIL(@) value=0

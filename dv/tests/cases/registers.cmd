@@ -102,7 +102,7 @@ read 0x02C err
 read 0x03C err
 read 0x0B0 err
 write 0x0B0 1 err
-read 0x0DC err
+read 0x0E8 err
 read 0x0FC err
 read Q_CTRL(end) err
 write Q_CTRL(end) 1 err

@@ -21,6 +21,8 @@ constexpr int kBusBits = AXI_DATA_W;
 constexpr int kBusBytes = kBusBits / 8;
 constexpr int kQueues = NUM_QUEUES;
 constexpr int kEngines = NUM_SISO;
+// Blocks that can decode at once: 4 in the large build, 2 in the small one
+constexpr int kMostBlocks = kEngines >= 16 ? 4 : 2;
 constexpr int kIdxBits = 13;
 
 // Register map, written out from the interface specification
@@ -29,7 +31,8 @@ constexpr uint32_t kId = 0x000, kVersion = 0x004, kBuild = 0x008, kStatus = 0x00
                    kApply = 0x028, kColPerm = 0x040, kLiveCrcPoly1 = 0x060, kLiveCrcPoly2 = 0x064,
                    kLiveColPerm = 0x080, kFenceSet = 0x0A0, kFenceClear = 0x0A4, kFenceMask = 0x0A8,
                    kPerfCtrl = 0x0C0, kPerfCycles = 0x0C4, kPerfBusy = 0x0C8, kPerfBlocks = 0x0CC,
-                   kPerfIdleReady = 0x0D0, kPerfIdleNotReady = 0x0D4, kPerfIdleMax = 0x0D8;
+                   kPerfIdleReady = 0x0D0, kPerfIdleNotReady = 0x0D4, kPerfIdleMax = 0x0D8,
+                   kPerfEngineBusy = 0x0DC, kPerfRunningMax = 0x0E0, kPerfDrainWait = 0x0E4;
 constexpr uint32_t kQCtrl = 0x00, kQCmd = 0x04, kQStatus = 0x08, kSqBaseLo = 0x0C, kSqBaseHi = 0x10,
                    kSqSize = 0x14, kSqTail = 0x18, kSqHead = 0x1C, kCqBaseLo = 0x20, kCqBaseHi = 0x24,
                    kCqSize = 0x28, kCqTail = 0x2C, kCqHead = 0x30, kIrqCoalesce = 0x34,
@@ -415,11 +418,14 @@ void test_reset_values(Bench& b) {
   }
   b.expect(b.read(kIrqStatus) == 0 && b.read(kIrqEnable) == 0 && b.read(kFenceMask) == 0,
            "IRQ and fence reset");
+  b.expect(b.read(kPerfEngineBusy) == 0 && b.read(kPerfRunningMax) == 0 &&
+               b.read(kPerfDrainWait) == 0,
+           "packing counters reset");
 }
 
 void test_access_errors(Bench& b) {
   bool error = false;
-  for (uint32_t address : {0x01Cu, 0x02Cu, 0x068u, 0x0B0u, 0x0DCu, 0x0FCu,
+  for (uint32_t address : {0x01Cu, 0x02Cu, 0x068u, 0x0B0u, 0x0E8u, 0x0FCu,
                            static_cast<uint32_t>(queue_reg(kQueues, 0)), 0xFFCu}) {
     b.read(address, &error);
     b.expect(error, "read of an unmapped address without PSLVERR");
@@ -969,6 +975,91 @@ void test_perf_idle_max(Bench& b) {
   b.expect(b.read(kPerfIdleNotReady) == 0, "PERF_IDLE_NOT_READY");
 }
 
+// Engine cycles, most blocks at once and drain waits, each against a sum or maximum kept here
+// of the values driven on the decoder's counter inputs
+struct PackingCounts {
+  uint32_t engine_busy = 0, running_max = 0, drain_wait = 0;
+};
+
+PackingCounts drive_packing(Bench& b, std::mt19937& random, int cycles) {
+  PackingCounts counts;
+  for (int n = 0; n < cycles; n++) {
+    // Full and empty values come up often, the rest at random
+    uint32_t engines = random() % 4 == 0 ? kEngines : random() % (kEngines + 1);
+    uint32_t blocks = random() % (kMostBlocks + 1);
+    bool drain_wait = random() % 3 == 0;
+    b.top_->dec_regs_perf_engines = engines;
+    b.top_->dec_regs_perf_blocks = blocks;
+    b.top_->dec_regs_perf_drain_wait = drain_wait;
+    b.tick();
+    counts.engine_busy += engines;
+    counts.running_max = std::max(counts.running_max, blocks);
+    counts.drain_wait += drain_wait;
+  }
+  b.top_->dec_regs_perf_engines = 0;
+  b.top_->dec_regs_perf_blocks = 0;
+  b.top_->dec_regs_perf_drain_wait = 0;
+  return counts;
+}
+
+void expect_packing(Bench& b, const PackingCounts& counts, const std::string& what) {
+  uint32_t engine_busy = b.read(kPerfEngineBusy);
+  uint32_t running_max = b.read(kPerfRunningMax);
+  uint32_t drain_wait = b.read(kPerfDrainWait);
+  b.expect(engine_busy == counts.engine_busy, what + ": PERF_ENGINE_BUSY " +
+                                                  std::to_string(engine_busy) + ", expected " +
+                                                  std::to_string(counts.engine_busy));
+  b.expect(running_max == counts.running_max, what + ": PERF_RUNNING_MAX " +
+                                                  std::to_string(running_max) + ", expected " +
+                                                  std::to_string(counts.running_max));
+  b.expect(drain_wait == counts.drain_wait, what + ": PERF_DRAIN_WAIT " +
+                                                std::to_string(drain_wait) + ", expected " +
+                                                std::to_string(counts.drain_wait));
+}
+
+void test_perf_packing(Bench& b) {
+  std::mt19937 random(11);
+  b.expect(b.write(kPerfCtrl, 1), "PERF_CTRL");
+  expect_packing(b, drive_packing(b, random, 500), "random run");
+  b.expect(b.read(kPerfBusy) == 0 && b.read(kPerfIdleReady) == 0 &&
+               b.read(kPerfIdleNotReady) == 0,
+           "packing inputs moved another counter");
+
+  // Read-only, and the counters keep their values through refused writes
+  PackingCounts before{b.read(kPerfEngineBusy), b.read(kPerfRunningMax), b.read(kPerfDrainWait)};
+  for (uint32_t address : {kPerfEngineBusy, kPerfRunningMax, kPerfDrainWait}) {
+    b.expect(!b.write(address, 0), "write to a packing counter accepted");
+  }
+  expect_packing(b, before, "after refused writes");
+
+  // A clear restarts all three, and a second run counts from it
+  b.expect(b.write(kPerfCtrl, 1), "PERF_CTRL");
+  expect_packing(b, PackingCounts{}, "after a clear");
+  expect_packing(b, drive_packing(b, random, 300), "run after a clear");
+}
+
+// The maximum only grows until a clear, and a clear during a run takes the next value
+void test_perf_running_max(Bench& b) {
+  auto hold = [&](uint32_t blocks, int cycles) {
+    b.top_->dec_regs_perf_blocks = blocks;
+    for (int n = 0; n < cycles; n++) b.tick();
+  };
+  b.expect(b.write(kPerfCtrl, 1), "PERF_CTRL");
+  hold(1, 3);
+  hold(2, 1);
+  hold(1, 5);
+  hold(0, 2);
+  b.expect(b.read(kPerfRunningMax) == 2, "PERF_RUNNING_MAX of 1, 2, 1, 0");
+  hold(kMostBlocks, 1);
+  hold(1, 4);
+  b.expect(b.read(kPerfRunningMax) == kMostBlocks, "PERF_RUNNING_MAX of a full array");
+  b.expect(b.write(kPerfCtrl, 1), "PERF_CTRL while one block runs");
+  b.expect(b.read(kPerfRunningMax) == 1, "PERF_RUNNING_MAX after a clear with one block running");
+  hold(0, 1);
+  b.expect(b.write(kPerfCtrl, 1), "PERF_CTRL");
+  b.expect(b.read(kPerfRunningMax) == 0, "PERF_RUNNING_MAX after a clear");
+}
+
 bool flushing(Bench& b, int q) { return get_field(b.top_->regs_ctx_flush, q, 1); }
 
 uint32_t record_status(Bench& b, uint64_t cq_base, uint32_t slot) {
@@ -1349,6 +1440,8 @@ int main(int argc, char** argv) {
       {"error_clear_race", test_error_clear_race},
       {"perf_counters", test_perf},
       {"perf_idle_max", test_perf_idle_max},
+      {"perf_packing", test_perf_packing},
+      {"perf_running_max", test_perf_running_max},
       {"flush", test_flush},
       {"flush_fetch_busy", test_flush_fetch_busy},
       {"flush_idle", test_flush_idle},
