@@ -687,6 +687,20 @@ clients and 96 beats each to the LLR and HARQ-in streams, which is what the
 two streams need to run at full rate behind a memory with 100 cycles of mean
 latency.
 
+**Code block writes.** The deinterleave pass writes each block in the layout
+of its engine group. The job carries ``group_log``, and the block runs on
+G = (S/Q) << group_log engines (Q = 4 in the large build, 2 in the small
+one). Row r of sub-block b goes to bank g·G + (r + b) mod G at word
+cb_base + floor(r/G)·P + b. The group itself is only chosen when the decoder
+commits the block, so rate recovery writes the same words into every group
+g = 0 to S/G - 1 of the region. The chunk writer cuts each row into chunks of
+up to 2G steps inside one sub-block, and a chunk writes G positions of each
+stream and half into every group in one cycle. A block of G = S is written
+exactly as before, with the same chunks and cycles. For example K = 128 in the
+large build has P = 4, M = 32 and G = 4. Step 71 is the odd half of row 3 of
+sub-block 2, so it is written at word cb_base + 2 of banks 1, 5, 9 and 13.
+The tails do not depend on the group.
+
 Duo-binary rate recovery
 ------------------------
 
@@ -731,8 +745,9 @@ tables indexed by the period. W works the same way from v2.
 
 **Writes.** The chunk writer of the LTE code does the rest. It is given the
 job as a block of 2N steps in sub-blocks of 2M steps, ceil(N/16) rows, no
-filler and ND = 0, and it writes no tails. Its chunks of up to 2S steps carry
-S couples of all three streams a cycle, which is the rate of an LTE block.
+filler and ND = 0, and it writes no tails. Its chunks of up to 2G steps carry
+G couples of all three streams a cycle into each group, which is the rate of
+an LTE block of the same group.
 
 **Job fields.** The context unit hands a duo-binary job over in the same
 ``rr_job_t`` as an LTE job. The fields below must hold the values given, and

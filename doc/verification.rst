@@ -165,7 +165,9 @@ rr                     ``mct_rate_recovery``                       code block wr
                                                                    every standard rate, edge and random
                                                                    patterns, jobs mixed with LTE ones, LLR
                                                                    errors, aborts, and a throughput check
-                                                                   against three iterations of the array
+                                                                   against three iterations of the array.
+                                                                   Packed blocks of both codes in every group
+                                                                   size they fit, against the group layout
 dma                    ``mct_axi_dma``                             data integrity, order per client, burst rules,
                                                                    error mapping under random latency
 regs                   ``mct_regs_queues``                         directed register, doorbell and arbitration

@@ -2,13 +2,14 @@
 //
 // Two jobs can be in flight. The front job builds its column tables, issues its
 // LLR and HARQ-in reads and then waits for the single rate-recovery buffer,
-// while the back job deinterleaves that buffer into its code block region. The
-// combine pass folds the LLRs (and HARQ-in) into the buffer and, when it is the
-// only pass, streams HARQ-out as it goes, otherwise a separate pass reads the
-// buffer out. A duo-binary job stores its stream in the buffer instead, and its
-// deinterleave adds the punctured zeros. A job is reported after its last buffer
-// write and the responses of its HARQ-out writes. An aborted job stops issuing
-// and writing, lets its open reads and writes finish and is reported in its turn.
+// while the back job deinterleaves that buffer into its code block region, once
+// in every engine group of the block's size. The combine pass folds the LLRs
+// (and HARQ-in) into the buffer and, when it is the only pass, streams HARQ-out
+// as it goes, otherwise a separate pass reads the buffer out. A duo-binary job
+// stores its stream in the buffer instead, and its deinterleave adds the
+// punctured zeros. A job is reported after its last buffer write and the
+// responses of its HARQ-out writes. An aborted job stops issuing and writing,
+// lets its open reads and writes finish and is reported in its turn.
 module mct_rate_recovery
   import mct_pkg::*;
 #(
@@ -79,6 +80,18 @@ module mct_rate_recovery
   localparam int unsigned PeriodW = $clog2(DbPeriodMax);
   localparam int unsigned RowCouples = SubblockCols / 2;
   localparam int unsigned RowCouplesW = $clog2(RowCouples);
+  localparam int unsigned SisoW = (NumSiso > 1) ? $clog2(NumSiso) : 1;
+  localparam int unsigned SegmentSiso = (NumSiso > 1) ? NumSiso / pack_segments(NumSiso) : 1;
+
+  // G - 1 for G = (S/Q) << group_log, held to the whole array
+  function automatic logic [SisoW-1:0] group_mask_of(input logic [GroupLogW-1:0] group_log);
+    int unsigned size;
+    size = SegmentSiso << group_log;
+    if (size > NumSiso) begin
+      size = NumSiso;
+    end
+    return SisoW'(size - 1);
+  endfunction
 
   // What the deinterleave pass keeps while the next job sets up
   typedef struct packed {
@@ -88,6 +101,7 @@ module mct_rate_recovery
     logic [KW-1:0] k;
     logic [KW-1:0] filler;
     logic [LaneCountW-1:0] p;
+    logic [SisoW-1:0] group_mask;
     logic [KW-1:0] m;
     logic [CbAddrW-1:0] cb_base;
     logic [Cols-1:0][BufAddrW-1:0] word_init;
@@ -512,6 +526,7 @@ module mct_rate_recovery
       back_cfg_q.k          <= job.k;
       back_cfg_q.filler     <= job.filler;
       back_cfg_q.p          <= job.p;
+      back_cfg_q.group_mask <= group_mask_of(job.group_log);
       back_cfg_q.m          <= job.m;
       back_cfg_q.cb_base    <= job.cb_base;
       back_cfg_q.word_init  <= word_init;
@@ -542,6 +557,7 @@ module mct_rate_recovery
       .cfg_k             (back_cfg_q.k),
       .cfg_filler        (back_cfg_q.filler),
       .cfg_p             (back_cfg_q.p),
+      .cfg_group_mask    (back_cfg_q.group_mask),
       .cfg_m             (back_cfg_q.m),
       .cfg_cb_base       (back_cfg_q.cb_base),
       .cfg_slot          (back_cfg_q.slot),

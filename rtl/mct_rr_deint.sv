@@ -1,18 +1,20 @@
 // Deinterleave pass: rate-recovery buffer rows into the code block buffer.
 //
 // We read one interleaver row of all 32 columns of the three arrays per cycle,
-// undo the column permutation and saturate to channel width. A writer then
-// cuts each row into chunks of up to 2S consecutive steps that stay inside one
-// sub-block, so every half of every stream writes distinct banks, and takes the
-// four tail columns of the last row. A duo-binary job reads rows of 16 couples
-// instead, through the same writer and without tails. An abort stops both at
-// once and the pass is over without a done pulse.
+// undo the column permutation and saturate to channel width. A writer then cuts
+// each row into chunks of up to 2G consecutive steps that stay inside one
+// sub-block, so every half of every stream writes distinct banks of a group, and
+// repeats each chunk in all S/G groups. It also takes the four tail columns of
+// the last row. A duo-binary job reads rows of 16 couples instead, through the
+// same writer and without tails. An abort stops both at once and the pass is
+// over without a done pulse.
 module mct_rr_deint
   import mct_pkg::*;
 #(
     parameter  int unsigned NumSiso  = 16,
     parameter  int unsigned BufAddrW = 8,
-    localparam int unsigned PeriodW  = $clog2(DbPeriodMax)
+    localparam int unsigned PeriodW  = $clog2(DbPeriodMax),
+    localparam int unsigned SisoW    = (NumSiso > 1) ? $clog2(NumSiso) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,6 +25,7 @@ module mct_rr_deint
     input logic [          KW-1:0]                  cfg_k,
     input logic [          KW-1:0]                  cfg_filler,
     input logic [  LaneCountW-1:0]                  cfg_p,
+    input logic [       SisoW-1:0]                  cfg_group_mask,
     input logic [          KW-1:0]                  cfg_m,
     input logic [     CbAddrW-1:0]                  cfg_cb_base,
     input logic [    JobSlotW-1:0]                  cfg_slot,
@@ -55,7 +58,6 @@ module mct_rr_deint
   localparam int unsigned Cols = SubblockCols;
   localparam int unsigned Streams = 3;
   localparam int unsigned Chunk = 2 * NumSiso;
-  localparam int unsigned SisoW = (NumSiso > 1) ? $clog2(NumSiso) : 1;
   localparam int unsigned RowBits = Streams * Cols * ChW;
   localparam logic signed [SoftW-1:0] ChHigh = SoftW'(ChMax);
   localparam logic signed [SoftW-1:0] ChLow = -SoftW'(ChMax);
@@ -216,12 +218,16 @@ module mct_rr_deint
   logic chunk_fire;
   logic row_end;
   logic last_chunk;
-  logic [SisoW:0] rotate_sum;
+  logic [KW-1:0] group_steps;
+  logic [SisoW:0] row_low_sum;
   logic [SisoW-1:0] rotate;
   logic [Streams-1:0][Chunk-1:0][ChW-1:0] chunk_values;
 
+  // A chunk holds one row of the group in each half
+  assign group_steps = (KW'(cfg_group_mask) + KW'(1)) << 1;
+
   always_comb begin
-    length = KW'(Chunk);
+    length = group_steps;
     if (KW'(Cols) - KW'(col_q) < length) begin
       length = KW'(Cols) - KW'(col_q);
     end
@@ -238,9 +244,8 @@ module mct_rr_deint
   assign last_chunk = (step_q + length) == cfg_k;
   assign row_end = ((KW'(col_q) + length) == KW'(Cols)) || last_chunk;
   assign row_pop = chunk_fire && row_end;
-  assign rotate_sum = (SisoW + 1)'(row_low_q) + (SisoW + 1)'(sub_q);
-  assign rotate = (rotate_sum >= (SisoW + 1)'(NumSiso)) ?
-      SisoW'(rotate_sum - (SisoW + 1)'(NumSiso)) : SisoW'(rotate_sum);
+  assign rotate = (row_low_q + SisoW'(sub_q)) & cfg_group_mask;
+  assign row_low_sum = (SisoW + 1)'(row_low_q) + (SisoW + 1)'(half_length);
 
   always_comb begin
     for (int stream = 0; stream < Streams; stream++) begin
@@ -286,24 +291,22 @@ module mct_rr_deint
         row_low_q   <= '0;
         word_base_q <= PortW'(sub_q) + 1'b1;
       end else begin
-        offset_q <= offset_q + length;
-        if ((KW'(row_low_q) + half_length) >= KW'(NumSiso)) begin
-          row_low_q   <= SisoW'(KW'(row_low_q) + half_length - KW'(NumSiso));
+        offset_q  <= offset_q + length;
+        row_low_q <= SisoW'(row_low_sum) & cfg_group_mask;
+        if (row_low_sum > (SisoW + 1)'(cfg_group_mask)) begin
           word_base_q <= word_base_q + PortW'(cfg_p);
-        end else begin
-          row_low_q <= SisoW'(KW'(row_low_q) + half_length);
         end
       end
     end
   end
 
-  // Chunk to banks; write ports are registered
-  logic [NumSiso-1:0][SisoW:0] bank_lane;
+  // Chunk to banks. Bank g·G + i takes the same lane in every group g, which
+  // writes the block into all S/G groups of its region. Write ports are registered.
+  logic [NumSiso-1:0][SisoW-1:0] bank_lane;
 
   always_comb begin
     for (int bank = 0; bank < NumSiso; bank++) begin
-      bank_lane[bank] = (SisoW + 1)'(bank) + ((SisoW + 1)'(bank) < (SisoW + 1)'(rotate) ?
-          (SisoW + 1)'(NumSiso) : '0) - (SisoW + 1)'(rotate);
+      bank_lane[bank] = (SisoW'(bank) - rotate) & cfg_group_mask;
     end
   end
 
@@ -326,15 +329,15 @@ module mct_rr_deint
       for (int stream = 0; stream < Streams; stream++) begin
         for (int half = 0; half < 2; half++) begin
           for (int bank = 0; bank < NumSiso; bank++) begin
-            logic [  SisoW:0] lane;
+            logic [SisoW-1:0] lane;
             logic [PortW-1:0] word;
             lane = bank_lane[bank];
             word = word_base_q;
-            if (((SisoW + 1)'(row_low_q) + lane) >= (SisoW + 1)'(NumSiso)) begin
+            if (((SisoW + 1)'(row_low_q) + (SisoW + 1)'(lane)) > (SisoW + 1)'(cfg_group_mask)) begin
               word = word_base_q + PortW'(cfg_p);
             end
             rr_cb_wr_addr[stream][half][bank] <= PortW'(cfg_cb_base) + word;
-            rr_cb_wr_data[stream][half][bank] <= chunk_values[stream][2*lane[SisoW-1:0]+half];
+            rr_cb_wr_data[stream][half][bank] <= chunk_values[stream][2*lane+half];
           end
         end
       end

@@ -5,7 +5,8 @@ module mct_rate_recovery_checker
     parameter int unsigned NumSiso = 16,
     parameter int unsigned AxiDataW = 256,
     parameter int unsigned BufAddrW = 8,
-    localparam int unsigned RowCouples = SubblockCols / 2
+    localparam int unsigned RowCouples = SubblockCols / 2,
+    localparam int unsigned SisoW = (NumSiso > 1) ? $clog2(NumSiso) : 1
 ) (
     input logic                                                        clk,
     input logic                                                        rst_n,
@@ -49,6 +50,9 @@ module mct_rate_recovery_checker
     input logic                                                        rr_dma_hout_last,
     input logic                                                        dma_rr_hout_rsp_valid,
     input logic       [           2:0][             1:0][ NumSiso-1:0] rr_cb_wr_en,
+    input logic       [           5:0][     NumSiso-1:0][   CbAddrW:0] cb_wr_addr,
+    input logic       [           5:0][     NumSiso-1:0][     ChW-1:0] cb_wr_data,
+    input logic       [     SisoW-1:0]                                 deint_group_mask,
     input logic                                                        rr_cb_tail_wr_en,
     input logic       [           2:0][SubblockCols-1:0]               buf_wr_en,
     input logic       [           2:0][SubblockCols-1:0][BufAddrW-1:0] buf_wr_addr,
@@ -327,6 +331,23 @@ module mct_rate_recovery_checker
   assert property (@(posedge clk) disable iff (!checks_on_q)
       (rr_cb_wr_en[1] == rr_cb_wr_en[0]) && (rr_cb_wr_en[2] == rr_cb_wr_en[0]));
 
+  // Each group of the region takes the same chunk as group 0. The ports are indexed
+  // by stream and half together.
+  for (genvar bank = 0; bank < NumSiso; bank++) begin : g_group_copy
+    for (genvar port = 0; port < 6; port++) begin : g_port
+      logic [SisoW-1:0] first;
+
+      assign first = SisoW'(bank) & deint_group_mask;
+
+      a_cb_group_copy :
+      assert property (@(posedge clk) disable iff (!checks_on_q)
+          (rr_cb_wr_en[port/2][port%2][bank] == rr_cb_wr_en[port/2][port%2][first]) &&
+          (!rr_cb_wr_en[port/2][port%2][bank] ||
+          ((cb_wr_addr[port][bank] == cb_wr_addr[port][first]) &&
+          (cb_wr_data[port][bank] == cb_wr_data[port][first]))));
+    end
+  end
+
   // Aborts before and during HARQ-out. The write unit serves the back job while hout_back_q
   // is set, and hout_started counts only writes of the front job.
   logic front_abort_start;
@@ -360,6 +381,9 @@ bind mct_rate_recovery mct_rate_recovery_checker #(
     .walk_consume    (u_walk.u_banks.s5_consume_q),
     .walk_bank_wr    (u_walk.u_banks.bank_wr),
     .walk_bank_rd    (u_walk.u_banks.bank_rd),
+    .cb_wr_addr      (rr_cb_wr_addr),
+    .cb_wr_data      (rr_cb_wr_data),
+    .deint_group_mask(back_cfg_q.group_mask),
     .deint_db        (back_cfg_q.db),
     .deint_rows      (back_cfg_q.rows),
     .deint_read_fire (u_deint.read_fire),

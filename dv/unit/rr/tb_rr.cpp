@@ -21,8 +21,6 @@ namespace {
 
 constexpr int kBeatBytes = AXI_DATA_W / 8;
 constexpr int kSiso = NUM_SISO;
-// Group size code of a whole-array block: G = S/Q << log, with Q = 4 (large) or 2 (small)
-constexpr int kWholeArrayGroupLog = (kSiso >= 16) ? 2 : 1;
 #ifndef CB_ADDR_BITS
 #define CB_ADDR_BITS 10
 #endif
@@ -116,6 +114,7 @@ struct DbSpec {
 struct JobSpec {
   rr::Params params;
   DbSpec db;
+  int group = 0;  // engines of the block's group, 0 for the group the context unit would choose
   uint64_t llr_addr = 0;
   uint64_t hin_addr = 0;
   uint64_t hout_addr = 0;
@@ -161,6 +160,7 @@ struct Expect {
   std::array<int, 12> tail{};
   int p = 1;
   int m = 40;
+  int group = kSiso;
   std::vector<bool> hout_written;  // HARQ-out bytes sent with their strobe set
   int hout_written_count = 0;
   int hout_requests = 0;
@@ -204,7 +204,10 @@ class Bench {
     failures_ = 0;
     label_ = label;
     pending_.clear();
-    for (auto& job : jobs) pending_.push_back(job);
+    for (auto& job : jobs) {
+      resolve_group(job);
+      pending_.push_back(job);
+    }
     expected_.clear();
     llr_beats_.clear();
     hin_beats_.clear();
@@ -250,11 +253,25 @@ class Bench {
     cycle_++;
   }
 
-  static int lanes_of(int k) {
-    for (int p = kSiso; p >= 1; p--) {
-      if (k % (2 * p) == 0 && k / p >= 32) return p;
+  static int lanes_of(int k) { return rr::lanes_for(k, kSiso); }
+
+  // A block goes into every group of its region at the same words
+  static void expect_row(Expect& expect, int stream, int half, int row, int sub, int value) {
+    const rr::Place place = rr::place_of(row, sub, expect.p, expect.group);
+    for (int base = 0; base < kSiso; base += expect.group) {
+      expect.writes[{stream, half, base + place.bank, expect.spec.cb_base + place.word}] = value;
     }
-    return 1;
+  }
+
+  // The group the context unit would give the block, unless the case names one
+  static void resolve_group(JobSpec& spec) {
+    if (spec.group) return;
+    if (spec.db.on) {
+      const mct::LaneGeometry geometry = mct::db_lane_geometry(spec.params.k, kSiso);
+      spec.group = rr::group_for(rr::db_shape(geometry.p, geometry.m), kSiso);
+    } else {
+      spec.group = rr::group_for(rr::lte_shape(spec.params.k, kSiso), kSiso);
+    }
   }
 
   // The unit reference must agree with the project model on every job it predicts
@@ -299,17 +316,22 @@ class Bench {
     const mct::LaneGeometry geometry = mct::db_lane_geometry(n, kSiso);
     expect.p = geometry.p;
     expect.m = geometry.m;
+    expect.group = spec.group;
     const std::array<std::array<const std::vector<int>*, 2>, 3> values = {
         {{&input.a, &input.b}, {&input.y1, &input.w1}, {&input.y2, &input.w2}}};
+    int wrong = 0;
     for (unsigned j = 0; j < n; j++) {
-      const mct::BankLocation at = mct::db_bank_location(j, geometry, kSiso);
+      int sub = j / expect.m;
+      int row = j - sub * expect.m;
       for (int stream = 0; stream < 3; stream++) {
-        for (int half = 0; half < 2; half++) {
-          expect.writes[{stream, half, static_cast<int>(at.bank), spec.cb_base + static_cast<int>(at.word)}] =
-              values[stream][half]->at(j);
-        }
+        for (int half = 0; half < 2; half++) expect_row(expect, stream, half, row, sub, values[stream][half]->at(j));
       }
+      // Group 0 of a G-engine layout is the model's layout for an array of G engines
+      const rr::Place place = rr::place_of(row, sub, expect.p, expect.group);
+      const mct::BankLocation at = mct::db_bank_location(j, geometry, expect.group);
+      wrong += place.bank != static_cast<int>(at.bank) || place.word != static_cast<int>(at.word);
     }
+    if (wrong) fail("unit reference and model disagree on " + std::to_string(wrong) + " couple places");
     return expect;
   }
 
@@ -324,15 +346,12 @@ class Bench {
     int k = spec.params.k;
     expect.p = lanes_of(k);
     expect.m = k / expect.p;
-    for (int stream = 0; stream < 3; stream++) {
-      for (int x = 0; x < k; x++) {
-        int sub = x / expect.m;
-        int offset = x - sub * expect.m;
-        int row = offset / 2;
-        int bank = (row + sub) % kSiso;
-        int word = (row / kSiso) * expect.p + sub;
-        expect.writes[{stream, offset % 2, bank, spec.cb_base + word}] =
-            expect.result.stream[stream][x];
+    expect.group = spec.group;
+    for (int x = 0; x < k; x++) {
+      int sub = x / expect.m;
+      int offset = x - sub * expect.m;
+      for (int stream = 0; stream < 3; stream++) {
+        expect_row(expect, stream, offset % 2, offset / 2, sub, expect.result.stream[stream][x]);
       }
     }
     auto d = [&](int stream, int t) { return expect.result.stream[stream][k + t]; };
@@ -375,7 +394,7 @@ class Bench {
     at += kCbAddrBits - 1;
     set_bits(job, at, 13, p.k / lanes);
     at += 13;
-    set_bits(job, at, 2, kWholeArrayGroupLog);
+    set_bits(job, at, 2, rr::group_log_of(spec.group, kSiso));
     at += 2;
     set_bits(job, at, 5, lanes);
     at += 5;
@@ -424,7 +443,7 @@ class Bench {
     at += kCbAddrBits - 1;
     set_bits(job, at, 13, geometry.m);
     at += 13;
-    set_bits(job, at, 2, kWholeArrayGroupLog);
+    set_bits(job, at, 2, rr::group_log_of(spec.group, kSiso));
     at += 2;
     set_bits(job, at, 5, geometry.p);
     at += 5;
@@ -1587,6 +1606,83 @@ int main(int argc, char** argv) {
       jobs.push_back(job);
     }
     run_aborts("db_random_aborts", jobs, planned / 2, 0);
+  }
+
+  // Packed blocks on groups below the whole array. These draw from their own generator too.
+  Random pack_random(0x5EED0A11);
+  Cases pack(bench, pack_random);
+  const int segment = kSiso / rr::pack_segments(kSiso);
+  auto in_group = [](JobSpec spec, int group) {
+    spec.group = group;
+    return spec;
+  };
+
+  // Sizes around the group limits, each in the group the context unit would choose
+  run("pack_lte", {pack.make(128, 396, 0, rr::kHarqNone), pack.make(256, 780, 1, rr::kHarqStore),
+                   pack.make(64, 204, 2, rr::kHarqCombine), pack.make(40, 132, 3, rr::kHarqNone),
+                   pack.make(96, 300, 0, rr::kHarqStore, 16), pack.make(1544, 4644, 1, rr::kHarqCombine),
+                   pack.make(512, 1500, 2, rr::kHarqNone), pack.make(200, 1000, 3, rr::kHarqCombine, 8)});
+
+  // Every group size a block fits, smallest to whole array
+  {
+    std::vector<JobSpec> jobs;
+    for (int k : {40, 64, 128, 256}) {
+      for (int group = segment; group <= kSiso; group *= 2) {
+        if (group >= rr::lanes_for(k, kSiso)) jobs.push_back(in_group(pack.make(k, 3 * k + 12, k % 4, k % 3), group));
+      }
+    }
+    run("pack_every_group", jobs);
+  }
+
+  // Duo-binary blocks of 24 to 64 couples, and a few more
+  {
+    std::vector<JobSpec> jobs;
+    for (int n : {24, 32, 36, 40, 44, 48, 52, 64}) {
+      const Rate& rate = rates[n % rates.size()];
+      jobs.push_back(pack.make_db(n, rate.y_pattern, rate.y_period, rate.w_pattern, rate.w_period));
+    }
+    jobs.push_back(pack.make_db(100, 1, 1, 1, 1));
+    jobs.push_back(pack.make_db(212, 1, 2, 0, 1));
+    for (int group = segment; group <= kSiso; group *= 2) jobs.push_back(in_group(pack.make_db(64, 1, 1, 1, 1), group));
+    run("pack_db", jobs);
+  }
+
+  // Whole-array and packed blocks of both codes in turn, so each layout follows the other
+  run("pack_mixed", {pack.make(6144, 18444, 0, rr::kHarqCombine), pack.make(128, 396, 1, rr::kHarqNone),
+                     pack.make_db(2400, 1, 1, 1, 1), pack.make_db(48, 1, 1, 0, 1), pack.make(64, 204, 2, rr::kHarqStore),
+                     pack.make(1024, 3084, 3, rr::kHarqNone), pack.make_db(32, 1, 3, 0, 1),
+                     pack.make(128, 396, 0, rr::kHarqCombine), pack.make_db(752, 1, 1, 1, 1)});
+
+  // Random small blocks in any group they fit
+  {
+    std::vector<JobSpec> jobs;
+    for (int i = 0; i < 24; i++) {
+      JobSpec job;
+      int p;
+      if (pack_random.percent(35)) {
+        int n;
+        do {
+          n = 4 * (6 + pack_random.below(60));
+        } while (n % 7 == 0);
+        int y_period = 1 + pack_random.below(16);
+        int w_period = 1 + pack_random.below(16);
+        job = pack.make_db(n, pack_random.below(1 << y_period), y_period, pack_random.below(1 << w_period), w_period);
+        p = static_cast<int>(mct::db_lane_geometry(n, kSiso).p);
+      } else {
+        int k = 40 + 8 * pack_random.below(200);
+        int kw = rr::kw_of(k);
+        int filler = pack_random.percent(30) ? pack_random.below(std::min(k, 200)) : 0;
+        job = pack.make(k, k + pack_random.below(kw), pack_random.below(4), pack_random.below(3), filler);
+        p = rr::lanes_for(k, kSiso);
+      }
+      std::vector<int> groups;
+      for (int group = segment; group <= kSiso; group *= 2) {
+        if (group >= p) groups.push_back(group);
+      }
+      if (pack_random.percent(70)) job.group = groups[pack_random.below(static_cast<int>(groups.size()))];
+      jobs.push_back(job);
+    }
+    run("pack_random", jobs);
   }
 
   // Back-to-back duo-binary jobs behind the top-level memory. Each must take no longer than
