@@ -671,21 +671,60 @@ offset, row r of v2 holds y2 positions 32r+1 to 32r+31 and 32r+32, so the
 deinterleave pass keeps column 31's value of the previous row read and uses it
 as position 32r of the current row. Position 0 of y2 is always null.
 
-Rate recovery keeps up to two jobs in flight. While one job deinterleaves,
-the next one sets up and prefetches its LLR and HARQ-in streams, and its
-combine pass starts writing the buffer once the deinterleave has read the
-last row and every earlier HARQ-out write has its response. When a job needs
-only one pass over the circular buffer (E at most Ncb - 3·ND - 2·F), HARQ-out
-streams from that pass: the beats from the one holding k0 to the end go
-first, then those from 0 up to k0. When k0 is not the first byte of its
-beat, that beat is written twice with complementary byte strobes. Jobs with
-more passes write HARQ-out in a pass of their own. After a DMA error or an
-abort, HARQ-out requests already issued complete with every strobe off.
+Rate recovery keeps up to three jobs in flight, in a back, a front and a next
+stage. The back job deinterleaves the buffer into its code block region. The
+front job builds its column tables, four columns a cycle, fetches its LLR and
+HARQ-in streams, and starts its combine pass once the deinterleave has read
+the last row and every earlier HARQ-out write has its response. When the front
+job starts its combine pass, the next job is taken and issues its LLR reads
+right behind those of the front job. It comes to the front when the front job
+moves to the back stage, usually with its LLRs already in the prefetch FIFO.
+HARQ-in reads are still issued by the front job only, because they must wait
+for the HARQ-out responses of every earlier job.
+
+When a job needs only one pass over the circular buffer (E at most
+Ncb - 3·ND - 2·F), HARQ-out streams from that pass: the beats from the one
+holding k0 to the end go first, then those from 0 up to k0. When k0 is not the
+first byte of its beat, that beat is written twice with complementary byte
+strobes. Jobs with more passes write HARQ-out in a pass of their own. After a
+DMA error or an abort, HARQ-out requests already issued complete with every
+strobe off.
 
 The DMA read buffer gives 16 beats each to the descriptor and encoder input
 clients and 96 beats each to the LLR and HARQ-in streams, which is what the
 two streams need to run at full rate behind a memory with 100 cycles of mean
 latency.
+
+The LLR prefetch FIFO holds the beats of the front and the next job in order,
+each tagged with its job. We count the beats still owed to each job, and a
+beat belongs to the front job while the front job is owed any, because the
+next job starts its requests only once the front job has issued all of its
+own. The walk takes only beats of the front job. A halted job drops its beats
+as they arrive and pops those already in the FIFO, and it hands over only
+when it is owed nothing and has no beat left, so the next job finds the FIFO
+holding its own beats alone. An abort or a DMA error of the next job is kept
+in the next stage and takes the job through the drain state once it is in
+front.
+
+**Pace.** In a stream of short jobs each job spends a cycle in the prepare
+state, nine building its tables, a few waiting for the deinterleave of the job
+before it to read the last row, and then its combine pass. For K = 128 with
+E = 396 in the large build that is 1 + 9 + 6 + 85 cycles, plus a cycle in the
+pass state, so 102 cycles a job when the next job's LLRs are back in time. The
+next job issues its reads when the front job starts to combine, so behind the
+top-level memory they often arrive after those 102 cycles. The rate recovery
+bench measures a stream of 40 such jobs behind the 100-cycle memory with
+25 % stalls, after the first eight, and fails above 140 cycles a job in the
+large build, where four groups of K = 128 blocks need one every 140 cycles.
+In the small build it fails above 355.6 cycles, the time a K = 64 block may
+take at 0.18 information bits a clock.
+
+=====  =====  =====  ======================  =====================
+build  K      E      cycles a job (bench)    limit
+=====  =====  =====  ======================  =====================
+large  128    396    127.0                   140
+small  64     204    116.1                   355.6
+=====  =====  =====  ======================  =====================
 
 **Code block writes.** The deinterleave pass writes each block in the layout
 of its engine group. The job carries ``group_log``, and the block runs on
@@ -785,23 +824,25 @@ read, leaving out the couples of that row at or past N.
 **Throughput.** The rate recovery bench runs eight jobs back to back behind
 the 100-cycle memory with 25 % stalls on the read data, and checks each size
 against three iterations of the array at the half-iteration target of
-M + L + 14 cycles. The LLR reads set the pace, and the deinterleave of one job
-runs before the next job's store.
+M + L + 14 cycles. The LLR reads set the pace. The next job's reads go out
+while the current job stores its stream, but the next store still waits for
+the deinterleave of the job before it, so the largest jobs gain little from
+this.
 
 =======  ====  =====================  =====================  ====================
 N        rate  large, cycles per job  small, cycles per job  half-iteration
                                                              target, large/small
 =======  ====  =====================  =====================  ====================
-2,400    1/3   898                    2,271                  190 / 638
-2,400    1/2   690                    1,648                  190 / 638
-2,400    6/7   448                    1,186                  190 / 638
-752      1/3   354                    646                    230 / 230
-212      1/3   190                    257                    246 / 246
+2,400    1/3   938                    2,226                  190 / 638
+2,400    1/2   648                    1,661                  190 / 638
+2,400    6/7   409                    1,159                  190 / 638
+752      1/3   277                    658                    230 / 230
+212      1/3   129                    196                    246 / 246
 =======  ====  =====================  =====================  ====================
 
-A job of N = 2,400 at rate 1/3 takes 4.7 half-iterations of the large array and
-3.6 of the small one, so rate recovery keeps up from three iterations on. The
-LTE code at K = 6,144 with HARQ combining needs 7.8 half-iterations in the
+A job of N = 2,400 at rate 1/3 takes 4.9 half-iterations of the large array and
+3.5 of the small one, so rate recovery keeps up from three iterations on. The
+LTE code at K = 6,144 with HARQ combining needs 7.7 half-iterations in the
 large build.
 
 Turbo encoder

@@ -167,7 +167,10 @@ rr                     ``mct_rate_recovery``                       code block wr
                                                                    errors, aborts, and a throughput check
                                                                    against three iterations of the array.
                                                                    Packed blocks of both codes in every group
-                                                                   size they fit, against the group layout
+                                                                   size they fit, against the group layout,
+                                                                   and a stream of K = 128 jobs (K = 64 in
+                                                                   the small build) with a limit on the
+                                                                   cycles a job
 dma                    ``mct_axi_dma``                             data integrity, order per client, burst rules,
                                                                    error mapping under random latency
 regs                   ``mct_regs_queues``                         directed register, doorbell and arbitration

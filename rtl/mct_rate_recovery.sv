@@ -1,15 +1,16 @@
 // Rate recovery and HARQ combining.
 //
-// Two jobs can be in flight. The front job builds its column tables, issues its
-// LLR and HARQ-in reads and then waits for the single rate-recovery buffer,
+// Three jobs can be in flight. The front job builds its column tables, issues
+// its LLR and HARQ-in reads and then waits for the single rate-recovery buffer,
 // while the back job deinterleaves that buffer into its code block region, once
 // in every engine group of the block's size. The combine pass folds the LLRs
 // (and HARQ-in) into the buffer and, when it is the only pass, streams HARQ-out
-// as it goes, otherwise a separate pass reads the buffer out. A duo-binary job
-// stores its stream in the buffer instead, and its deinterleave adds the
-// punctured zeros. A job is reported after its last buffer write and the
-// responses of its HARQ-out writes. An aborted job stops issuing and writing,
-// lets its open reads and writes finish and is reported in its turn.
+// as it goes, otherwise a separate pass reads the buffer out. As soon as the
+// front job combines, the next job is taken and issues its LLR reads. A
+// duo-binary job stores its stream in the buffer instead, and its deinterleave
+// adds the punctured zeros. A job is reported after its last buffer write and
+// the responses of its HARQ-out writes. An aborted job stops issuing and
+// writing, lets its open reads and writes finish and is reported in its turn.
 module mct_rate_recovery
   import mct_pkg::*;
 #(
@@ -118,7 +119,7 @@ module mct_rate_recovery
   rr_job_t job;
   /* verilator lint_on UNUSEDSIGNAL */
   logic front_db;
-  logic job_accept;
+  logic front_load;
   logic [NcbW-1:0] kpi;
   logic [NcbW-1:0] kw;
   logic [4:0] nd;
@@ -144,6 +145,12 @@ module mct_rate_recovery
 
   // Pass control
   logic llr_start;
+  logic [AddrW-1:0] llr_addr;
+  logic [EW-1:0] llr_e;
+  logic llr_next;
+  logic llr_stop;
+  logic llr_issuing;
+  logic next_halt;
   logic walk_start;
   logic hout_start;
   logic hin_start;
@@ -155,6 +162,7 @@ module mct_rate_recovery
   logic walk_kill;
   logic streams_quiet;
   logic handoff;
+  logic front_hout_error;
   logic buffer_busy_q;
 
   // Back job: deinterleave and report
@@ -175,6 +183,7 @@ module mct_rate_recovery
 
   // DMA streams
   logic llr_error;
+  logic llr_error_next;
   logic [7:0] llr_reason;
   logic hin_error;
   logic [7:0] hin_reason;
@@ -237,8 +246,8 @@ module mct_rate_recovery
       .ctx_rr_job_valid (ctx_rr_job_valid),
       .rr_ctx_job_ready (rr_ctx_job_ready),
       .ctx_rr_job       (ctx_rr_job),
-      .job_accept       (job_accept),
       .ctx_rr_abort     (ctx_rr_abort),
+      .front_load       (front_load),
       .job              (job),
       .db               (front_db),
       .kpi              (kpi),
@@ -266,7 +275,12 @@ module mct_rate_recovery
       .hout_done        (hout_done),
       .hout_taken       (hout_taken),
       .streams_quiet    (streams_quiet),
+      .llr_issuing      (llr_issuing),
       .llr_start        (llr_start),
+      .llr_addr         (llr_addr),
+      .llr_e            (llr_e),
+      .llr_next         (llr_next),
+      .llr_stop         (llr_stop),
       .walk_start       (walk_start),
       .hout_start       (hout_start),
       .hin_start        (hin_start),
@@ -274,6 +288,7 @@ module mct_rate_recovery
       .walk_kill        (walk_kill),
       .handoff          (handoff),
       .llr_error        (llr_error),
+      .llr_error_next   (llr_error_next),
       .llr_reason       (llr_reason),
       .hin_error        (hin_error),
       .hin_reason       (hin_reason),
@@ -282,7 +297,8 @@ module mct_rate_recovery
       .error            (error),
       .reason           (reason),
       .aborted          (aborted),
-      .halt             (halt)
+      .halt             (halt),
+      .next_halt        (next_halt)
   );
 
   // Nothing requested is still on its way, in either direction
@@ -295,10 +311,13 @@ module mct_rate_recovery
   ) u_fetch (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .flush               (job_accept),
+      .front_load          (front_load),
       .stop                (halt),
-      .llr_addr            (job.llr_addr),
-      .e                   (job.e),
+      .next_stop           (next_halt),
+      .llr_stop            (llr_stop),
+      .llr_next            (llr_next),
+      .llr_addr            (llr_addr),
+      .e                   (llr_e),
       .hin_addr            (job.harq_in_addr),
       .kw_beats            (kw_beats),
       .k0_beat             (k0_beat),
@@ -328,8 +347,10 @@ module mct_rate_recovery
       .hin_valid           (hin_valid),
       .hin_ready           (hin_ready),
       .hin_data            (hin_data),
+      .llr_issuing         (llr_issuing),
       .reads_quiet         (reads_quiet),
       .llr_error           (llr_error),
+      .llr_error_next      (llr_error_next),
       .llr_reason          (llr_reason),
       .hin_error           (hin_error),
       .hin_reason          (hin_reason)
@@ -352,7 +373,7 @@ module mct_rate_recovery
       .k0_beat              (k0_beat),
       .k0_partial           (k0_partial),
       .k0_lane              (k0[LaneW-1:0]),
-      .job_accept           (job_accept),
+      .front_load           (front_load),
       .hout_back            (hout_back_q),
       .beat_valid           (hout_beat_valid),
       .beat_ready           (hout_beat_ready),
@@ -399,7 +420,7 @@ module mct_rate_recovery
       .cfg_k0_col_start (k0_col_start),
       .cfg_k0_region    (k0_region),
       .cfg_hout_stream  (stream),
-      .flush            (job_accept),
+      .flush            (front_load),
       .walk_start       (walk_start && !front_db),
       .hout_start       (hout_start),
       .kill             (walk_kill),
@@ -461,6 +482,10 @@ module mct_rate_recovery
 
   // Hand-over to the back job. Its HARQ-out writes may still be open, and the
   // tables are copied because the next job rebuilds them during the deinterleave.
+  // A HARQ-out error response in the hand-over cycle belongs to the front job but
+  // reaches the sequencer's flag a cycle too late for the copy, so we take it here.
+  assign front_hout_error = hout_error && !hout_back_q && !halt;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       back_valid_q         <= 1'b0;
@@ -478,8 +503,8 @@ module mct_rate_recovery
       if (handoff) begin
         back_valid_q         <= 1'b1;
         back_busy_q          <= !error && !aborted;
-        back_error_q         <= error;
-        back_reason_q        <= reason;
+        back_error_q         <= error || front_hout_error;
+        back_reason_q        <= (front_hout_error && !error) ? hout_reason : reason;
         back_hout_started_q  <= hout_started || (hout_req_fire && !hout_back_q);
         back_hout_finished_q <= hout_finished;
         back_aborted_q       <= aborted;

@@ -1,9 +1,11 @@
 // LLR and HARQ-in reads of rate recovery.
 //
 // Each stream has its own request generator and a prefetch FIFO in front of
-// the walk. HARQ-in is read from the beat of k0 to the end and then from 0, in
-// the order the first pass visits the circular buffer. After a read error every
-// requested beat is still taken from the DMA and dropped.
+// the walk. LLR reads of the next job follow those of the front job, and every
+// LLR beat is tagged with its job, so the walk only sees the front job's beats.
+// HARQ-in belongs to the front job alone and is read from the beat of k0 to the
+// end and then from 0, in the order the first pass visits the circular buffer.
+// A halted job still takes every beat it requested and drops it.
 module mct_rr_fetch
   import mct_pkg::*;
 #(
@@ -14,8 +16,11 @@ module mct_rr_fetch
     input logic rst_n,
 
     // Job values
-    input logic                  flush,
+    input logic                  front_load,
     input logic                  stop,
+    input logic                  next_stop,
+    input logic                  llr_stop,
+    input logic                  llr_next,
     input logic [     AddrW-1:0] llr_addr,
     input logic [        EW-1:0] e,
     input logic [     AddrW-1:0] hin_addr,
@@ -55,8 +60,10 @@ module mct_rr_fetch
     output logic [AxiDataW-1:0] hin_data,
 
     // Status
+    output logic       llr_issuing,
     output logic       reads_quiet,
     output logic       llr_error,
+    output logic       llr_error_next,
     output logic [7:0] llr_reason,
     output logic       hin_error,
     output logic [7:0] hin_reason
@@ -72,12 +79,17 @@ module mct_rr_fetch
 
   logic llr_beat;
   logic hin_beat;
-  logic llr_issuing;
   logic hin_issuing;
-  logic [BeatCountW-1:0] llr_outstanding;
   logic [BeatCountW-1:0] llr_beats;
   logic [BeatCountW-1:0] hin_outstanding;
-  logic llr_prefetch_valid;
+  logic llr_req_fire;
+  logic llr_beat_front;
+  logic front_q;
+  logic [1:0][BeatCountW-1:0] owed_q;
+  logic llr_beat_job;
+  logic llr_beat_stop;
+  logic llr_head_job;
+  logic llr_head_front;
   logic llr_prefetch_empty;
   logic llr_prefetch_full;
   logic hin_prefetch_valid;
@@ -86,21 +98,50 @@ module mct_rr_fetch
   /* verilator lint_off UNUSEDSIGNAL */
   // Beat counts come from the request side, so the totals and FIFO levels go unused
   logic [BeatCountW-1:0] llr_requested;
+  logic [BeatCountW-1:0] llr_outstanding;
   logic [BeatCountW-1:0] hin_requested;
   logic [$clog2(PrefetchBeats+1)-1:0] llr_prefetch_count;
   logic [$clog2(PrefetchBeats+1)-1:0] hin_prefetch_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // LLR beats owed to each job, indexed by a job bit that flips whenever a job comes
+  // to the front. The front job requests all of its beats before the next job starts,
+  // so a beat is the front job's while the front job is owed any.
+  assign llr_req_fire   = rr_dma_llr_req_valid && dma_rr_llr_req_ready;
+  assign llr_beat_front = (owed_q[front_q] != '0);
+  assign llr_beat_job   = llr_beat_front ? front_q : !front_q;
+  assign llr_beat_stop  = llr_beat_front ? stop : next_stop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      front_q <= 1'b0;
+      owed_q  <= '0;
+    end else begin
+      if (front_load) begin
+        front_q <= !front_q;
+      end
+      for (int job = 0; job < 2; job++) begin
+        owed_q[job] <= owed_q[job] +
+            ((llr_req_fire && ((llr_next ? !front_q : front_q) == 1'(job))) ?
+            BeatCountW'(rr_dma_llr_req_beats) : '0) -
+            BeatCountW'(llr_beat && (llr_beat_job == 1'(job)));
+      end
+    end
+  end
+
   // Read errors
   assign llr_beat = dma_rr_llr_valid && rr_dma_llr_ready;
   assign hin_beat = dma_rr_hin_valid && rr_dma_hin_ready;
-  assign llr_error = llr_beat && (dma_rr_llr_resp != 2'b00);
+  assign llr_error = llr_beat && llr_beat_front && (dma_rr_llr_resp != 2'b00);
+  assign llr_error_next = llr_beat && !llr_beat_front && (dma_rr_llr_resp != 2'b00);
   assign hin_error = hin_beat && (dma_rr_hin_resp != 2'b00);
   assign llr_reason = 8'(DMA_CH_LLR) | ((dma_rr_llr_resp == RespDecErr) ? DecErrFlag : '0);
   assign hin_reason = 8'(DMA_CH_HARQ_IN) | ((dma_rr_hin_resp == RespDecErr) ? DecErrFlag : '0);
 
-  assign reads_quiet = (llr_outstanding == '0) && (hin_outstanding == '0) && !llr_issuing &&
-                       !hin_issuing;
+  // The front job's reads are over when it is owed nothing, issues nothing and has
+  // no beat left in the prefetch FIFO
+  assign reads_quiet = !llr_beat_front && !(llr_issuing && !llr_next) && !llr_head_front &&
+                       (hin_outstanding == '0) && !hin_issuing;
 
   // LLR requests. E rounded up to whole beats reaches 2^20 bytes, so the sum
   // takes one bit more than E.
@@ -120,7 +161,7 @@ module mct_rr_fetch
       .second_addr ('0),
       .second_beats('0),
       .enable      (1'b1),
-      .stop        (stop),
+      .stop        (llr_stop),
       .beat_done   (llr_beat),
       .req_valid   (rr_dma_llr_req_valid),
       .req_ready   (dma_rr_llr_req_ready),
@@ -158,25 +199,26 @@ module mct_rr_fetch
   );
 
   // Prefetch FIFOs free the DMA buffer share early, so the walk does not hold back
-  // the other stream while it waits for one
-  assign rr_dma_llr_ready   = stop || !llr_prefetch_full;
+  // the other stream while it waits for one. A halted front job pops its own LLR
+  // beats and drops them, which leaves the FIFO to the next job.
+  assign rr_dma_llr_ready   = llr_beat_stop || !llr_prefetch_full;
   assign rr_dma_hin_ready   = stop || !hin_prefetch_full;
-  assign llr_prefetch_valid = !llr_prefetch_empty;
+  assign llr_head_front     = !llr_prefetch_empty && (llr_head_job == front_q);
   assign hin_prefetch_valid = !hin_prefetch_empty;
-  assign llr_valid          = llr_prefetch_valid && !stop;
+  assign llr_valid          = llr_head_front && !stop;
   assign hin_valid          = hin_prefetch_valid && !stop;
 
   mct_fifo #(
       .Depth(PrefetchBeats),
-      .Width(AxiDataW)
+      .Width(AxiDataW + 1)
   ) u_llr_prefetch (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (flush),
-      .push     (dma_rr_llr_valid && !stop && !llr_prefetch_full),
-      .push_data(dma_rr_llr_data),
-      .pop      (llr_prefetch_valid && llr_ready),
-      .head_data(llr_data),
+      .flush    (1'b0),
+      .push     (dma_rr_llr_valid && !llr_beat_stop && !llr_prefetch_full),
+      .push_data({llr_beat_job, dma_rr_llr_data}),
+      .pop      (llr_head_front && (llr_ready || stop)),
+      .head_data({llr_head_job, llr_data}),
       .empty    (llr_prefetch_empty),
       .full     (llr_prefetch_full),
       .count    (llr_prefetch_count)
@@ -188,7 +230,7 @@ module mct_rr_fetch
   ) u_hin_prefetch (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (flush),
+      .flush    (front_load),
       .push     (dma_rr_hin_valid && !stop && !hin_prefetch_full),
       .push_data(dma_rr_hin_data),
       .pop      (hin_prefetch_valid && hin_ready),

@@ -23,7 +23,7 @@ module mct_rr_hout_write
     input logic [          BeatCountW-1:0] k0_beat,
     input logic                            k0_partial,
     input logic [$clog2(AxiDataW / 8)-1:0] k0_lane,
-    input logic                            job_accept,
+    input logic                            front_load,
     input logic                            hout_back,
 
     // Beats from the walk
@@ -198,7 +198,7 @@ module mct_rr_hout_write
       started_q     <= 1'b0;
     end else begin
       rsp_pending_q <= rsp_pending_q + BeatCountW'(req_fire) - BeatCountW'(dma_rr_hout_rsp_valid);
-      if (job_accept) begin
+      if (front_load) begin
         started_q <= 1'b0;
       end else if (req_fire && !hout_back) begin
         started_q <= 1'b1;

@@ -22,6 +22,12 @@ module mct_rate_recovery_checker
     input logic                                                        rr_dma_llr_ready,
     input logic                                                        rr_dma_hin_ready,
     input logic                                                        front_aborted,
+    input logic                                                        next_aborted,
+    input logic                                                        front_load,
+    input logic                                                        llr_beat_front,
+    input logic                                                        llr_head_front,
+    input logic       [           1:0][          EW-4:0]               llr_owed,
+    input logic       [        EW-4:0]                                 llr_outstanding,
     input logic                                                        aborted,
     input logic                                                        hout_started,
     input logic                                                        hout_finished,
@@ -80,22 +86,25 @@ module mct_rate_recovery_checker
 
   localparam int unsigned ByteShift = $clog2(AxiDataW / 8);
   localparam int unsigned CountW = 16;
+  localparam int unsigned Entries = 3;
 
   logic checks_on_q;
   logic job_accept;
   logic hout_req_fire;
   logic [1:0] open_q;
-  logic [1:0][JobSlotW-1:0] open_slot_q;
-  logic [1:0] open_tail_q;
+  logic [1:0] open_after_done;
+  logic [Entries-1:0][JobSlotW-1:0] open_slot_q;
+  logic [Entries-1:0] open_tail_q;
   logic [1:0] tails_q;
-  logic [1:0] killed_q;
-  logic [1:0] killed_now;
+  logic [Entries-1:0] killed_q;
+  logic [Entries-1:0] killed_now;
   logic [CountW-1:0] hout_pending_q;
   logic [CountW-1:0] hout_pending_next;
   logic hout_older_q;
   logic [CountW-1:0] older_owed_q;
 
   assign job_accept = ctx_rr_job_valid && rr_ctx_job_ready;
+  assign open_after_done = open_q - 2'(rr_ctx_done_valid);
   assign hout_req_fire = rr_dma_hout_req_valid && dma_rr_hout_req_ready;
   assign hout_pending_next = hout_pending_q + CountW'(hout_req_fire) -
       CountW'(dma_rr_hout_rsp_valid);
@@ -111,14 +120,16 @@ module mct_rate_recovery_checker
       hout_pending_q <= '0;
     end else begin
       checks_on_q <= 1'b1;
-      open_q <= open_q + 2'(job_accept) - 2'(rr_ctx_done_valid);
+      open_q <= open_after_done + 2'(job_accept);
       if (rr_ctx_done_valid) begin
-        open_slot_q[0] <= open_slot_q[1];
-        open_tail_q[0] <= open_tail_q[1];
+        for (int entry = 0; entry < Entries - 1; entry++) begin
+          open_slot_q[entry] <= open_slot_q[entry+1];
+          open_tail_q[entry] <= open_tail_q[entry+1];
+        end
       end
       if (job_accept) begin
-        open_slot_q[(open_q-2'(rr_ctx_done_valid)==2'd0)?0 : 1] <= ctx_rr_job.slot;
-        open_tail_q[(open_q-2'(rr_ctx_done_valid)==2'd0)?0 : 1] <= (ctx_rr_job.code == CODE_LTE);
+        open_slot_q[open_after_done] <= ctx_rr_job.slot;
+        open_tail_q[open_after_done] <= (ctx_rr_job.code == CODE_LTE);
       end
       if (rr_ctx_done_valid) begin
         tails_q <= 2'(rr_cb_tail_wr_en);
@@ -130,7 +141,7 @@ module mct_rate_recovery_checker
   end
 
   // Open jobs whose abort level has been seen
-  for (genvar entry = 0; entry < 2; entry++) begin : g_killed
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_killed
     assign killed_now[entry] = killed_q[entry] ||
         ((open_q > 2'(entry)) && ctx_rr_abort[open_slot_q[entry]]);
   end
@@ -139,7 +150,7 @@ module mct_rate_recovery_checker
     if (!rst_n) begin
       killed_q <= '0;
     end else if (rr_ctx_done_valid) begin
-      killed_q <= {1'b0, killed_now[1]};
+      killed_q <= {1'b0, killed_now[Entries-1:1]};
     end else begin
       killed_q <= killed_now;
     end
@@ -167,9 +178,9 @@ module mct_rate_recovery_checker
   assert property (@(posedge clk) disable iff (!checks_on_q)
       rr_ctx_done_valid |-> (open_q != '0) && (rr_ctx_done.slot == open_slot_q[0]));
 
-  a_two_jobs_at_most :
+  a_three_jobs_at_most :
   assert property (@(posedge clk) disable iff (!checks_on_q)
-      rr_ctx_job_ready |-> (open_q < 2'd2) || rr_ctx_done_valid);
+      rr_ctx_job_ready |-> (open_q < 2'(Entries)) || rr_ctx_done_valid);
 
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!checks_on_q)
@@ -197,7 +208,19 @@ module mct_rate_recovery_checker
 
   a_aborted_reads_drain :
   assert property (@(posedge clk) disable iff (!checks_on_q)
-      front_aborted |-> rr_dma_llr_ready && rr_dma_hin_ready);
+      (front_aborted |-> rr_dma_hin_ready) and
+      (front_aborted && llr_beat_front |-> rr_dma_llr_ready) and
+      (next_aborted && !llr_beat_front |-> rr_dma_llr_ready));
+
+  // The beats owed to the front and the next job are all the generator has outstanding
+  a_llr_owed_split :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+      llr_owed[0] + llr_owed[1] == llr_outstanding);
+
+  // A job comes to the front with no LLR beat of the job before it left
+  a_front_load_clean :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+      front_load |-> !llr_beat_front && !llr_head_front);
 
   // HARQ-in never overtakes a HARQ-out write of an earlier job
   a_harq_order :
@@ -374,6 +397,11 @@ bind mct_rate_recovery mct_rate_recovery_checker #(
 ) u_rate_recovery_checker (
     .*,
     .front_aborted   (u_job_seq.aborted_q),
+    .next_aborted    (u_job_seq.next_aborted_q),
+    .llr_beat_front  (u_fetch.llr_beat_front),
+    .llr_head_front  (u_fetch.llr_head_front),
+    .llr_owed        (u_fetch.owed_q),
+    .llr_outstanding (u_fetch.llr_outstanding),
     .back_slot       (back_cfg_q.slot),
     .walk_lanes_valid(u_walk.u_banks.s5_valid_q),
     .walk_mode       (u_walk.u_banks.s5_tag_q.mode),

@@ -168,6 +168,8 @@ struct Expect {
   uint64_t abort_cycle = kNever;  // first cycle the abort level is driven
   uint64_t error_cycle = kNever;  // first cycle an error response reaches the unit
   int llr_taken = 0;
+  int llr_requested = 0;  // beats of each stream requested so far
+  int hin_requested = 0;
   int hout_sent = 0;
   int cb_cycles = 0;
   bool tail_written = false;
@@ -232,7 +234,7 @@ class Bench {
     return failures_;
   }
 
-  std::vector<std::tuple<int, uint64_t, uint64_t, uint64_t>> timings;  // k, combine, deint, fill
+  std::vector<std::tuple<int, uint64_t, uint64_t, uint64_t>> timings;  // k, start to first write, deint, fill
   std::vector<uint64_t> done_cycles;
   int aborted_reports = 0;
   int partial_reports = 0;
@@ -684,22 +686,24 @@ class Bench {
       }
       accept_cycle_.push_back(cycle_);
       pending_.pop_front();
-      llr_job_beat_ = 0;
-      hin_job_beat_ = 0;
       first_write_.push_back(0);
       current = &expected_.front();
     }
-    Expect* newest = expected_.empty() ? nullptr : &expected_.back();
-    int newest_index = jobs_done_ + static_cast<int>(expected_.size()) - 1;
-
-    // Nothing new is requested for a job once its abort level has been seen, and a request
-    // whose valid was raised before then still goes out
-    for (int channel = 0; channel < 3; channel++) {
-      if (req_fire[channel] && newest && channel < 2 && req_since_[channel] > newest->abort_cycle) {
+    // Read requests belong to the job whose buffer they fall in. Nothing new is requested for
+    // a job once its abort level has been seen, and a request whose valid was raised before
+    // then still goes out.
+    int llr_owner = llr_req ? read_owner(llr_addr, false) : -1;
+    int hin_owner = hin_req ? read_owner(hin_addr, true) : -1;
+    for (int channel = 0; channel < 2; channel++) {
+      int owner = channel == 0 ? llr_owner : hin_owner;
+      if (!req_fire[channel]) continue;
+      if (owner < 0) {
+        fail(std::string(channel == 0 ? "LLR" : "HARQ-in") + " request outside every open job");
+      } else if (req_since_[channel] > open_job(owner)->abort_cycle) {
         fail(std::string(channel == 0 ? "LLR" : "HARQ-in") + " request after the abort");
       }
-      req_waiting_[channel] = req_valid[channel] && !req_fire[channel];
     }
+    for (int channel = 0; channel < 3; channel++) req_waiting_[channel] = req_valid[channel] && !req_fire[channel];
 
     // The read data of an aborted job is taken at once
     for (int stream = 0; stream < 2; stream++) {
@@ -711,19 +715,21 @@ class Bench {
         if (owner && owner->abort_cycle < now) fail("read data of an aborted job held back");
       }
     }
-    if (llr_req && newest) {
-      accept_read(llr_beats_, llr_port_, llr_addr, llr_count, llr_job_beat_, newest->spec.errors.llr_beat,
-                  newest->spec.errors.resp, newest_index);
+    if (llr_owner >= 0) {
+      Expect& owner = *open_job(llr_owner);
+      accept_read(llr_beats_, llr_port_, llr_addr, llr_count, owner.llr_requested, owner.spec.errors.llr_beat,
+                  owner.spec.errors.resp, llr_owner);
     }
-    if (hin_req && newest) {
+    if (hin_owner >= 0) {
       for (auto& write : writes_) {
-        if (write.job < jobs_done_ - 1 + static_cast<int>(expected_.size())) {
+        if (write.job < hin_owner) {
           fail("HARQ-in read issued before an earlier HARQ-out write response");
           break;
         }
       }
-      accept_read(hin_beats_, hin_port_, hin_addr, hin_count, hin_job_beat_, newest->spec.errors.hin_beat,
-                  newest->spec.errors.resp, newest_index);
+      Expect& owner = *open_job(hin_owner);
+      accept_read(hin_beats_, hin_port_, hin_addr, hin_count, owner.hin_requested, owner.spec.errors.hin_beat,
+                  owner.spec.errors.resp, hin_owner);
     }
     if (llr_beat) {
       Expect* owner = open_job(llr_beats_.front().job);
@@ -861,6 +867,7 @@ class Bench {
         fail("done with no job open");
       } else {
         finish(*current, done_word, now);
+        previous_first_write_ = first_write_.front();
         done_cycles.push_back(cycle_);
         expected_.pop_front();
         accept_cycle_.pop_front();
@@ -885,6 +892,27 @@ class Bench {
       }
     }
     return finished;
+  }
+
+  // Index of the open job that a read request at addr belongs to, or -1. HARQ-in buffers may
+  // be shared by a chain of jobs, which read them in job order.
+  int read_owner(uint64_t addr, bool harq_in) {
+    for (size_t i = 0; i < expected_.size(); i++) {
+      const Expect& expect = expected_[i];
+      const JobSpec& spec = expect.spec;
+      if (harq_in) {
+        if (spec.db.on || spec.params.harq != rr::kHarqCombine) continue;
+        int kw = rr::kw_of(spec.params.k);
+        int k0 = rr::start_position(spec.params.k, spec.params.ncb, spec.params.rv) % spec.params.ncb;
+        int beats = kw / kBeatBytes + (k0 % kBeatBytes != 0);
+        if (addr < spec.hin_addr || addr >= spec.hin_addr + kw || expect.hin_requested >= beats) continue;
+      } else {
+        int bytes = (spec.params.e + kBeatBytes - 1) / kBeatBytes * kBeatBytes;
+        if (addr < spec.llr_addr || addr >= spec.llr_addr + bytes) continue;
+      }
+      return jobs_done_ + static_cast<int>(i);
+    }
+    return -1;
   }
 
   Expect* open_job(int index) {
@@ -938,9 +966,11 @@ class Bench {
         }
         check_hout_bytes(expect, false);
       }
+      // A job taken while the one before it combines starts its own work when that job
+      // moves on to its deinterleave
       uint64_t end = spec.db.on ? last_write_cycle_ : tail_cycle_;
-      timings.emplace_back(spec.params.k, first_write_.front() - accept_cycle_.front(), end - first_write_.front(),
-                           end - accept_cycle_.front());
+      uint64_t start = std::max(accept_cycle_.front(), previous_first_write_);
+      timings.emplace_back(spec.params.k, first_write_.front() - start, end - first_write_.front(), end - start);
     } else {
       int want = error_reason(spec);
       if (!error) fail("DMA error not reported");
@@ -1016,14 +1046,13 @@ class Bench {
   std::deque<Expect> expected_;
   std::deque<uint64_t> accept_cycle_;
   std::deque<uint64_t> first_write_;
+  uint64_t previous_first_write_ = 0;
   std::deque<ReadBeat> llr_beats_;
   std::deque<ReadBeat> hin_beats_;
   DmaPort llr_port_;
   DmaPort hin_port_;
   int dma_turn_ = 0;
   std::deque<WriteRequest> writes_;
-  int llr_job_beat_ = 0;
-  int hin_job_beat_ = 0;
   int jobs_done_ = 0;
   uint64_t tail_cycle_ = 0;
   uint64_t last_write_cycle_ = 0;
@@ -1452,9 +1481,9 @@ int main(int argc, char** argv) {
                                  timed.make(4600, 13812, 0, rr::kHarqNone), timed.make(6144, 18444, 0, rr::kHarqCombine)};
     int failures = quiet.run(jobs, "timing");
     for (size_t i = 0; i < quiet.timings.size(); i++) {
-      auto [k, combine, deint, fill] = quiet.timings[i];
-      std::printf("  K=%d harq=%d: accept to first write %llu, deinterleave %llu, fill %llu cycles\n", k,
-                  jobs[i].params.harq, static_cast<unsigned long long>(combine),
+      auto [k, first, deint, fill] = quiet.timings[i];
+      std::printf("  K=%d harq=%d: start to first write %llu, deinterleave %llu, fill %llu cycles\n", k,
+                  jobs[i].params.harq, static_cast<unsigned long long>(first),
                   static_cast<unsigned long long>(deint), static_cast<unsigned long long>(fill));
     }
     if (quiet.timings.size() == 4) {
@@ -1683,6 +1712,32 @@ int main(int argc, char** argv) {
       jobs.push_back(job);
     }
     run("pack_random", jobs);
+  }
+
+  // A stream of the smallest packed blocks behind the top-level memory, measured once the
+  // stream has settled. Four K = 128 groups of the large build need a block every 140 cycles,
+  // and the small build's packing target of 0.18 bits a clock needs a K = 64 block every 355.
+  if (only.empty() || only == "pack_stream") {
+    const int k = kSiso >= 16 ? 128 : 64;
+    const double limit = kSiso >= 16 ? 140.0 : 64 / 0.18;
+    Random stream_random(0x5EED0A12);
+    Bench loaded(19, true, 100, true);
+    Cases timed(loaded, stream_random);
+    std::vector<JobSpec> jobs;
+    for (int i = 0; i < 40; i++) jobs.push_back(timed.make(k, 3 * k + 12, 0, rr::kHarqNone));
+    int failures = loaded.run(jobs, "pack_stream");
+    const auto& done = loaded.done_cycles;
+    const size_t settled = 8;
+    if (done.size() == jobs.size()) {
+      double interval = static_cast<double>(done.back() - done[settled]) / (done.size() - 1 - settled);
+      std::printf("  K=%d E=%d harq=none stream, 100-cycle memory with 25%% stalls: %.1f cycles per job "
+                  "(%.2f bits a clock), limit %.0f\n",
+                  k, 3 * k + 12, interval, k / interval, limit);
+      if (interval > limit) failures++;
+    } else {
+      failures++;
+    }
+    report("pack_stream", failures);
   }
 
   // Back-to-back duo-binary jobs behind the top-level memory. Each must take no longer than
