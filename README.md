@@ -194,7 +194,8 @@ that run only documents changed.
 | duo-binary half-iteration, one block at a time, 6 against 3 iterations | 109.0 cycles at N=864 (P=12), 189.0 at N=2,400 (P=15) | 253.0 at N=864, 637.0 at N=2,400 (P=4) | M + L + 14: 110 and 190 / 254 and 638 | `make test` (top `db_throughput_864`, `db_throughput_2400`) |
 | duo-binary throughput, back-to-back blocks, rate 1/3, 6 iterations, 100-cycle memory with 25 % stalls | 1.285 bits/clock at N=864, 2.109 at N=2,400 | 0.564 and 0.628 | reported | `make test` (top `db_throughput_864`, `db_throughput_2400`) |
 | array idle per block boundary with the next block ready, LTE and duo-binary blocks alternating | 1 cycle (largest), 1.1 (mean) | 1 cycle (largest), 1.1 (mean) | at most 64 | `make test` (top `db_reconfig`) |
-| rate recovery, back-to-back K=6,144 combine jobs, 100-cycle memory with 25 % stalls | 1,728 cycles a job | 3,734 cycles a job | inside the block's decode time | `make test` (`rr`) |
+| rate recovery, back-to-back K=6,144 combine jobs, 100-cycle memory with 25 % stalls | 1,712 cycles a job | 3,754 cycles a job | inside the block's decode time | `make test` (`rr`) |
+| rate recovery, a stream of K=128 jobs (K=64 in the small build), E=3K+12, no HARQ, 100-cycle memory with 25 % stalls | 127.0 cycles a job | 116.1 cycles a job | 140 / 355.6 | `make test` (`rr`) |
 | fixed-point Log-MAP gap to double-precision Log-MAP at FER 1e-2 | 0.121 dB (95 % interval 0.107 to 0.125) | same model | 0.25 dB | `make accuracy` |
 | Max-Log-MAP, scale 0.75, gap at FER 1e-2 | 0.248 dB (95 % interval 0.227 to 0.250) | same model | 0.4 dB | `make accuracy` |
 | duo-binary, N = 752, rate 1/3, 8 iterations: fixed-point Log-MAP gap to double-precision Log-MAP at FER 1e-2 | 0.106 dB (95 % interval 0.087 to 0.119) | same model | 0.25 dB | `make accuracy` (`--code db`) |
@@ -249,7 +250,7 @@ covering test or run.
   the decoder bench's duo-binary cases are unit tests outside it.
 - Rate recovery stores the mode's LLR stream only after the previous job's
   deinterleave, so behind the 100-cycle memory with stalls a job of
-  N = 2,400 at rate 1/3 takes 898 cycles in the large build and 2,271 in the
+  N = 2,400 at rate 1/3 takes 938 cycles in the large build and 2,226 in the
   small one (`make test`, `rr`). The array waits for it when such blocks
   stop after one or two iterations.
 - Layout (`make pnr`) of the large build has finished for the SISO engine, the
