@@ -749,8 +749,8 @@ deinterleave pass expands it into the code block buffer with 0 at every
 punctured Y and W and sat6 on every value, as for the LTE code. The front job
 skips the column tables and goes from its setup cycle straight to waiting for
 the buffer. Otherwise it takes the same states as an LTE job without HARQ, so
-the overlap of two jobs, the LLR reads, aborts and DMA errors work as they do
-there. Jobs of the two codes may follow each other in any order.
+the overlap of jobs in the three stages, the LLR reads, aborts and DMA errors
+work as they do there. Jobs of the two codes may follow each other in any order.
 
 **Stream store.** ``mct_rr_db_fill`` takes the LLR beats in place of the
 combine pass. The stream has three sections, in the order of the interface
