@@ -1731,7 +1731,7 @@ int main(int argc, char** argv) {
     if (done.size() == jobs.size()) {
       double interval = static_cast<double>(done.back() - done[settled]) / (done.size() - 1 - settled);
       std::printf("  K=%d E=%d harq=none stream, 100-cycle memory with 25%% stalls: %.1f cycles per job "
-                  "(%.2f bits a clock), limit %.0f\n",
+                  "(%.2f bits a clock), limit %.1f\n",
                   k, 3 * k + 12, interval, k / interval, limit);
       if (interval > limit) failures++;
     } else {
