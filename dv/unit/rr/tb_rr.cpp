@@ -21,8 +21,6 @@ namespace {
 
 constexpr int kBeatBytes = AXI_DATA_W / 8;
 constexpr int kSiso = NUM_SISO;
-// Group size code of a whole-array block: G = S/Q << log, with Q = 4 (large) or 2 (small)
-constexpr int kWholeArrayGroupLog = (kSiso >= 16) ? 2 : 1;
 #ifndef CB_ADDR_BITS
 #define CB_ADDR_BITS 10
 #endif
@@ -116,6 +114,7 @@ struct DbSpec {
 struct JobSpec {
   rr::Params params;
   DbSpec db;
+  int group = 0;  // engines of the block's group, 0 for the group the context unit would choose
   uint64_t llr_addr = 0;
   uint64_t hin_addr = 0;
   uint64_t hout_addr = 0;
@@ -161,6 +160,7 @@ struct Expect {
   std::array<int, 12> tail{};
   int p = 1;
   int m = 40;
+  int group = kSiso;
   std::vector<bool> hout_written;  // HARQ-out bytes sent with their strobe set
   int hout_written_count = 0;
   int hout_requests = 0;
@@ -168,6 +168,8 @@ struct Expect {
   uint64_t abort_cycle = kNever;  // first cycle the abort level is driven
   uint64_t error_cycle = kNever;  // first cycle an error response reaches the unit
   int llr_taken = 0;
+  int llr_requested = 0;  // beats of each stream requested so far
+  int hin_requested = 0;
   int hout_sent = 0;
   int cb_cycles = 0;
   bool tail_written = false;
@@ -204,7 +206,10 @@ class Bench {
     failures_ = 0;
     label_ = label;
     pending_.clear();
-    for (auto& job : jobs) pending_.push_back(job);
+    for (auto& job : jobs) {
+      resolve_group(job);
+      pending_.push_back(job);
+    }
     expected_.clear();
     llr_beats_.clear();
     hin_beats_.clear();
@@ -229,7 +234,7 @@ class Bench {
     return failures_;
   }
 
-  std::vector<std::tuple<int, uint64_t, uint64_t, uint64_t>> timings;  // k, combine, deint, fill
+  std::vector<std::tuple<int, uint64_t, uint64_t, uint64_t>> timings;  // k, start to first write, deint, fill
   std::vector<uint64_t> done_cycles;
   int aborted_reports = 0;
   int partial_reports = 0;
@@ -250,11 +255,25 @@ class Bench {
     cycle_++;
   }
 
-  static int lanes_of(int k) {
-    for (int p = kSiso; p >= 1; p--) {
-      if (k % (2 * p) == 0 && k / p >= 32) return p;
+  static int lanes_of(int k) { return rr::lanes_for(k, kSiso); }
+
+  // A block goes into every group of its region at the same words
+  static void expect_row(Expect& expect, int stream, int half, int row, int sub, int value) {
+    const rr::Place place = rr::place_of(row, sub, expect.p, expect.group);
+    for (int base = 0; base < kSiso; base += expect.group) {
+      expect.writes[{stream, half, base + place.bank, expect.spec.cb_base + place.word}] = value;
     }
-    return 1;
+  }
+
+  // The group the context unit would give the block, unless the case names one
+  static void resolve_group(JobSpec& spec) {
+    if (spec.group) return;
+    if (spec.db.on) {
+      const mct::LaneGeometry geometry = mct::db_lane_geometry(spec.params.k, kSiso);
+      spec.group = rr::group_for(rr::db_shape(geometry.p, geometry.m), kSiso);
+    } else {
+      spec.group = rr::group_for(rr::lte_shape(spec.params.k, kSiso), kSiso);
+    }
   }
 
   // The unit reference must agree with the project model on every job it predicts
@@ -299,17 +318,22 @@ class Bench {
     const mct::LaneGeometry geometry = mct::db_lane_geometry(n, kSiso);
     expect.p = geometry.p;
     expect.m = geometry.m;
+    expect.group = spec.group;
     const std::array<std::array<const std::vector<int>*, 2>, 3> values = {
         {{&input.a, &input.b}, {&input.y1, &input.w1}, {&input.y2, &input.w2}}};
+    int wrong = 0;
     for (unsigned j = 0; j < n; j++) {
-      const mct::BankLocation at = mct::db_bank_location(j, geometry, kSiso);
+      int sub = j / expect.m;
+      int row = j - sub * expect.m;
       for (int stream = 0; stream < 3; stream++) {
-        for (int half = 0; half < 2; half++) {
-          expect.writes[{stream, half, static_cast<int>(at.bank), spec.cb_base + static_cast<int>(at.word)}] =
-              values[stream][half]->at(j);
-        }
+        for (int half = 0; half < 2; half++) expect_row(expect, stream, half, row, sub, values[stream][half]->at(j));
       }
+      // Group 0 of a G-engine layout is the model's layout for an array of G engines
+      const rr::Place place = rr::place_of(row, sub, expect.p, expect.group);
+      const mct::BankLocation at = mct::db_bank_location(j, geometry, expect.group);
+      wrong += place.bank != static_cast<int>(at.bank) || place.word != static_cast<int>(at.word);
     }
+    if (wrong) fail("unit reference and model disagree on " + std::to_string(wrong) + " couple places");
     return expect;
   }
 
@@ -324,15 +348,12 @@ class Bench {
     int k = spec.params.k;
     expect.p = lanes_of(k);
     expect.m = k / expect.p;
-    for (int stream = 0; stream < 3; stream++) {
-      for (int x = 0; x < k; x++) {
-        int sub = x / expect.m;
-        int offset = x - sub * expect.m;
-        int row = offset / 2;
-        int bank = (row + sub) % kSiso;
-        int word = (row / kSiso) * expect.p + sub;
-        expect.writes[{stream, offset % 2, bank, spec.cb_base + word}] =
-            expect.result.stream[stream][x];
+    expect.group = spec.group;
+    for (int x = 0; x < k; x++) {
+      int sub = x / expect.m;
+      int offset = x - sub * expect.m;
+      for (int stream = 0; stream < 3; stream++) {
+        expect_row(expect, stream, offset % 2, offset / 2, sub, expect.result.stream[stream][x]);
       }
     }
     auto d = [&](int stream, int t) { return expect.result.stream[stream][k + t]; };
@@ -375,7 +396,7 @@ class Bench {
     at += kCbAddrBits - 1;
     set_bits(job, at, 13, p.k / lanes);
     at += 13;
-    set_bits(job, at, 2, kWholeArrayGroupLog);
+    set_bits(job, at, 2, rr::group_log_of(spec.group, kSiso));
     at += 2;
     set_bits(job, at, 5, lanes);
     at += 5;
@@ -424,7 +445,7 @@ class Bench {
     at += kCbAddrBits - 1;
     set_bits(job, at, 13, geometry.m);
     at += 13;
-    set_bits(job, at, 2, kWholeArrayGroupLog);
+    set_bits(job, at, 2, rr::group_log_of(spec.group, kSiso));
     at += 2;
     set_bits(job, at, 5, geometry.p);
     at += 5;
@@ -665,22 +686,24 @@ class Bench {
       }
       accept_cycle_.push_back(cycle_);
       pending_.pop_front();
-      llr_job_beat_ = 0;
-      hin_job_beat_ = 0;
       first_write_.push_back(0);
       current = &expected_.front();
     }
-    Expect* newest = expected_.empty() ? nullptr : &expected_.back();
-    int newest_index = jobs_done_ + static_cast<int>(expected_.size()) - 1;
-
-    // Nothing new is requested for a job once its abort level has been seen, and a request
-    // whose valid was raised before then still goes out
-    for (int channel = 0; channel < 3; channel++) {
-      if (req_fire[channel] && newest && channel < 2 && req_since_[channel] > newest->abort_cycle) {
+    // Read requests belong to the job whose buffer they fall in. Nothing new is requested for
+    // a job once its abort level has been seen, and a request whose valid was raised before
+    // then still goes out.
+    int llr_owner = llr_req ? read_owner(llr_addr, false) : -1;
+    int hin_owner = hin_req ? read_owner(hin_addr, true) : -1;
+    for (int channel = 0; channel < 2; channel++) {
+      int owner = channel == 0 ? llr_owner : hin_owner;
+      if (!req_fire[channel]) continue;
+      if (owner < 0) {
+        fail(std::string(channel == 0 ? "LLR" : "HARQ-in") + " request outside every open job");
+      } else if (req_since_[channel] > open_job(owner)->abort_cycle) {
         fail(std::string(channel == 0 ? "LLR" : "HARQ-in") + " request after the abort");
       }
-      req_waiting_[channel] = req_valid[channel] && !req_fire[channel];
     }
+    for (int channel = 0; channel < 3; channel++) req_waiting_[channel] = req_valid[channel] && !req_fire[channel];
 
     // The read data of an aborted job is taken at once
     for (int stream = 0; stream < 2; stream++) {
@@ -692,19 +715,21 @@ class Bench {
         if (owner && owner->abort_cycle < now) fail("read data of an aborted job held back");
       }
     }
-    if (llr_req && newest) {
-      accept_read(llr_beats_, llr_port_, llr_addr, llr_count, llr_job_beat_, newest->spec.errors.llr_beat,
-                  newest->spec.errors.resp, newest_index);
+    if (llr_owner >= 0) {
+      Expect& owner = *open_job(llr_owner);
+      accept_read(llr_beats_, llr_port_, llr_addr, llr_count, owner.llr_requested, owner.spec.errors.llr_beat,
+                  owner.spec.errors.resp, llr_owner);
     }
-    if (hin_req && newest) {
+    if (hin_owner >= 0) {
       for (auto& write : writes_) {
-        if (write.job < jobs_done_ - 1 + static_cast<int>(expected_.size())) {
+        if (write.job < hin_owner) {
           fail("HARQ-in read issued before an earlier HARQ-out write response");
           break;
         }
       }
-      accept_read(hin_beats_, hin_port_, hin_addr, hin_count, hin_job_beat_, newest->spec.errors.hin_beat,
-                  newest->spec.errors.resp, newest_index);
+      Expect& owner = *open_job(hin_owner);
+      accept_read(hin_beats_, hin_port_, hin_addr, hin_count, owner.hin_requested, owner.spec.errors.hin_beat,
+                  owner.spec.errors.resp, hin_owner);
     }
     if (llr_beat) {
       Expect* owner = open_job(llr_beats_.front().job);
@@ -842,6 +867,7 @@ class Bench {
         fail("done with no job open");
       } else {
         finish(*current, done_word, now);
+        previous_first_write_ = first_write_.front();
         done_cycles.push_back(cycle_);
         expected_.pop_front();
         accept_cycle_.pop_front();
@@ -866,6 +892,27 @@ class Bench {
       }
     }
     return finished;
+  }
+
+  // Index of the open job that a read request at addr belongs to, or -1. HARQ-in buffers may
+  // be shared by a chain of jobs, which read them in job order.
+  int read_owner(uint64_t addr, bool harq_in) {
+    for (size_t i = 0; i < expected_.size(); i++) {
+      const Expect& expect = expected_[i];
+      const JobSpec& spec = expect.spec;
+      if (harq_in) {
+        if (spec.db.on || spec.params.harq != rr::kHarqCombine) continue;
+        int kw = rr::kw_of(spec.params.k);
+        int k0 = rr::start_position(spec.params.k, spec.params.ncb, spec.params.rv) % spec.params.ncb;
+        int beats = kw / kBeatBytes + (k0 % kBeatBytes != 0);
+        if (addr < spec.hin_addr || addr >= spec.hin_addr + kw || expect.hin_requested >= beats) continue;
+      } else {
+        int bytes = (spec.params.e + kBeatBytes - 1) / kBeatBytes * kBeatBytes;
+        if (addr < spec.llr_addr || addr >= spec.llr_addr + bytes) continue;
+      }
+      return jobs_done_ + static_cast<int>(i);
+    }
+    return -1;
   }
 
   Expect* open_job(int index) {
@@ -919,9 +966,11 @@ class Bench {
         }
         check_hout_bytes(expect, false);
       }
+      // A job taken while the one before it combines starts its own work when that job
+      // moves on to its deinterleave
       uint64_t end = spec.db.on ? last_write_cycle_ : tail_cycle_;
-      timings.emplace_back(spec.params.k, first_write_.front() - accept_cycle_.front(), end - first_write_.front(),
-                           end - accept_cycle_.front());
+      uint64_t start = std::max(accept_cycle_.front(), previous_first_write_);
+      timings.emplace_back(spec.params.k, first_write_.front() - start, end - first_write_.front(), end - start);
     } else {
       int want = error_reason(spec);
       if (!error) fail("DMA error not reported");
@@ -997,14 +1046,13 @@ class Bench {
   std::deque<Expect> expected_;
   std::deque<uint64_t> accept_cycle_;
   std::deque<uint64_t> first_write_;
+  uint64_t previous_first_write_ = 0;
   std::deque<ReadBeat> llr_beats_;
   std::deque<ReadBeat> hin_beats_;
   DmaPort llr_port_;
   DmaPort hin_port_;
   int dma_turn_ = 0;
   std::deque<WriteRequest> writes_;
-  int llr_job_beat_ = 0;
-  int hin_job_beat_ = 0;
   int jobs_done_ = 0;
   uint64_t tail_cycle_ = 0;
   uint64_t last_write_cycle_ = 0;
@@ -1433,9 +1481,9 @@ int main(int argc, char** argv) {
                                  timed.make(4600, 13812, 0, rr::kHarqNone), timed.make(6144, 18444, 0, rr::kHarqCombine)};
     int failures = quiet.run(jobs, "timing");
     for (size_t i = 0; i < quiet.timings.size(); i++) {
-      auto [k, combine, deint, fill] = quiet.timings[i];
-      std::printf("  K=%d harq=%d: accept to first write %llu, deinterleave %llu, fill %llu cycles\n", k,
-                  jobs[i].params.harq, static_cast<unsigned long long>(combine),
+      auto [k, first, deint, fill] = quiet.timings[i];
+      std::printf("  K=%d harq=%d: start to first write %llu, deinterleave %llu, fill %llu cycles\n", k,
+                  jobs[i].params.harq, static_cast<unsigned long long>(first),
                   static_cast<unsigned long long>(deint), static_cast<unsigned long long>(fill));
     }
     if (quiet.timings.size() == 4) {
@@ -1587,6 +1635,109 @@ int main(int argc, char** argv) {
       jobs.push_back(job);
     }
     run_aborts("db_random_aborts", jobs, planned / 2, 0);
+  }
+
+  // Packed blocks on groups below the whole array. These draw from their own generator too.
+  Random pack_random(0x5EED0A11);
+  Cases pack(bench, pack_random);
+  const int segment = kSiso / rr::pack_segments(kSiso);
+  auto in_group = [](JobSpec spec, int group) {
+    spec.group = group;
+    return spec;
+  };
+
+  // Sizes around the group limits, each in the group the context unit would choose
+  run("pack_lte", {pack.make(128, 396, 0, rr::kHarqNone), pack.make(256, 780, 1, rr::kHarqStore),
+                   pack.make(64, 204, 2, rr::kHarqCombine), pack.make(40, 132, 3, rr::kHarqNone),
+                   pack.make(96, 300, 0, rr::kHarqStore, 16), pack.make(1544, 4644, 1, rr::kHarqCombine),
+                   pack.make(512, 1500, 2, rr::kHarqNone), pack.make(200, 1000, 3, rr::kHarqCombine, 8)});
+
+  // Every group size a block fits, smallest to whole array
+  {
+    std::vector<JobSpec> jobs;
+    for (int k : {40, 64, 128, 256}) {
+      for (int group = segment; group <= kSiso; group *= 2) {
+        if (group >= rr::lanes_for(k, kSiso)) jobs.push_back(in_group(pack.make(k, 3 * k + 12, k % 4, k % 3), group));
+      }
+    }
+    run("pack_every_group", jobs);
+  }
+
+  // Duo-binary blocks of 24 to 64 couples, and a few more
+  {
+    std::vector<JobSpec> jobs;
+    for (int n : {24, 32, 36, 40, 44, 48, 52, 64}) {
+      const Rate& rate = rates[n % rates.size()];
+      jobs.push_back(pack.make_db(n, rate.y_pattern, rate.y_period, rate.w_pattern, rate.w_period));
+    }
+    jobs.push_back(pack.make_db(100, 1, 1, 1, 1));
+    jobs.push_back(pack.make_db(212, 1, 2, 0, 1));
+    for (int group = segment; group <= kSiso; group *= 2) jobs.push_back(in_group(pack.make_db(64, 1, 1, 1, 1), group));
+    run("pack_db", jobs);
+  }
+
+  // Whole-array and packed blocks of both codes in turn, so each layout follows the other
+  run("pack_mixed", {pack.make(6144, 18444, 0, rr::kHarqCombine), pack.make(128, 396, 1, rr::kHarqNone),
+                     pack.make_db(2400, 1, 1, 1, 1), pack.make_db(48, 1, 1, 0, 1), pack.make(64, 204, 2, rr::kHarqStore),
+                     pack.make(1024, 3084, 3, rr::kHarqNone), pack.make_db(32, 1, 3, 0, 1),
+                     pack.make(128, 396, 0, rr::kHarqCombine), pack.make_db(752, 1, 1, 1, 1)});
+
+  // Random small blocks in any group they fit
+  {
+    std::vector<JobSpec> jobs;
+    for (int i = 0; i < 24; i++) {
+      JobSpec job;
+      int p;
+      if (pack_random.percent(35)) {
+        int n;
+        do {
+          n = 4 * (6 + pack_random.below(60));
+        } while (n % 7 == 0);
+        int y_period = 1 + pack_random.below(16);
+        int w_period = 1 + pack_random.below(16);
+        job = pack.make_db(n, pack_random.below(1 << y_period), y_period, pack_random.below(1 << w_period), w_period);
+        p = static_cast<int>(mct::db_lane_geometry(n, kSiso).p);
+      } else {
+        int k = 40 + 8 * pack_random.below(200);
+        int kw = rr::kw_of(k);
+        int filler = pack_random.percent(30) ? pack_random.below(std::min(k, 200)) : 0;
+        job = pack.make(k, k + pack_random.below(kw), pack_random.below(4), pack_random.below(3), filler);
+        p = rr::lanes_for(k, kSiso);
+      }
+      std::vector<int> groups;
+      for (int group = segment; group <= kSiso; group *= 2) {
+        if (group >= p) groups.push_back(group);
+      }
+      if (pack_random.percent(70)) job.group = groups[pack_random.below(static_cast<int>(groups.size()))];
+      jobs.push_back(job);
+    }
+    run("pack_random", jobs);
+  }
+
+  // A stream of the smallest packed blocks behind the top-level memory, measured once the
+  // stream has settled. Four K = 128 groups of the large build need a block every 140 cycles,
+  // and the small build's packing target of 0.18 bits a clock needs a K = 64 block every 355.
+  if (only.empty() || only == "pack_stream") {
+    const int k = kSiso >= 16 ? 128 : 64;
+    const double limit = kSiso >= 16 ? 140.0 : 64 / 0.18;
+    Random stream_random(0x5EED0A12);
+    Bench loaded(19, true, 100, true);
+    Cases timed(loaded, stream_random);
+    std::vector<JobSpec> jobs;
+    for (int i = 0; i < 40; i++) jobs.push_back(timed.make(k, 3 * k + 12, 0, rr::kHarqNone));
+    int failures = loaded.run(jobs, "pack_stream");
+    const auto& done = loaded.done_cycles;
+    const size_t settled = 8;
+    if (done.size() == jobs.size()) {
+      double interval = static_cast<double>(done.back() - done[settled]) / (done.size() - 1 - settled);
+      std::printf("  K=%d E=%d harq=none stream, 100-cycle memory with 25%% stalls: %.1f cycles per job "
+                  "(%.2f bits a clock), limit %.1f\n",
+                  k, 3 * k + 12, interval, k / interval, limit);
+      if (interval > limit) failures++;
+    } else {
+      failures++;
+    }
+    report("pack_stream", failures);
   }
 
   // Back-to-back duo-binary jobs behind the top-level memory. Each must take no longer than
