@@ -640,10 +640,10 @@ K = 128 (P = 4) takes a group of four engines in the large build, and K = 64
 packed duo-binary block in both builds. Every record, output and iteration
 count is checked against the model as in the rest of the list, so a test
 that only checks results passes on a design that runs one block at a time.
-Where a finding needs blocks at once, the test also fails without packing:
-it compares PERF_BUSY with that of the same blocks run one at a time, or
-checks that a long packed block is still outstanding when the blocks behind
-it have completed.
+Where a finding needs blocks at once, the test also fails without packing.
+It reads PERF_RUNNING_MAX, compares PERF_BUSY with that of the same blocks run
+one at a time, or checks that a long packed block is still outstanding when
+the blocks behind it have completed.
 
 =================  =======  ========================================================
 test               finding  purpose
@@ -651,7 +651,8 @@ test               finding  purpose
 pack_decisions     K1       four small blocks of different data and stop rules (none,
                             CRC, stability, either) once one at a time and once
                             together, PERF_BUSY of the second run at most 0.85 of
-                            the first, then K = 1,544, which the region cap puts on
+                            the first and PERF_RUNNING_MAX 4 (2 in the small build),
+                            then K = 1,544, which the region cap puts on
                             the whole array, between small blocks of other queues
 pack_fence_rank    K2       a fence of one engine of a running packed block in mid
                             half-iteration, then a block on every queue, the last of
@@ -659,15 +660,16 @@ pack_fence_rank    K2       a fence of one engine of a running packed block in m
 pack_throughput    K3       back-to-back K = 128 blocks (K = 64 in the small build)
                             from every queue at rate 1/3 and six iterations behind
                             the 100-cycle memory, at least 0.7 bits a clock (0.18),
-                            and PERF_IDLE_MAX at most 64
+                            PERF_IDLE_MAX at most 64 and PERF_RUNNING_MAX 4 (2)
 pack_skip          K4       a K = 6,144 job failed by SLVERR, and one aborted after
                             rate recovery, behind a long N = 212 block. The small
                             blocks behind them complete while the N = 212 block is
                             still outstanding
 pack_reconfig      K5       K = 1,544, K = 6,144 and then small blocks, with packed
                             and whole-array blocks of both codes alternating behind
-                            the 100-cycle memory, PERF_IDLE_MAX at most 64 and at
-                            most 64 idle-ready cycles a block boundary
+                            the 100-cycle memory, PERF_IDLE_MAX at most 64, at
+                            most 64 idle-ready cycles a block boundary, and drain
+                            waits counted in PERF_DRAIN_WAIT
 pack_fence_keep    K7       FENCE_SET 5 acknowledged, then FENCE_SET 4, 6 and 7 while
                             the block in engines 4 to 7 runs (3, then 2 in the small
                             build). The acknowledge of 4, 6 and 7 must wait for the

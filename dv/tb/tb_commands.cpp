@@ -787,6 +787,7 @@ void CommandRunner::inject(const std::vector<std::string>& words, const Args& ar
 }
 
 // perf clear / perf report name=N k=K [target=T] [idle_target=I] [idle_max=M] [not_ready_max=R]
+//   [running_min=N] [drain_min=N]
 // Bits per clock are printed whenever k is given, and checked only against a target
 
 void CommandRunner::perf(const std::vector<std::string>& words, const Args& args, TestOutcome& outcome) {
@@ -800,12 +801,17 @@ void CommandRunner::perf(const std::vector<std::string>& words, const Args& args
   uint32_t idle_ready = env_.read_ok(reg::kPerfIdleReady);
   uint32_t idle_not_ready = env_.read_ok(reg::kPerfIdleNotReady);
   uint32_t idle_max = env_.read_ok(reg::kPerfIdleMax);
+  uint32_t engine_busy = env_.read_ok(reg::kPerfEngineBusy);
+  uint32_t running_max = env_.read_ok(reg::kPerfRunningMax);
+  uint32_t drain_wait = env_.read_ok(reg::kPerfDrainWait);
   std::string name = has(args, "name") ? args.at("name") : "perf";
   double k = static_cast<double>(get(args, "k", 0));
   char text[400];
   std::snprintf(text, sizeof text,
-                "%s %s: cycles %u busy %u blocks %u idle_ready %u idle_not_ready %u idle_max %u", name.c_str(),
-                env_.build.name, cycles, busy, blocks, idle_ready, idle_not_ready, idle_max);
+                "%s %s: cycles %u busy %u blocks %u idle_ready %u idle_not_ready %u idle_max %u engine_busy %u "
+                "running_max %u drain_wait %u",
+                name.c_str(), env_.build.name, cycles, busy, blocks, idle_ready, idle_not_ready, idle_max, engine_busy,
+                running_max, drain_wait);
   std::string note = text;
   if (blocks == 0 || cycles == 0) checks.fail(name + ": PERF counters show no decoded block");
   if (has(args, "target") && cycles) {
@@ -896,6 +902,19 @@ void CommandRunner::perf(const std::vector<std::string>& words, const Args& args
       checks.fail(name + ": half-iteration " + std::to_string(half) + " cycles, above M + L + 14 = " +
                   std::to_string(target));
     }
+  }
+  if (has(args, "running_min") && running_max < get(args, "running_min", 0)) {
+    checks.fail(name + ": PERF_RUNNING_MAX " + std::to_string(running_max) + ", fewer blocks at once than " +
+                args.at("running_min"));
+  }
+  if (has(args, "drain_min") && drain_wait < get(args, "drain_min", 0)) {
+    checks.fail(name + ": PERF_DRAIN_WAIT " + std::to_string(drain_wait) + ", below " + args.at("drain_min"));
+  }
+  if (running_max > mct::pack_segments(env_.build.num_siso)) {
+    checks.fail(name + ": PERF_RUNNING_MAX " + std::to_string(running_max) + " above the blocks a build can run at once");
+  }
+  if (engine_busy > static_cast<uint64_t>(busy) * env_.build.num_siso) {
+    checks.fail(name + ": PERF_ENGINE_BUSY above S times PERF_BUSY");
   }
   if (idle_max > idle_ready) checks.fail(name + ": PERF_IDLE_MAX above PERF_IDLE_READY");
   if (busy > cycles) checks.fail(name + ": PERF_BUSY above PERF_CYCLES");

@@ -13,6 +13,7 @@ wait idle
 submit q=3 k=large:128,small:64 f1=auto e=large:396,small:204 crc=poly2 stop=either it_max=8 snr=2.5 seed=14
 wait idle
 perf report name=pack_decisions_alone save=alone
+read PERF_RUNNING_MAX value=1
 
 # The same four at once
 perf clear
@@ -29,7 +30,7 @@ queue 1 resume
 queue 2 resume
 queue 3 resume
 wait idle
-perf report name=pack_decisions_together overlap_from=alone overlap_max=0.85
+perf report name=pack_decisions_together overlap_from=alone overlap_max=0.85 running_min=large:4,small:2
 
 # K = 1,544 takes the whole array by the region cap, so it waits for the small blocks ahead of it to drain and
 # the ones behind it wait for its end

@@ -19,4 +19,4 @@ submit q=0 k=large:104,small:88 f1=auto e=large:324,small:276 algo=logmap it_max
 perf clear
 queue 0 resume
 wait idle
-perf report name=pack_reconfig idle_target=64 idle_max=64
+perf report name=pack_reconfig idle_target=64 idle_max=64 drain_min=1 running_min=2

@@ -7,5 +7,5 @@ each_queue submit q=@ count=6 k=large:128,small:64 f1=auto e=large:396,small:204
 wait completions=large:8,small:4
 perf clear
 wait completions=large:40,small:20
-perf report name=pack_throughput k=large:128,small:64 target=large:0.7,small:0.18 idle_max=64
+perf report name=pack_throughput k=large:128,small:64 target=large:0.7,small:0.18 idle_max=64 running_min=large:4,small:2
 wait idle
