@@ -312,14 +312,12 @@ module mct_desc_ctx_checker
   logic [SentPtrW-1:0] sent_ptr_q;
   logic [SentPtrW-1:0] rr_done_ptr_q;
   logic [SentPtrW-1:0] commit_ptr_q;
-  logic [SentPtrW-1:0] result_ptr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sent_ptr_q    <= '0;
       rr_done_ptr_q <= '0;
       commit_ptr_q  <= '0;
-      result_ptr_q  <= '0;
     end else begin
       if (ctx_rr_job_valid && rr_ctx_job_ready) begin
         sent_slot_q[sent_ptr_q] <= ctx_rr_job.slot;
@@ -327,7 +325,6 @@ module mct_desc_ctx_checker
       end
       if (rr_ctx_done_valid) rr_done_ptr_q <= rr_done_ptr_q + 1'b1;
       if (dec_ctx_commit) commit_ptr_q <= commit_ptr_q + 1'b1;
-      if (dec_ctx_result_valid) result_ptr_q <= result_ptr_q + 1'b1;
     end
   end
 
@@ -341,10 +338,26 @@ module mct_desc_ctx_checker
       dec_ctx_commit |-> commit_ptr_q != rr_done_ptr_q &&
       ctx_dec_cfg.slot == sent_slot_q[commit_ptr_q]);
 
-  result_in_order :
+  // Packed blocks end in any order, so each committed slot reports exactly once
+  logic [JobSlots-1:0] decoding_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decoding_q <= '0;
+    end else begin
+      if (dec_ctx_result_valid) decoding_q[result_slot] <= 1'b0;
+      if (dec_ctx_commit) decoding_q[ctx_dec_cfg.slot] <= 1'b1;
+    end
+  end
+
+  commit_not_decoding :
   assert property (@(posedge clk) disable iff (!checks_on)
-      dec_ctx_result_valid |-> result_ptr_q != commit_ptr_q &&
-      result_slot == sent_slot_q[result_ptr_q]);
+      dec_ctx_commit |-> !decoding_q[ctx_dec_cfg.slot]);
+
+  result_of_commit :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      dec_ctx_result_valid |-> decoding_q[result_slot] ||
+      (dec_ctx_commit && ctx_dec_cfg.slot == result_slot));
 
   // Encode jobs come back in the order the encoder took them
   logic [EncSlotW-1:0] enc_slot_q      [2*EncSlots];
