@@ -37,7 +37,8 @@ AXI4 DMA master                        ``mct_axi_dma``          read clients wit
 Rate recovery and HARQ                 ``mct_rate_recovery``    combine pass, HARQ write-back, duo-binary
                                                                 stream store, deinterleave
 Code block buffer                      ``mct_cb_buffer``        banked pool of channel LLRs and tails
-Decoder core                           ``mct_decoder``          array, address units, memories, networks, iteration control
+Decoder core                           ``mct_decoder``,         array, address units, memories, networks, iteration control,
+                                       ``mct_dec_write``        window replay for the writes
 QPP address unit                       ``mct_qpp_agu``          common row and per-lane sub-block index
 Extrinsic memory and network           ``mct_ext_mem``,         2S extrinsic banks, registered crossbars
                                        ``mct_perm_net``
@@ -782,8 +783,9 @@ the large build has segment 2 serve lanes 8 to 11, and a K = 256 block
 (P = 8, G = 8) on context 2 has segment 3 serve lanes 4 to 7 in slots 12
 to 15.
 
-**Pipelines.** The read pipeline (stages s1 to s4) and the write side (window
-FIFO, load delay, replay and stages w1 to w3) are kept per context. Each
+**Pipelines.** The read pipeline (stages s1 to s4) and the write side
+(``mct_dec_write``, with the window FIFO, load delay, replay and stages w1 to
+w3) are kept per context. Each
 context has its own valid bits, step fields (``issue_t``) and level-1 swap
 bit in every stage, so blocks start, drain and stop on their own. The rows of
 a segment and the selects and addresses of an engine or bank port load

@@ -8,6 +8,7 @@ rtl/mct_axi_dma.sv
 rtl/mct_bmu.sv
 rtl/mct_bnd_store.sv
 rtl/mct_cb_buffer.sv
+rtl/mct_dec_write.sv
 rtl/mct_decoder.sv
 rtl/mct_desc_ctx.sv
 rtl/mct_desc_ctx_check.sv

@@ -1,15 +1,12 @@
 // Decoder core: engine array, address units, memories, networks and iteration control
 //
-// Up to Q blocks decode at once, each on an aligned group of segments, and a
-// block is named by the context of its first segment. Every segment has its
-// own read, parity and write address unit, which serve lanes (s - j)·E on of
-// the block on context j, and every pipeline stage carries a valid bit and
-// step fields per context, so blocks start and drain on their own. All lanes
-// of a block share a row per cycle, so bank B + k of a group of G serves
-// sub-block (k - row) mod G, and the shared networks take each engine to the
-// bank of its lane. In constituent 2 of a duo-binary block the couples that
-// the level-1 swap names have A and B exchanged on their way into the engines
-// and back, one select per context and cycle.
+// Up to Q blocks decode at once, each on an aligned group of segments and named by the
+// context of its first segment. Every segment has its own read and parity address unit,
+// which serve lanes (s - j)·E on of the block on context j, and every read stage carries a
+// valid bit and step fields per context, so blocks start and drain on their own. All lanes
+// of a block share a row per cycle, so bank B + k of a group of G serves sub-block
+// (k - row) mod G, and the shared networks take each engine to the bank of its lane. The
+// replay of each window for its writes sits in mct_dec_write.
 module mct_decoder
   import mct_pkg::*;
   import mct_iter_pkg::*;
@@ -70,11 +67,7 @@ module mct_decoder
   localparam int unsigned BankRows = ChunkRows / NumSiso;
   localparam int unsigned IndexW = (BankRows > 1) ? $clog2(BankRows) : 1;
   localparam int unsigned HdWordW = $clog2(hd_words(NumSiso));
-  localparam int unsigned ChunkRowBits = $clog2(ChunkRows);
   localparam int unsigned ShiftW = 3;
-  localparam int unsigned ReadLat = 4;
-  localparam int unsigned LoadDelay = ReadLat + SisoOutLat - 3;
-  localparam int unsigned WindowDepth = 4;
 
   typedef logic [BankBits-1:0] bank_t;
   typedef logic [CtxW-1:0] ctx_t;
@@ -91,20 +84,8 @@ module mct_decoder
     logic [ChW-1:0] sys;
   } sys_ext_t;
 
-  typedef struct packed {
-    logic [ExtHalfW-1:0] ext;
-    logic hd;
-  } ext_hd_t;
-
-  typedef struct packed {
-    qpp_state_t state;
-    logic [LaneCountW-1:0] pass_base;
-    logic [4:0] steps;
-    logic half;
-  } window_t;
-
   // Bank B + k of a group serves sub-block (k - row) mod G, at word floor(row/G)·P + sub-block.
-  // B is a multiple of G, so the bank index itself gives k.
+  // B is a multiple of G, so the bank index itself gives k. The write side has its own copy.
   function automatic bank_t bank_sub(bank_t bank, bank_t row, bank_t mask);
     return (bank - row) & mask;
   endfunction
@@ -254,41 +235,22 @@ module mct_decoder
     );
   end
 
-  // Address units, one of each kind per segment
+  // Read and parity address units, one of each per segment
   qpp_state_t [Segments-1:0] read_state;
   logic [Segments-1:0][1:0][RowW-1:0] read_row;
   logic [Segments-1:0][1:0][SegmentSize-1:0][SisoIdW-1:0] read_sub;
   logic [Segments-1:0][RowW-1:0] par_row;
-  qpp_state_t [Segments-1:0] write_state;
-  logic [Segments-1:0][1:0][RowW-1:0] write_row;
-  logic [Segments-1:0][1:0][SegmentSize-1:0][SisoIdW-1:0] write_sub;
-  logic [Segments-1:0][2:0] agu_couple_odd;
-
-  // Write side controls per context, used by the write units below
-  logic [Segments-1:0] write_load;
-  logic [Segments-1:0] write_backward;
-  logic [Segments-1:0] write_half_q;
-  window_t [Segments-1:0] write_window;
+  logic [Segments-1:0][1:0] agu_couple_odd;
 
   for (genvar s = 0; s < Segments; s++) begin : g_agu
     qpp_state_t par_state;
     logic [RowW-1:0] par_row_odd;
     logic [SegmentSize-1:0][SisoIdW-1:0] par_sub_even;
     logic [SegmentSize-1:0][SisoIdW-1:0] par_sub_odd;
-    logic [2:0][3:0] enc_couple_odd;
-    qpp_state_t load_state;
+    logic [1:0][3:0] enc_couple_odd;
     ctx_t owner;
 
     assign owner = seg_owner[s];
-
-    // The window state holds every lane of the group, and this unit loads its own slice
-    always_comb begin
-      load_state = write_window[owner].state;
-      load_state.lane_q = '0;
-      for (int lane = 0; lane < SegmentSize; lane++) begin
-        load_state.lane_q[lane] = write_window[owner].state.lane_q[seg_lane_base[s]+SisoIdW'(lane)];
-      end
-    end
 
     mct_qpp_agu #(
         .Lanes(SegmentSize)
@@ -342,33 +304,6 @@ module mct_decoder
         .sub_odd       (par_sub_odd),
         .couple_odd    (agu_couple_odd[s][1]),
         .enc_couple_odd(enc_couple_odd[1])
-    );
-
-    mct_qpp_agu #(
-        .Lanes(SegmentSize)
-    ) u_agu_write (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .cfg_k         (seg_cfg[s].k),
-        .cfg_p         (seg_cfg[s].p),
-        .cfg_m         (seg_cfg[s].m),
-        .cfg_seed      (seg_cfg[s].qpp),
-        .cfg_interleave(write_half_q[owner]),
-        .cfg_lane_base (seg_lane_base[s]),
-        .cfg_code      (seg_cfg[s].code),
-        .cfg_arp       (seg_cfg[s].arp),
-        .cmd_init      (1'b0),
-        .cmd_load      (seg_owned[s] && write_load[owner]),
-        .load_state    (load_state),
-        .cmd_forward   (1'b0),
-        .cmd_backward  (seg_owned[s] && write_backward[owner]),
-        .state         (write_state[s]),
-        .row_even      (write_row[s][0]),
-        .row_odd       (write_row[s][1]),
-        .sub_even      (write_sub[s][0]),
-        .sub_odd       (write_sub[s][1]),
-        .couple_odd    (agu_couple_odd[s][2]),
-        .enc_couple_odd(enc_couple_odd[2])
     );
 
     /* verilator lint_off UNUSEDSIGNAL */
@@ -773,279 +708,47 @@ module mct_decoder
       .idle           (bnd_idle)
   );
 
-  // Write side: each window's outputs are addressed by replaying it backwards
-  logic [Segments-1:0] window_empty;
-  logic [Segments-1:0] window_full;
-  logic [Segments-1:0][$clog2(WindowDepth+1)-1:0] window_count;
-  logic [Segments-1:0][LoadDelay-1:0] load_delay_q;
-  logic [Segments-1:0][4:0] replay_q;
-  logic [Segments-1:0][LaneCountW-1:0] write_pass_base_q;
-
-  for (genvar j = 0; j < Segments; j++) begin : g_window
-    window_t window_push;
-
-    // Group lane l sits in lane l mod E of segment j + l/E
-    always_comb begin
-      window_push = '{
-          state: read_state[j],
-          pass_base: issue[j].pass_base,
-          steps: issue[j].lane_last ? ctx_cfg[j].last_window_r4 : 5'(WindowR4),
-          half: issue[j].half
-      };
-      window_push.state.lane_q = '0;
-      for (int s = j; s < Segments; s++) begin
-        for (int lane = 0; lane < SegmentSize; lane++) begin
-          window_push.state.lane_q[(s-j)*SegmentSize+lane] = read_state[s].lane_q[lane];
-        end
-      end
-    end
-
-    assign write_load[j] = load_delay_q[j][LoadDelay-1];
-    assign write_backward[j] = (replay_q[j] > 5'd1);
-
-    mct_fifo #(
-        .Width($bits(window_t)),
-        .Depth(WindowDepth)
-    ) u_window_fifo (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .flush    (1'b0),
-        .push     (issue_valid[j] && issue[j].last),
-        .push_data(window_push),
-        .pop      (write_load[j]),
-        .head_data(write_window[j]),
-        .empty    (window_empty[j]),
-        .full     (window_full[j]),
-        .count    (window_count[j])
-    );
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        load_delay_q[j] <= '0;
-        replay_q[j] <= '0;
-      end else begin
-        load_delay_q[j] <= {load_delay_q[j][LoadDelay-2:0], issue_valid[j] && issue[j].last};
-        if (write_load[j]) replay_q[j] <= write_window[j].steps;
-        else if (replay_q[j] != '0) replay_q[j] <= replay_q[j] - 1'b1;
-      end
-    end
-
-    // The write units take the half of the next window once the current replay ends, which
-    // is well before that window loads whenever the half changes
-    always_ff @(posedge clk) begin
-      if (write_load[j]) write_pass_base_q[j] <= write_window[j].pass_base;
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) write_half_q[j] <= 1'b0;
-      else if (replay_q[j] == '0 && !window_empty[j]) write_half_q[j] <= write_window[j].half;
-    end
-  end
-
-  // w1: replayed addresses, one cycle ahead of the selects
-  logic [Segments-1:0] replaying;
-  logic [Segments-1:0] valid_w1;
-  logic [Segments-1:0] half_w1;
-  logic [Segments-1:0] swap_w1;
-  logic [Segments-1:0][LaneCountW-1:0] pass_base_w1;
-  logic [Segments-1:0][1:0][RowW-1:0] row_w1;
-  logic [1:0][NumSiso-1:0][SisoIdW-1:0] sub_w1;
-
-  for (genvar j = 0; j < Segments; j++) begin : g_w1_ctx
-    assign replaying[j] = (replay_q[j] != '0);
-
-    always_ff @(posedge clk) begin
-      if (replaying[j]) begin
-        half_w1[j] <= write_half_q[j];
-        swap_w1[j] <= db_mode[j] && write_half_q[j] && agu_couple_odd[j][2];
-        pass_base_w1[j] <= write_pass_base_q[j];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) valid_w1 <= '0;
-    else valid_w1 <= replaying;
-  end
-
-  for (genvar s = 0; s < Segments; s++) begin : g_w1_seg
-    always_ff @(posedge clk) begin
-      if (seg_owned[s] && replaying[seg_owner[s]]) begin
-        row_w1[s] <= write_row[s];
-        for (int h = 0; h < Halves; h++) begin
-          for (int lane = 0; lane < SegmentSize; lane++) begin
-            sub_w1[h][s*SegmentSize+lane] <= write_sub[s][h][lane];
-          end
-        end
-      end
-    end
-  end
-
-  // w2: selects and bank addresses, aligned with the engine outputs. A chunk of a block holds
-  // 16·G/S rows of a sub-block, and row r'' of it goes to entry floor(r''/G) of its bank.
-  logic [1:0][NumSiso-1:0][BankBits-1:0] wr_sel_w1;
-  logic [1:0][NumSiso-1:0][ExtAddrW-1:0] ext_addr_w1;
-  logic [1:0][NumSiso-1:0][ HdWordW-1:0] hd_word_w1;
-  logic [1:0][NumSiso-1:0][  IndexW-1:0] hd_index_w1;
-
-  for (genvar engine = 0; engine < NumSiso; engine++) begin : g_wr_engine
-    localparam int unsigned Segment = engine / SegmentSize;
-
-    bank_t base;
-    bank_t mask;
-    bank_t slot;
-
-    assign base = seg_base[Segment];
-    assign mask = seg_mask[Segment];
-    assign slot = base | bank_t'(pass_base_w1[seg_owner[Segment]] + engine_rank[engine]);
-    for (genvar h = 0; h < Halves; h++) begin : g_half
-      assign wr_sel_w1[h][engine] = lane_bank(
-          bank_t'(row_w1[Segment][h]), bank_t'(sub_w1[h][slot]), base, mask
-      );
-    end
-  end
-
-  for (genvar bank = 0; bank < NumSiso; bank++) begin : g_wr_bank
-    localparam int unsigned Segment = bank / SegmentSize;
-
-    bank_t mask;
-    logic [ShiftW-1:0] shift;
-    logic [LaneCountW-1:0] lanes;
-    logic [ShiftW-1:0] chunk_shift;
-
-    assign mask = seg_mask[Segment];
-    assign shift = seg_shift[Segment];
-    assign lanes = seg_cfg[Segment].p;
-    assign chunk_shift = shift + ShiftW'(ChunkRowBits - BankBits);
-    for (genvar h = 0; h < Halves; h++) begin : g_half
-      logic [RowW-1:0] row;
-      bank_t sub;
-
-      assign row = row_w1[Segment][h];
-      assign sub = bank_sub(bank_t'(bank), bank_t'(row), mask);
-      assign ext_addr_w1[h][bank] = ExtAddrW'(bank_word(row, sub, lanes, shift));
-      assign hd_word_w1[h][bank] = HdWordW'(bank_word(row, sub, lanes, chunk_shift));
-      assign hd_index_w1[h][bank] = IndexW'((row >> shift) & RowW'(BankRows - 1));
-    end
-  end
-
-  logic [Segments-1:0] valid_w2;
-  logic [Segments-1:0] half_w2;
-  logic [Segments-1:0] swap_w2;
-  logic [1:0][NumSiso-1:0][BankBits-1:0] wr_sel_w2;
-  logic [1:0][NumSiso-1:0][ExtAddrW-1:0] ext_addr_w2;
-  logic [1:0][NumSiso-1:0][HdWordW-1:0] hd_word_w2;
-  logic [1:0][NumSiso-1:0][IndexW-1:0] hd_index_w2;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) valid_w2 <= '0;
-    else valid_w2 <= valid_w1;
-  end
-
-  for (genvar j = 0; j < Segments; j++) begin : g_w2_ctx
-    always_ff @(posedge clk) begin
-      if (valid_w1[j]) begin
-        half_w2[j] <= half_w1[j];
-        swap_w2[j] <= swap_w1[j];
-      end
-    end
-  end
-
-  for (genvar index = 0; index < NumSiso; index++) begin : g_w2_port
-    localparam int unsigned Segment = index / SegmentSize;
-
-    always_ff @(posedge clk) begin
-      if (valid_w1[seg_owner[Segment]]) begin
-        for (int h = 0; h < Halves; h++) begin
-          wr_sel_w2[h][index]   <= wr_sel_w1[h][index];
-          ext_addr_w2[h][index] <= ext_addr_w1[h][index];
-          hd_word_w2[h][index]  <= hd_word_w1[h][index];
-          hd_index_w2[h][index] <= hd_index_w1[h][index];
-        end
-      end
-    end
-  end
-
-  // w3: write networks to the banks
-  ext_hd_t [1:0][NumSiso-1:0] wr_in;
-  logic [1:0][NumSiso-1:0] wr_out_valid;
-  ext_hd_t [1:0][NumSiso-1:0] wr_out;
-
-  always_comb begin
-    for (int engine = 0; engine < NumSiso; engine++) begin
-      automatic logic swap = swap_w2[seg_owner[engine/SegmentSize]];
-      logic [1:0][ExtHalfW-1:0] ext;
-      ext = swap ? swap_symbols(out_ext[engine]) : out_ext[engine];
-      for (int h = 0; h < Halves; h++) begin
-        wr_in[h][engine] = '{ext: ext[h], hd: out_hd[engine][swap?Halves-1-h : h]};
-      end
-    end
-  end
-
-  for (genvar h = 0; h < Halves; h++) begin : g_write_net
-    mct_perm_net #(
-        .N      (NumSiso),
-        .Width  ($bits(ext_hd_t)),
-        .Scatter(1'b1)
-    ) u_write_net (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (out_valid),
-        .in_data  (wr_in[h]),
-        .sel      (wr_sel_w2[h]),
-        .sel_valid('0),
-        .out_valid(wr_out_valid[h]),
-        .out_data (wr_out[h])
-    );
-  end
-
-  logic [Segments-1:0] valid_w3;
-  logic [Segments-1:0] half_w3;
-  logic [1:0][NumSiso-1:0][ExtAddrW-1:0] ext_addr_w3;
-  logic [1:0][NumSiso-1:0][HdWordW-1:0] hd_word_w3;
-  logic [1:0][NumSiso-1:0][IndexW-1:0] hd_index_w3;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) valid_w3 <= '0;
-    else valid_w3 <= valid_w2;
-  end
-
-  for (genvar j = 0; j < Segments; j++) begin : g_w3_ctx
-    always_ff @(posedge clk) begin
-      if (valid_w2[j]) half_w3[j] <= half_w2[j];
-    end
-  end
-
-  for (genvar bank = 0; bank < NumSiso; bank++) begin : g_w3_bank
-    localparam int unsigned Segment = bank / SegmentSize;
-
-    always_ff @(posedge clk) begin
-      if (valid_w2[seg_owner[Segment]]) begin
-        for (int h = 0; h < Halves; h++) begin
-          ext_addr_w3[h][bank] <= ext_addr_w2[h][bank];
-          hd_word_w3[h][bank]  <= hd_word_w2[h][bank];
-          hd_index_w3[h][bank] <= hd_index_w2[h][bank];
-        end
-      end
-    end
-  end
-
-  // Extrinsic memory and hard decisions
+  // Write side
+  logic [1:0][NumSiso-1:0] ext_wr_en;
+  logic [1:0][NumSiso-1:0][ExtAddrW-1:0] ext_wr_addr;
   logic [1:0][NumSiso-1:0][ExtHalfW-1:0] ext_wr_data;
+  logic [1:0][NumSiso-1:0][BankBits-1:0] wr_sel_w2;
+  logic [Segments-1:0] swap_w2;
+  logic [Segments-1:0] write_idle;
 
-  always_comb begin
-    for (int h = 0; h < Halves; h++) begin
-      for (int bank = 0; bank < NumSiso; bank++) begin
-        ext_wr_data[h][bank] = wr_out[h][bank].ext;
-        hd_wr_bit[h][bank] = wr_out[h][bank].hd;
-        hd_wr_en[h][bank] = wr_out_valid[h][bank] && half_w3[seg_owner[bank/SegmentSize]];
-      end
-    end
-  end
+  mct_dec_write #(
+      .NumSiso(NumSiso)
+  ) u_write (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ctx_cfg      (ctx_cfg),
+      .seg_cfg      (seg_cfg),
+      .seg_owner    (seg_owner),
+      .seg_owned    (seg_owned),
+      .seg_lane_base(seg_lane_base),
+      .seg_base     (seg_base),
+      .seg_mask     (seg_mask),
+      .seg_shift    (seg_shift),
+      .engine_rank  (engine_rank),
+      .issue_valid  (issue_valid),
+      .issue        (issue),
+      .read_state   (read_state),
+      .out_valid    (out_valid),
+      .out_ext      (out_ext),
+      .out_hd       (out_hd),
+      .ext_wr_en    (ext_wr_en),
+      .ext_wr_addr  (ext_wr_addr),
+      .ext_wr_data  (ext_wr_data),
+      .hd_wr_en     (hd_wr_en),
+      .hd_wr_bit    (hd_wr_bit),
+      .hd_wr_word   (hd_wr_word),
+      .hd_wr_index  (hd_wr_index),
+      .wr_sel_w2    (wr_sel_w2),
+      .swap_w2      (swap_w2),
+      .idle         (write_idle)
+  );
 
-  assign hd_wr_word  = hd_word_w3;
-  assign hd_wr_index = hd_index_w3;
-
+  // Extrinsic memory
   mct_ext_mem #(
       .NumSiso  (NumSiso),
       .BankWords(ext_bank_words(NumSiso))
@@ -1054,8 +757,8 @@ module mct_decoder
       .rd_en  (ext_rd_en),
       .rd_addr(ext_rd_addr),
       .rd_data(ext_rd_data),
-      .wr_en  (wr_out_valid),
-      .wr_addr(ext_addr_w3),
+      .wr_en  (ext_wr_en),
+      .wr_addr(ext_wr_addr),
       .wr_data(ext_wr_data)
   );
 
@@ -1069,16 +772,14 @@ module mct_decoder
     end
 
     assign pipe_idle[j] = !valid_s1[j] && !valid_s2[j] && !valid_s3[j] && !valid_s4[j] &&
-        window_empty[j] && (load_delay_q[j] == '0) && !replaying[j] && !valid_w1[j] &&
-        !valid_w2[j] && !valid_w3[j] && bnd_idle[j] && (&(engine_idle | ~mine)) &&
-        !(|(out_valid & mine));
+        write_idle[j] && bnd_idle[j] && (&(engine_idle | ~mine)) && !(|(out_valid & mine));
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Unused outputs of shared units, and status that only the checker watches
   logic unused_outputs;
-  assign unused_outputs = ^{engine_active, engine_ctx, out_last, tail_ready, write_state,
-                            sys_ext_valid, par_valid, window_full, window_count, issue_s4,
+  assign unused_outputs = ^{engine_active, engine_ctx, out_last, tail_ready,
+                            sys_ext_valid, par_valid, issue_s4,
                             ctx_cfg};
   /* verilator lint_on UNUSEDSIGNAL */
 

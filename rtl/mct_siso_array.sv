@@ -87,20 +87,6 @@ module mct_siso_array
     end
   end
 
-  // Lane map, ranked from the first engine of each group
-  always_comb begin
-    for (int engine = 0; engine < NumSiso; engine++) begin
-      logic [LaneCountW-1:0] count;
-      count = '0;
-      for (int below = 0; below < engine; below++) begin
-        if (!fence_mask[below] && (below >= int'(engine_ctx[engine]) * int'(SegmentSize))) begin
-          count = count + 1'b1;
-        end
-      end
-      engine_rank[engine] = count;
-    end
-  end
-
   for (genvar engine = 0; engine < NumSiso; engine++) begin : g_engine
     localparam int unsigned Segment = engine / SegmentSize;
 
@@ -108,6 +94,17 @@ module mct_siso_array
     logic [LaneCountW:0] lane;
 
     assign owner = engine_ctx[engine];
+
+    // Rank among the unfenced engines of the group, from its first engine
+    always_comb begin
+      engine_rank[engine] = '0;
+      for (int below = 0; below < engine; below++) begin
+        if (!fence_mask[below] && (below >= int'(owner) * int'(SegmentSize))) begin
+          engine_rank[engine] = engine_rank[engine] + 1'b1;
+        end
+      end
+    end
+
     assign lane = {1'b0, pass_base[owner]} + {1'b0, engine_rank[engine]};
     assign engine_active[engine] = seg_owned[Segment] && !fence_mask[engine] &&
         (lane < {1'b0, ctx_p[owner]});
