@@ -277,21 +277,23 @@ module mct_desc_ctx_checker
   assert property (@(posedge clk) disable iff (!checks_on)
       setup_done_valid && (setup_code == CODE_DB) |-> setup_arp_in_range);
 
-  // Jobs that reach rate recovery keep one order through rate recovery and the decoder
+  // Jobs that reach rate recovery keep one order through rate recovery and the decoder's
+  // commit. Packed blocks end in any order, so a result only has to name a committed block
+  // that has not reported yet.
   localparam int unsigned SentPtrW = JobSlotW + 1;
 
   logic [JobSlotW-1:0] sent_slot_q[2*JobSlots];
   logic [SentPtrW-1:0] sent_ptr_q;
   logic [SentPtrW-1:0] rr_done_ptr_q;
   logic [SentPtrW-1:0] commit_ptr_q;
-  logic [SentPtrW-1:0] result_ptr_q;
+  logic [JobSlots-1:0] awaiting_result_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sent_ptr_q    <= '0;
       rr_done_ptr_q <= '0;
       commit_ptr_q  <= '0;
-      result_ptr_q  <= '0;
+      awaiting_result_q <= '0;
     end else begin
       if (ctx_rr_job_valid && rr_ctx_job_ready) begin
         sent_slot_q[sent_ptr_q] <= ctx_rr_job.slot;
@@ -299,7 +301,8 @@ module mct_desc_ctx_checker
       end
       if (rr_ctx_done_valid) rr_done_ptr_q <= rr_done_ptr_q + 1'b1;
       if (dec_ctx_commit) commit_ptr_q <= commit_ptr_q + 1'b1;
-      if (dec_ctx_result_valid) result_ptr_q <= result_ptr_q + 1'b1;
+      if (dec_ctx_result_valid) awaiting_result_q[result_slot] <= 1'b0;
+      if (dec_ctx_commit) awaiting_result_q[ctx_dec_cfg.slot] <= 1'b1;
     end
   end
 
@@ -313,10 +316,9 @@ module mct_desc_ctx_checker
       dec_ctx_commit |-> commit_ptr_q != rr_done_ptr_q &&
       ctx_dec_cfg.slot == sent_slot_q[commit_ptr_q]);
 
-  result_in_order :
+  result_of_committed_block :
   assert property (@(posedge clk) disable iff (!checks_on)
-      dec_ctx_result_valid |-> result_ptr_q != commit_ptr_q &&
-      result_slot == sent_slot_q[result_ptr_q]);
+      dec_ctx_result_valid |-> awaiting_result_q[result_slot]);
 
   // Encode jobs come back in the order the encoder took them
   logic [EncSlotW-1:0] enc_slot_q      [2*EncSlots];
