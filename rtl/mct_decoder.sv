@@ -15,7 +15,8 @@ module mct_decoder
     parameter int unsigned AxiDataW = 256,
     localparam int unsigned Streams = 3,
     localparam int unsigned Halves = 2,
-    localparam int unsigned PerfBlocksW = $clog2(SegmentsMax + 1)
+    localparam int unsigned PerfBlocksW = $clog2(pack_segments(NumSiso) + 1),
+    localparam int unsigned PerfEnginesW = $clog2(NumSiso + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -56,7 +57,7 @@ module mct_decoder
     output logic dec_regs_perf_idle_not_ready,
     output logic dec_regs_perf_drain_wait,
     output logic [PerfBlocksW-1:0] dec_regs_perf_blocks,
-    output logic [LaneCountW-1:0] dec_regs_perf_engines
+    output logic [PerfEnginesW-1:0] dec_regs_perf_engines
 );
 
   localparam int unsigned Segments = pack_segments(NumSiso);

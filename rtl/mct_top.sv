@@ -112,8 +112,8 @@ module mct_top
   logic dec_regs_perf_idle_ready;
   logic dec_regs_perf_idle_not_ready;
   logic dec_regs_perf_drain_wait;
-  logic [$clog2(SegmentsMax+1)-1:0] dec_regs_perf_blocks;
-  logic [LaneCountW-1:0] dec_regs_perf_engines;
+  logic [$clog2(pack_segments(NumSiso) + 1)-1:0] dec_regs_perf_blocks;
+  logic [$clog2(NumSiso + 1)-1:0] dec_regs_perf_engines;
   logic dma_regs_idle;
 
   // Context unit, rate recovery, code block buffer and decoder

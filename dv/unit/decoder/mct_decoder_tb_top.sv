@@ -89,15 +89,15 @@ module mct_decoder_tb_top
     input  logic [           1:0] out_rsp_resp,
 
     // Fencing and performance
-    input  logic [NumSiso-1:0] fence_mask,
-    output logic [NumSiso-1:0] fence_ack,
-    output logic               perf_busy,
-    output logic               perf_block,
-    output logic               perf_idle_ready,
-    output logic               perf_idle_not_ready,
-    output logic               perf_drain_wait,
-    output logic [        2:0] perf_blocks,
-    output logic [        4:0] perf_engines
+    input  logic [                         NumSiso-1:0] fence_mask,
+    output logic [                         NumSiso-1:0] fence_ack,
+    output logic                                        perf_busy,
+    output logic                                        perf_block,
+    output logic                                        perf_idle_ready,
+    output logic                                        perf_idle_not_ready,
+    output logic                                        perf_drain_wait,
+    output logic [$clog2(pack_segments(NumSiso)+1)-1:0] perf_blocks,
+    output logic [               $clog2(NumSiso+1)-1:0] perf_engines
 );
 
   localparam int unsigned Streams = 3;
