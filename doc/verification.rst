@@ -154,7 +154,9 @@ qpp                    ``mct_qpp_agu``, ``mct_perm_net``           rows and sub-
                                                                    for the ARP mode on every N of the duo-binary
                                                                    code with every P it allows, window reloads,
                                                                    couple parities, full passes visiting every
-                                                                   couple once, and the encoder mode
+                                                                   couple once, the encoder mode, and units that
+                                                                   serve a slice of a larger block at lane bases
+                                                                   2, 4, 8 and 12
 cb_buffer              ``mct_cb_buffer``                           allocation, wrap, bank data and tails
 rr                     ``mct_rate_recovery``                       code block writes, tails and HARQ-out bytes
                                                                    against an independent model, rv 0 to 3,
