@@ -114,13 +114,7 @@ module mct_top
   logic dec_regs_perf_drain_wait;
   logic [$clog2(pack_segments(NumSiso) + 1)-1:0] dec_regs_perf_blocks;
   logic [$clog2(NumSiso + 1)-1:0] dec_regs_perf_engines;
-  logic [$clog2(SegmentsMax+1)-1:0] decoder_perf_blocks;
-  logic [LaneCountW-1:0] decoder_perf_engines;
   logic dma_regs_idle;
-
-  // The decoder gives its counts at the package's widths
-  assign dec_regs_perf_blocks  = $bits(dec_regs_perf_blocks)'(decoder_perf_blocks);
-  assign dec_regs_perf_engines = $bits(dec_regs_perf_engines)'(decoder_perf_engines);
 
   // Context unit, rate recovery, code block buffer and decoder
   logic ctx_cb_alloc_valid;
@@ -244,9 +238,6 @@ module mct_top
       .dec_regs_perf_block         (dec_regs_perf_block),
       .dec_regs_perf_idle_ready    (dec_regs_perf_idle_ready),
       .dec_regs_perf_idle_not_ready(dec_regs_perf_idle_not_ready),
-      .dec_regs_perf_drain_wait    (dec_regs_perf_drain_wait),
-      .dec_regs_perf_blocks        (dec_regs_perf_blocks),
-      .dec_regs_perf_engines       (dec_regs_perf_engines),
       .dma_regs_idle               (dma_regs_idle),
       .regs_dma_cpl_req_valid      (clients_dma_wr_req_valid[WrClientCpl]),
       .dma_regs_cpl_req_ready      (dma_clients_wr_req_ready[WrClientCpl]),
@@ -505,9 +496,16 @@ module mct_top
       .dec_regs_perf_idle_ready    (dec_regs_perf_idle_ready),
       .dec_regs_perf_idle_not_ready(dec_regs_perf_idle_not_ready),
       .dec_regs_perf_drain_wait    (dec_regs_perf_drain_wait),
-      .dec_regs_perf_blocks        (decoder_perf_blocks),
-      .dec_regs_perf_engines       (decoder_perf_engines)
+      .dec_regs_perf_blocks        (dec_regs_perf_blocks),
+      .dec_regs_perf_engines       (dec_regs_perf_engines)
   );
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The packing counters have no registers yet
+  logic unused_packing_perf;
+  assign unused_packing_perf = ^{dec_regs_perf_drain_wait, dec_regs_perf_blocks,
+                                 dec_regs_perf_engines};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Turbo encoder and rate matcher
 
