@@ -646,7 +646,7 @@ The acknowledge of engine e is set when the applied mask has e fenced, engine
 e is idle and, where a running block owns e's segment, that block's effective
 mask has e fenced too. So after FENCE_SET 5 and its acknowledge, a FENCE_SET
 of 4, 6 and 7 while a K = 128 block runs on engines 4 to 7 leaves that block
-on engine 5's old mask, and 4, 6 and 7 are acknowledged only when it ends.
+with engine 5 fenced alone, and 4, 6 and 7 are acknowledged only when it ends.
 
 **Hard-decision store with groups.** The store keeps its words of
 [half][bank][16/S] columns, and a group owns the columns of its own banks in
@@ -672,7 +672,10 @@ The datapath gives each bank port its word and column (``hd_wr_word``,
 that owns the bank's segment. The reader walks the chunks of a job as before.
 It takes the columns of the job's group, rotates them by the sub-block and
 hands narrower chunks to the funnel, which already took a partial chunk at
-the end of each sub-block.
+the end of each sub-block. A check of a small group therefore takes more
+reads, and a block that stops runs a little further into its speculative
+constituent-1 half-iteration before the verdict arrives. For example, N = 212
+on G = 4 reads 53 chunks, where a whole-array block would read 14.
 
 Buffer holds are kept per segment and buffer. A check or final job holds its
 buffer, or both for a compare, in every segment of its group until it has read
