@@ -26,6 +26,9 @@ module mct_iter_ctrl_checker
     input logic [CbAddrW-1:0] dec_cb_release_words,
     input logic [NumSiso-1:0] regs_dec_fence_mask,
     input logic [NumSiso-1:0] dec_regs_fence_ack,
+    input logic dec_dma_out_req_valid,
+    input logic dma_dec_out_req_ready,
+    input logic dma_dec_out_rsp_valid,
 
     input dec_cfg_t [Segments-1:0] ctx_cfg,
     input logic [Segments-1:0] issue_valid,
@@ -265,6 +268,27 @@ module mct_iter_ctrl_checker
 
   assert property (@(posedge clk) disable iff (!checks_on) post_push |-> post_ready)
   else $error("post unit overrun");
+
+  // Written blocks wait for their write response in a queue of PostDepth entries
+  logic [$clog2(PostDepth+2)-1:0] writes_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes_open_q <= '0;
+    end else begin
+      writes_open_q <= writes_open_q + (dec_dma_out_req_valid && dma_dec_out_req_ready) -
+          dma_dec_out_rsp_valid;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!checks_on)
+      dma_dec_out_rsp_valid |-> (writes_open_q != '0))
+  else $error("output write response without a request");
+
+  assert property (@(posedge clk) disable iff (!checks_on) writes_open_q <= ($clog2(
+      PostDepth + 2
+  ))'(PostDepth))
+  else $error("more output writes waiting for a response than the result queue holds");
 
   // Verdicts answer posted checks of their context, and no constituent-2 half runs while
   // one is owed
