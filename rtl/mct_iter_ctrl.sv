@@ -18,7 +18,8 @@ module mct_iter_ctrl
     localparam int unsigned ColumnRows     = ChunkRows / NumSiso,
     localparam int unsigned IndexW         = (ColumnRows > 1) ? $clog2(ColumnRows) : 1,
     localparam int unsigned HdWordW        = $clog2(hd_words(NumSiso)),
-    localparam int unsigned BlocksW        = $clog2(SegmentsMax + 1)
+    localparam int unsigned BlocksW        = $clog2(Segments + 1),
+    localparam int unsigned EnginesW       = $clog2(NumSiso + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -58,7 +59,7 @@ module mct_iter_ctrl
     output logic dec_regs_perf_idle_not_ready,
     output logic dec_regs_perf_drain_wait,
     output logic [BlocksW-1:0] dec_regs_perf_blocks,
-    output logic [LaneCountW-1:0] dec_regs_perf_engines,
+    output logic [EnginesW-1:0] dec_regs_perf_engines,
 
     // Decoder datapath, per context
     output dec_cfg_t [Segments-1:0] ctx_cfg,
@@ -473,7 +474,7 @@ module mct_iter_ctrl
   // Performance
   logic head_ready;
   logic [BlocksW-1:0] running_blocks;
-  logic [LaneCountW-1:0] busy_engines;
+  logic [EnginesW-1:0] busy_engines;
 
   assign head_ready = ctx_dec_cfg_valid && !skipped;
 
