@@ -3461,11 +3461,13 @@ PackLists pack_cases() {
   }
 
   // Long cases: a stream of the smallest packed blocks filled while the others run, and
-  // random sequences of both codes, whole-array and packed, with fences, aborts and skips
+  // random sequences of both codes, whole-array and packed, with fences, aborts and skips.
+  // The bench fills one copy of a position a cycle, 512 cycles for a K = 128 block of the
+  // large build, so a stream keeps only two such blocks decoding.
   {
     std::vector<PackBlock> stream;
     for (unsigned i = 0; i < kJobSlots; ++i) stream.push_back(lte(large ? 128 : 64, kStopNone, 6));
-    add("long_pack", "long_pack_stream", stream, pack_segments(kNumSiso)).preload = 2;
+    add("long_pack", "long_pack_stream", stream, 2).preload = 2;
   }
   const std::vector<unsigned> lte_sizes = large ? std::vector<unsigned>{40, 64, 96, 128, 160, 256, 296, 424, 488, 592, 1024, 1544, 6144}
                                                 : std::vector<unsigned>{40, 56, 64, 104, 112, 512, 1544, 6144};
