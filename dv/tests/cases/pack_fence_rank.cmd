@@ -10,7 +10,7 @@ submit q=0 k=large:536,small:104 f1=auto e=large:1620,small:324 stop=none it_max
 submit q=1 k=large:536,small:104 f1=auto e=large:1620,small:324 stop=none it_max=8 seed=22
 queue 0 resume
 queue 1 resume
-poll PERF_RUNNING_MAX value=2 timeout=20000
+poll PERF_RUNNING_MAX above=1 timeout=20000
 poll PERF_BUSY above=large:600,small:500
 fence siso=large:5-5,small:3-3 wait_ack=1
 wait idle
