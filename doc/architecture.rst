@@ -437,11 +437,12 @@ half-iteration, so that the rule sees every decision. It also drains before
 any half-iteration while a fence change is waiting. A new fence mask applies
 only with the array drained, or at once when it is idle. A constituent-2
 half-iteration writes the hard-decision buffer that the previous one did not,
-and waits while a check or output job still reads it. The code block region is
-released when the block retires, or at commit for a skipped block, whose
-result still follows the results of earlier blocks. Iteration control sizes
-the region as the context unit does, from M/2 rows a sub-block for the LTE
-code and M rows for the duo-binary code. The completion reports i,
+and waits while a check or output job still reads it. A block is done with
+its code block region when it retires, or at commit for a skipped block, and
+regions are released in commit order (see Packed iteration control).
+Iteration control sizes the region as the context unit does, from M/2 rows a
+sub-block for the LTE code and M rows for the duo-binary code, and from the
+group size of the block. The completion reports i,
 whether a CRC was selected, whether it passed for h(i), and the output is
 h(i).
 
@@ -526,31 +527,88 @@ Boundary store
 
 ``mct_bnd_store`` keeps the window-end betas of both constituents in S banks
 of ``mct_ram_1r1w`` (2 × 12 words of 80 bits in the large build, 2 × 48 in the
-small one), and the lane-end alphas in registers. A window start is announced
-in stage 1 of the read pipeline. The banks are read in stage 3 and their
-output register feeds the gather network combinationally, so the start values
-reach the engines in stage 4 with the other engine inputs. Results are
-scattered and written in the cycle the engines give them. Window-0 betas and
-lane-end alphas wait in pending registers until the commit two cycles after
-the last beta of the half-iteration.
+small one), and the lane-end alphas in registers. A running block uses only
+the banks of its own group. On context j, with group size G and base bank
+B = j·E, the beta that window w of lane b leaves at its start is index
+n = w·P + b of its constituent and is placed in bank B + n mod G at word
+floor(n/G). Constituent 2 uses the upper half of every bank. For example, a
+block with P = 3 and G = 4 on context 2 of the large build keeps index 5
+(window 1 of lane 2) in bank 8 + 5 mod 4 = 9 at word 1. A whole-array block
+has G = S and B = 0, which gives bank n mod S at word floor(n/S).
 
-For a duo-binary block the store keeps two wrap registers a constituent,
+Every context has its own read pipeline. A window start is announced in
+stage 1 (``rd_valid[j]``, ``rd_issue[j]``), and each bank takes its address in
+stage 2 from the context that owns its segment. The banks are read in stage 3
+and their output register feeds the gather network combinationally, so the
+start values reach the engines in stage 4 with the other engine inputs.
+Results are scattered and written in the cycle the engines give them.
+Because the engines of a group give their results in lockstep, any valid
+among them pops the context's window FIFO (betas) or lane FIFO (alphas), which hold the
+window, pass and half of every window and lane in flight.
+
+Window-0 betas and lane-end alphas are lane-boundary values. They wait in
+pending registers, one a bank, until the context's commit two cycles after
+the last beta of its half-iteration. The commit copies the pending alphas of
+the group's banks into that constituent's committed alphas and writes the
+pending betas of the group's first P banks to word 0, so every lane reads the
+previous iteration's values in whatever pass it runs. Contexts commit
+independently, because no two running blocks share a bank.
+
+For a duo-binary block the context keeps two wrap registers a constituent,
 which take the place of the known state and the tail betas. At the commit
-they copy lane P-1's end alpha from pending bank P mod S and lane 0's first
-beta from pending bank 0. The alpha scatter puts the end alpha of lane b in
-bank (b + 1) mod S, where lane b + 1 starts, which is why the alpha comes
-from bank P mod S. In the next iteration of that constituent lane 0 starts
-from the first register and lane P-1's last window ends on the second. A
-first iteration still takes zero, as for every other boundary value.
+they copy lane P-1's end alpha from pending bank B + P mod G and lane 0's
+first beta from pending bank B. The alpha scatter puts the end alpha of lane
+b in bank B + (b + 1) mod G, where lane b + 1 starts, which is why the alpha
+comes from bank B + P mod G. In the next iteration of that constituent lane 0
+starts from the first register and lane P-1's last window ends on the second.
+A first iteration still takes zero, as for every other boundary value.
 
-Engine e works on lane pass_base + rank(e), so all four networks between
-banks and engines (beta and alpha, gather and scatter) are a compaction over
-the fence mask followed by a rotation by one amount for the whole pass.
-``mct_lane_net`` builds each from 2·log2(S) stages of two-way selects and
-takes its control from the fence mask alone. Its bound checker asserts that
-no scattered value is lost and that every stored beta an engine takes comes
-from a bank that was read.
+Engine e works on lane pass_base + rank(e), where rank(e) counts the unfenced
+engines below e in its group under the block's effective fence mask. All four
+networks between banks and engines (beta and alpha, gather and scatter) are
+therefore a compaction over the mask followed by a rotation inside the group.
+Blocks in different groups stand at different passes and windows and can have
+different masks, so ``mct_lane_net`` takes a group size code and a shift per
+segment, both from the segment's owner. A segment without a block is treated
+as a group of E engines with shift 0. Because the compaction counts fenced
+engines from the first engine of the group, no value moves past a group edge.
+The
+rotation stage of 2^i takes the entry 2^i away, and where that would cross
+the edge of the group a wrap select takes the entry G - 2^i back instead.
+Stages with 2^i at least G leave the group alone, which takes the shift
+modulo G. Each network keeps 2·log2(S) stages of two-way selects plus the wrap
+selects and stays combinational. A whole-array block sees the network it had
+before groups existed, with the same values on the same cycles. The wrap
+selects cost area. In generic cells (Yosys ``synth`` of one network of the
+large build, 80 bits) a gather grows from 9,438 to 13,911 cells and a scatter
+from 13,084 to 18,563.
 
+The store's ports are per context, except where the table says otherwise.
+
+========================================  =========  =============================================================
+port                                      direction  meaning
+========================================  =========  =============================================================
+``ctx_cfg[j]``                            in         block of context j (code, p and group_log are used)
+``seg_ctx[s]``, ``seg_owned[s]``          in         context that owns segment s, and whether a block owns it, per segment
+``fence_mask[e]``                         in         effective fence mask, per engine
+``engine_rank[e]``                        in         rank of engine e in its group, per engine
+``rd_valid[j]``, ``rd_issue[j]``          in         window start of context j in read stage 1
+``tail_beta[j][half]``                    in         LTE trellis-end betas of context j
+``init_alpha[e]``, ``init_beta[e]``       out        start values in stage 4, per engine
+``out_beta_valid[e]``, ``out_beta[e]``    in         window-start betas from the engines, per engine
+``out_alpha_valid[e]``, ``out_alpha[e]``  in         lane-end alphas from the engines, per engine
+``idle[j]``                               out        nothing of context j in the store's pipeline, FIFOs or commit
+========================================  =========  =============================================================
+
+The bound checker asserts, for every context, that no scattered value is
+lost or leaves its group and that the window and lane FIFOs neither overflow
+nor underflow. It also asserts that every owned segment lies in the aligned
+group of its block, that no scatter writes a bank without a block, and that
+every stored beta an engine takes comes from a bank that was read for its
+block. The network itself is proved against a reference of rank and rotation
+within the group (see the verification plan).
+
+The figures below are from the store as it was before groups were added.
 The store used to take about 500,000 ASAP7 cells (508,640 in the
 whole-design synthesis) for 51,200 bits of banks.
 Two things were structural. The old layout (bank (w + b) mod S at word
@@ -591,6 +649,264 @@ and the two scatters (24,259) are now most of the unit. In the small build the
 banks were macros already, and the unit goes from 21,719 cells (5,065 µm²) to
 20,649 (4,514 µm²).
 
+Packed iteration control
+------------------------
+
+Iteration control runs up to Q blocks at once, one on each context, with
+Q = 4 in the large build and 2 in the small one. A block on context j owns the
+aligned group of segments that starts at segment j, so the context index is
+also the lead segment of its group, and the engines and banks of the group
+serve only that block. Each context has its own controller,
+``mct_iter_block``, which holds everything the single controller held before:
+the block state, the window sequencer, the iteration count, the stop rule and
+pending verdict, the abort bit, the hard-decision buffer select, the
+effective fence mask and the final job of the retiring block. The contexts
+share the commit logic, the hard-decision store, one CRC and output unit and
+the release of code block regions, which all stay in ``mct_iter_ctrl``. A
+block of G = S always lands on context 0 and runs exactly as a block did
+before packing, cycle for cycle.
+
+**Commit.** We commit only the head shadow slot, in order. A skipped block
+(``skip`` set, or its abort bit seen at commit) takes no group, and its report
+is posted at once, in order with the other posts. Any other block takes a free
+aligned group of its size, G = (S/Q) << group_log, that has at least one
+unfenced engine under the applied fence mask. Of those we take the one with
+the most unfenced engines, and the lowest lead on a tie. For example, with
+engines 0 and 1 fenced in the large build, a K = 128 block (G = 4) on an idle
+array goes to context 1, and a block of G = 8 goes to context 2. A segment is
+free when no running block covers it. A block frees its segments once it has
+drained after its last half-iteration and posted its final job, because the
+CRC and output read only the hard-decision store. A whole-array block
+therefore waits until every segment is free, and the slots behind it wait
+with it.
+
+``dec_ctx_commit`` pulses to the context unit in the cycle of the choice, as
+before. ``ctx_commit[j]`` follows one cycle later, when ``ctx_cfg[j]``,
+``seg_ctx`` and ``seg_owned`` already show the new block, and the block's
+tails are read in that cycle (``tail_valid[j]``). One block commits a cycle,
+so only one context reads tails at a time.
+
+**Sequencing and fences.** Each context runs the schedule of the decoding
+schedule section on its own group, with its own ``pipe_idle[j]`` for the
+drains. Its sequencer makes passes over the unfenced engines of its group
+under the block's effective mask. A fence write reaches each running block at
+its next half-iteration boundary with its group drained, as it reached the
+whole array before. The block then takes the applied mask restricted to its
+group, unless that would fence every engine of its group. In that case it
+keeps the mask it has until it ends, and the engines it had already given up
+stay fenced. ``fence_mask`` shows, for every engine, the effective mask of the
+block that owns its segment, or the applied mask one cycle late where no block
+does, as the idle array did. An abort stops only the block of its slot, at its
+next window end, and the other contexts run on.
+
+The acknowledge of engine e is set when the applied mask has e fenced, engine
+e is idle and, where a running block owns e's segment, that block's effective
+mask has e fenced too. So after FENCE_SET 5 and its acknowledge, a FENCE_SET
+of 4, 6 and 7 while a K = 128 block runs on engines 4 to 7 leaves that block
+on engine 5's old mask, and 4, 6 and 7 are acknowledged only when it ends.
+
+**Hard-decision store with groups.** The store keeps its words of
+[half][bank][16/S] columns, and a group owns the columns of its own banks in
+every word of both buffers. A chunk of a group-G block therefore holds
+16·G/S rows of one sub-block, or 32·G/S decisions. Row r of chunk c of
+sub-block b is in word c·P + b, at bank B + (r + b) mod G and column
+floor(r/G) of the half, with B = j·S/Q the first bank of the group. G = S gives
+the layout of a whole-array block. Two running blocks never share a column,
+so their decisions never meet, and a bank's write port still writes only its
+own columns. Setup keeps ceil(Mdec/(32·G/S))·P within the store's depth when
+it picks G (K = 128 on G = 4 takes 16 of 196 words).
+
+=========================================  ========  ==========  ====  ===================
+block                                      decision  sub-block,  word  half, bank, column
+                                                     row
+=========================================  ========  ==========  ====  ===================
+large, K = 128, P = 4, G = 4, context 1    70        2, 3        2     even, 5, 0
+small, K = 64, P = 2, G = 2, context 1     45        1, 6        1     odd, 3, 3
+=========================================  ========  ==========  ====  ===================
+
+The datapath gives each bank port its word and column (``hd_wr_word``,
+``hd_wr_index``), and the store writes the bit into the buffer of the block
+that owns the bank's segment. The reader walks the chunks of a job as before.
+It takes the columns of the job's group, rotates them by the sub-block and
+hands narrower chunks to the funnel, which already took a partial chunk at
+the end of each sub-block.
+
+Buffer holds are kept per segment and buffer. A check or final job holds its
+buffer, or both for a compare, in every segment of its group until it has read
+them. A constituent-2 half-iteration waits while any segment of its group
+holds the buffer it is about to write. This also keeps a new block off the
+columns that the final job of the previous block on those segments still
+reads. A new block first writes the buffer that its segments hold less, and
+when they hold both alike, the one that the lead segment did not write last.
+For a whole-array block that is the alternation of the single controller.
+
+**Shared CRC and output unit.** Check jobs, final jobs and reports of every
+context go into one FIFO in posting order. A job carries its context and
+group_log, so the reader finds the group's columns and the verdict returns to
+the context that posted it. A context that aborts while a verdict is owed
+counts it as stale and drops it when it arrives, as before. Posts of the
+contexts win over the report of a skipped head slot, the lowest context first.
+Once the last output beat of a final job is taken, the block waits in a result
+queue for its write response, and the unit goes on with the next job. We do
+this because four K = 128 blocks retire about every 140 cycles, while a write
+response takes about 100 cycles behind the memory. Responses come back in
+request order, and the queue reports a block in the cycle after its response,
+so a lone block reports on the same cycle as before. Results carry their job
+slot, and their order across blocks is free.
+
+**Region release.** Regions are released in commit order, one a cycle. A table
+of JobSlots entries holds each commit's region size and a done bit. The entry
+of a block is done when the block posts its final job or abort report, and the
+entry of a skipped block at its commit. The oldest entry is released
+(``dec_cb_release_valid`` and ``dec_cb_release_words``) once it is done, so a
+block that ends early waits for every block committed before it. Such a block
+can report, and its job slot can be reused, before its entry leaves the table,
+so the head slot waits while the table is full. The region
+takes (floor((rows - 1)/G) + 1)·P words a bank, with rows = M/2 for the LTE
+code and M for the duo-binary code. G = S gives the size of a whole-array
+block, and K = 128 on G = 4 gives 16 words.
+
+The ports between iteration control and the datapath are below. Signals
+indexed by j belong to context j, and every other signal keeps its meaning
+from the single controller.
+
+================================  ==========  =============================================
+signal                            direction   meaning
+================================  ==========  =============================================
+ctx_cfg[j]                        out         block of context j, valid from ctx_commit[j]
+                                              until the next commit onto j
+ctx_commit[j]                     out         pulse: a block starts on context j
+seg_ctx[s], seg_owned[s]          out         context that owns segment s, and whether one does
+fence_mask[S]                     out         effective fence mask of every engine
+issue_valid[j], issue[j]          out         radix-4 step of context j into its read pipeline
+agu_init[j], agu_forward[j]       out         address unit commands of context j
+half[j]                           out         constituent of context j
+tail_valid[j]                     out         tail read for ctx_cfg[j].slot, one context at
+                                              a time
+pipe_idle[j]                      in          nothing of context j in flight in the datapath
+engine_idle[S], engine_busy[S]    in          engine idle, and engine with a step this cycle
+hd_wr_en, hd_wr_bit [2][S]        in          decision write of each half and bank port
+hd_wr_word, hd_wr_index [2][S]    in          word and column of each port's write
+================================  ==========  =============================================
+
+The performance outputs to the register file keep their meaning for
+whole-array blocks. Each is a level or a pulse for the cycle.
+
+================================  =================================================================
+output                            counts
+================================  =================================================================
+dec_regs_perf_busy                any context busy
+dec_regs_perf_block               a block retired without abort
+dec_regs_perf_idle_ready          head slot ready, not skipped, and a free group of its size
+                                  exists (the commit cycle counts)
+dec_regs_perf_idle_not_ready      head slot not ready, a job pending, and a segment free
+dec_regs_perf_drain_wait          head slot ready and not skipped, but no free group of its size
+dec_regs_perf_blocks              number of running blocks
+dec_regs_perf_engines             number of engines with a step this cycle
+================================  =================================================================
+
+The bound checker ``mct_iter_ctrl_checker`` asserts that a block commits only
+into the group the rule picks, that no two running blocks own one segment,
+that decisions are written only in owned segments and never into a held
+buffer, that regions are released in commit order with the size of the
+block's group, that every committed block reports exactly once, and that no
+context issues a step to an engine of its group after that engine's fence
+acknowledge. It also repeats the stability compare on the write side for each
+context.
+
+Packed decoder datapath
+-----------------------
+
+The datapath of ``mct_decoder`` is cut into Q segments of E = S/Q engines
+and the E banks of the same indices in every store (four segments of four
+in the large build, two of two in the small one). A block on context j uses the
+segments of its group, j to j + G/E - 1, and its first bank is B = j·E. The
+read and write pipelines, the networks and the memories are shared, and
+everything that depends on a block is kept per context, per segment, or per
+engine and bank port under the owner of its segment. A block of G = S runs on
+context 0 through the same stages on the same cycles as before packing.
+
+**Address units.** Every segment has its own read, parity and write address
+unit, each with E lanes. A segment takes the configuration and the commands
+of the context that owns it (``agu_init``, ``agu_forward``, ``half`` and the
+replay commands of the write side), and its units get the lane base
+(s - j)·E, so unit lane l serves lane (s - j)·E + l of the block. All lanes
+of a block share the remainder R(t), so the segments of one group step
+together and give the same row. Lane l of the block on context j is therefore
+slot j·E + l of the S-wide vectors of sub-block indices that the units of all
+segments form side by side. For example, a K = 512 block (P = 16, G = 16) in
+the large build has segment 2 serve lanes 8 to 11, and a K = 256 block
+(P = 8, G = 8) on context 2 has segment 3 serve lanes 4 to 7 in slots 12
+to 15.
+
+**Pipelines.** The read pipeline (stages s1 to s4) and the write side (window
+FIFO, load delay, replay and stages w1 to w3) are kept per context. Each
+context has its own valid bits, step fields (``issue_t``) and level-1 swap
+bit in every stage, so blocks start, drain and stop on their own. The rows of
+a segment and the selects and addresses of an engine or bank port load
+under the valid of their owner.
+
+=========================================  ===============================================
+state                                      kept per
+=========================================  ===============================================
+valid, step fields, swap (s1 to s4,        context
+w1 to w3), window FIFO, load delay,
+replay count, write pass base and half
+rows from the address units (s1, w1)       segment
+sub-block indices (s1, w1)                 lane slot
+network selects, lane, active flag         engine
+bank enables and words, decision word      bank port
+and column
+tail betas (one ``mct_tail_beta`` pair)    context
+=========================================  ===============================================
+
+The window FIFO of a context holds the read state of every lane of the group
+(the common remainder and step, and the quotients of all its segments), and
+each write unit loads its own slice of it when the window replays.
+
+**Bank addressing.** Every bank takes its address from the row of its own
+segment's unit and from the configuration of its segment's owner (P,
+``group_log`` and ``cb_base``). With G = E << group_log, bank B + k of a
+group serves sub-block b = (k - row) mod G in a cycle, which is simply
+(bank - row) mod G because B is a multiple of G. The bank is read when b is
+below P, at word floor(row/G)·P + b (plus ``cb_base`` in the code block
+buffer). An engine of the group works on lane pass_base + rank, where rank
+counts the unfenced engines of the group below it, and selects bank
+B + (row + b) mod G for the sub-block b of its lane. Parity reads use the
+natural row and b equal to the lane. The selects of all engines go into the
+same S-port networks, and two groups never have a bank in common, so reads
+and writes of different blocks never meet.
+
+For example, in the large build step 70 of a K = 128 block (P = 4, M = 32,
+G = 4) on context 1 is sub-block 2, row 3 of the even half. In constituent 1
+it sits in bank 4 + (3 + 2) mod 4 = 5 at word 0·4 + 2 = 2 of the block's
+region, and the engine of lane 2 selects bank 5.
+
+The hard-decision write of a bank port gives its word and column. A chunk of
+a group-G block holds 16·G/S rows, so row r of sub-block b goes to word
+floor(r/(16·G/S))·P + b and column floor(r/G) mod (16/S) of the bank. For the
+step above that is word 2 and column 0. G = S gives every address of the
+memory layout section.
+
+**Engines and tails.** At ``ctx_commit[j]`` every engine of the group takes
+the context, algorithm, scale and code of the block into its own registers.
+The engine takes its step fields and pass base from its own context in stage
+4, and ``engine_busy`` shows an engine with a step in that cycle. The tails
+of a block are read while its ``tail_valid[j]`` is high, with the slot of that
+context on ``dec_cb_tail_rd_slot``, and each context has its own pair of tail
+beta units, so a commit never disturbs the tails of a running block.
+``pipe_idle[j]`` is high when nothing of context j is in flight in its read
+stages, its write side, its part of the boundary store and the engines of
+its segments.
+
+The bound checker ``mct_decoder_checker`` asserts, for every cycle and every
+running block, that no two engines read or write one bank of a half or
+store, that every engine reads and writes only banks of its own block's
+group, that every bank read belongs to a block that owns the bank's segment,
+and that an engine works only for the block that owns its segment and
+changes block only while idle. Per context it keeps the pass coverage, lane
+uniqueness, window spacing and swap checks of the single-block decoder.
+
 QPP address unit
 ----------------
 
@@ -608,6 +924,13 @@ One step adds the remainders with one conditional subtract of M and adds the
 quotients modulo P. The backward pass runs the same recurrence in reverse
 from the state that the forward pass had at the window end. Natural order is
 the same unit with π the identity (lane_q0(b) = b and all increments 1).
+
+**Lane base.** A unit can serve a slice of a larger block's lanes. With
+``cfg_lane_base`` = a, unit lane l is lane a + l of the block, so it seeds
+from lane_q0(a + l) and lane_c(a + l), or from a + l in natural order. The
+ARP mode takes lane_q0(a + l) of its seed in the same way. The packed decoder
+gives the units of each segment the lane base of that segment in its block,
+and the encoder keeps the default of 0.
 
 **ARP mode.** For the duo-binary code the unit steps one couple per command
 on a small datapath of its own beside the QPP one, and the code select picks
@@ -659,6 +982,66 @@ adds that step, because π(4j + 4 + c) - π(4j + c) = 4·P0 mod N, so the
 positions run through π(4j) to π(4j + 3). The other encoder positions stay 0.
 ``enc_couple_odd`` gives the parity of each of the four.
 
+Packed blocks
+-------------
+
+A block of K = 128 has P = 4 and would leave 12 of the 16 engines idle, so
+we let several small blocks decode at once, each on its own group of engines
+and banks. The engines fall into Q segments of E = S/Q engines (Q = 4 and
+E = 4 in the large build, Q = 2 and E = 2 in the small one). A block takes an
+aligned group of G = E << group_log engines, that is segments j to
+j + G/E - 1 with j a multiple of G/E, and the banks of the same indices in
+every store that the lanes address. The block's state lives in context j,
+named after its first segment, so two running blocks never share a context,
+an engine or a bank. A block of G = S is a whole-array block and runs exactly
+as before packing.
+
+Setup chooses G per block. It takes the smallest G that is at least P and
+for which, with G < S, the region (floor((rows - 1)/G) + 1)·P stays within a
+(Q + 2)-th of the pool, the P·windows boundary values fit the boundary banks
+of the group and the decisions fit the group's columns of the hard-decision
+store. G = S always qualifies, and the region of the block is sized from the
+chosen G. In practice the region cap decides: K = 128 gets G = 4 with a
+16-word region, while K = 1,544 (P = 4) would need 196 words at G = 4 and
+100 at G = 8 and so runs on the whole array.
+
+Inside a group, row r of sub-block b sits in bank B + (r + b) mod G at word
+floor(r/G)·P + b, with B = j·E the group's first bank, and the boundary
+store keeps window index n in bank B + n mod G at word floor(n/G). Rate
+recovery does not know the group, which is chosen only at commit, so it
+writes the block in this layout into every one of the S/G groups of its
+region. The deinterleave of a small block then writes G positions of a
+stream and half a cycle instead of S.
+
+The hard-decision store departs from the first plan, which gave each group a
+range of words. A word of the store is a set of columns, one per half, bank
+and row group, and each column has exactly one write port. We let a group own
+the columns of its own banks in every word of both buffers instead. A chunk of
+a block on G engines then holds 32·G/S decisions, chunk c of sub-block b is
+word c·P + b as before, and row r of the chunk is in the column of bank
+B + (r + b) mod G, row group floor(r/G). The write ports stay as they are,
+two blocks never meet in a column, and the reader simply takes narrower
+chunks for small groups (8 decisions a read for G = 4 in the large build).
+The first plan would have needed several write ports per column.
+
+Each context has its own sequencer state, address units, pipeline valid
+bits, boundary latches, tails or wrap values, abort bit, stop rule state and
+retiring job. The address units come in segments of E lanes, and a block
+drives the units of all its segments with lane offsets (s - j)·E. The read,
+parity and write networks, the banks and the CRC and output unit are shared.
+Check and final jobs of every context queue for the CRC and output unit in
+posting order, and each verdict returns to its context. Regions are released
+in the order they were allocated, so a block that ends early waits with its
+release until the blocks committed before it have released theirs.
+
+Blocks commit from the head shadow slot in order, onto the free aligned group
+of their size with the most unfenced engines. A skipped block takes no group
+and is reported at once. A fence reaches each running block at its next
+half-iteration boundary, with that block's pipeline drained. A block whose
+group would be left with no unfenced engine keeps its previous mask until it
+ends, which is the only way a fenced engine can still work after the fence
+write, and its acknowledge waits for that.
+
 Rate recovery layout
 --------------------
 
@@ -671,21 +1054,74 @@ offset, row r of v2 holds y2 positions 32r+1 to 32r+31 and 32r+32, so the
 deinterleave pass keeps column 31's value of the previous row read and uses it
 as position 32r of the current row. Position 0 of y2 is always null.
 
-Rate recovery keeps up to two jobs in flight. While one job deinterleaves,
-the next one sets up and prefetches its LLR and HARQ-in streams, and its
-combine pass starts writing the buffer once the deinterleave has read the
-last row and every earlier HARQ-out write has its response. When a job needs
-only one pass over the circular buffer (E at most Ncb - 3·ND - 2·F), HARQ-out
-streams from that pass: the beats from the one holding k0 to the end go
-first, then those from 0 up to k0. When k0 is not the first byte of its
-beat, that beat is written twice with complementary byte strobes. Jobs with
-more passes write HARQ-out in a pass of their own. After a DMA error or an
-abort, HARQ-out requests already issued complete with every strobe off.
+Rate recovery keeps up to three jobs in flight, in a back, a front and a next
+stage. The back job deinterleaves the buffer into its code block region. The
+front job builds its column tables, four columns a cycle, fetches its LLR and
+HARQ-in streams, and starts its combine pass once the deinterleave has read
+the last row and every earlier HARQ-out write has its response. When the front
+job starts its combine pass, the next job is taken and issues its LLR reads
+right behind those of the front job. It comes to the front when the front job
+moves to the back stage, usually with its LLRs already in the prefetch FIFO.
+HARQ-in reads are still issued by the front job only, because they must wait
+for the HARQ-out responses of every earlier job.
+
+When a job needs only one pass over the circular buffer (E at most
+Ncb - 3·ND - 2·F), HARQ-out streams from that pass: the beats from the one
+holding k0 to the end go first, then those from 0 up to k0. When k0 is not the
+first byte of its beat, that beat is written twice with complementary byte
+strobes. Jobs with more passes write HARQ-out in a pass of their own. After a
+DMA error or an abort, HARQ-out requests already issued complete with every
+strobe off.
 
 The DMA read buffer gives 16 beats each to the descriptor and encoder input
 clients and 96 beats each to the LLR and HARQ-in streams, which is what the
 two streams need to run at full rate behind a memory with 100 cycles of mean
 latency.
+
+The LLR prefetch FIFO holds the beats of the front and the next job in order,
+each tagged with its job. We count the beats still owed to each job, and a
+beat belongs to the front job while the front job is owed any, because the
+next job starts its requests only once the front job has issued all of its
+own. The walk takes only beats of the front job. A halted job drops its beats
+as they arrive and pops those already in the FIFO, and it hands over only
+when it is owed nothing and has no beat left, so the next job finds the FIFO
+holding its own beats alone. An abort or a DMA error of the next job is kept
+in the next stage and takes the job through the drain state once it is in
+front.
+
+**Pace.** In a stream of short jobs each job spends a cycle in the prepare
+state, nine building its tables, a few waiting for the deinterleave of the job
+before it to read the last row, and then its combine pass. For K = 128 with
+E = 396 in the large build that is 1 + 9 + 6 + 85 cycles, plus a cycle in the
+pass state, so 102 cycles a job when the next job's LLRs are back in time. The
+next job issues its reads when the front job starts to combine, so behind the
+top-level memory they often arrive after those 102 cycles. The rate recovery
+bench measures a stream of 40 such jobs behind the 100-cycle memory with
+25 % stalls, after the first eight, and fails above 140 cycles a job in the
+large build, where four groups of K = 128 blocks need one every 140 cycles.
+In the small build it fails above 355.6 cycles, the time a K = 64 block may
+take at 0.18 information bits a clock.
+
+=====  =====  =====  ======================  =====================
+build  K      E      cycles a job (bench)    limit
+=====  =====  =====  ======================  =====================
+large  128    396    127.0                   140
+small  64     204    116.1                   355.6
+=====  =====  =====  ======================  =====================
+
+**Code block writes.** The deinterleave pass writes each block in the layout
+of its engine group. The job carries ``group_log``, and the block runs on
+G = (S/Q) << group_log engines (Q = 4 in the large build, 2 in the small
+one). Row r of sub-block b goes to bank g·G + (r + b) mod G at word
+cb_base + floor(r/G)·P + b. The group itself is only chosen when the decoder
+commits the block, so rate recovery writes the same words into every group
+g = 0 to S/G - 1 of the region. The chunk writer cuts each row into chunks of
+up to 2G steps inside one sub-block, and a chunk writes G positions of each
+stream and half into every group in one cycle. A block of G = S is written
+exactly as before, with the same chunks and cycles. For example K = 128 in the
+large build has P = 4, M = 32 and G = 4. Step 71 is the odd half of row 3 of
+sub-block 2, so it is written at word cb_base + 2 of banks 1, 5, 9 and 13.
+The tails do not depend on the group.
 
 Duo-binary rate recovery
 ------------------------
@@ -696,8 +1132,8 @@ deinterleave pass expands it into the code block buffer with 0 at every
 punctured Y and W and sat6 on every value, as for the LTE code. The front job
 skips the column tables and goes from its setup cycle straight to waiting for
 the buffer. Otherwise it takes the same states as an LTE job without HARQ, so
-the overlap of two jobs, the LLR reads, aborts and DMA errors work as they do
-there. Jobs of the two codes may follow each other in any order.
+the overlap of jobs in the three stages, the LLR reads, aborts and DMA errors
+work as they do there. Jobs of the two codes may follow each other in any order.
 
 **Stream store.** ``mct_rr_db_fill`` takes the LLR beats in place of the
 combine pass. The stream has three sections, in the order of the interface
@@ -731,8 +1167,9 @@ tables indexed by the period. W works the same way from v2.
 
 **Writes.** The chunk writer of the LTE code does the rest. It is given the
 job as a block of 2N steps in sub-blocks of 2M steps, ceil(N/16) rows, no
-filler and ND = 0, and it writes no tails. Its chunks of up to 2S steps carry
-S couples of all three streams a cycle, which is the rate of an LTE block.
+filler and ND = 0, and it writes no tails. Its chunks of up to 2G steps carry
+G couples of all three streams a cycle into each group, which is the rate of
+an LTE block of the same group.
 
 **Job fields.** The context unit hands a duo-binary job over in the same
 ``rr_job_t`` as an LTE job. The fields below must hold the values given, and
@@ -770,23 +1207,25 @@ read, leaving out the couples of that row at or past N.
 **Throughput.** The rate recovery bench runs eight jobs back to back behind
 the 100-cycle memory with 25 % stalls on the read data, and checks each size
 against three iterations of the array at the half-iteration target of
-M + L + 14 cycles. The LLR reads set the pace, and the deinterleave of one job
-runs before the next job's store.
+M + L + 14 cycles. The LLR reads set the pace. The next job's reads go out
+while the current job stores its stream, but the next store still waits for
+the deinterleave of the job before it, so the largest jobs gain little from
+this.
 
 =======  ====  =====================  =====================  ====================
 N        rate  large, cycles per job  small, cycles per job  half-iteration
                                                              target, large/small
 =======  ====  =====================  =====================  ====================
-2,400    1/3   898                    2,271                  190 / 638
-2,400    1/2   690                    1,648                  190 / 638
-2,400    6/7   448                    1,186                  190 / 638
-752      1/3   354                    646                    230 / 230
-212      1/3   190                    257                    246 / 246
+2,400    1/3   938                    2,226                  190 / 638
+2,400    1/2   648                    1,661                  190 / 638
+2,400    6/7   409                    1,159                  190 / 638
+752      1/3   277                    658                    230 / 230
+212      1/3   129                    196                    246 / 246
 =======  ====  =====================  =====================  ====================
 
-A job of N = 2,400 at rate 1/3 takes 4.7 half-iterations of the large array and
-3.6 of the small one, so rate recovery keeps up from three iterations on. The
-LTE code at K = 6,144 with HARQ combining needs 7.8 half-iterations in the
+A job of N = 2,400 at rate 1/3 takes 4.9 half-iterations of the large array and
+3.5 of the small one, so rate recovery keeps up from three iterations on. The
+LTE code at K = 6,144 with HARQ combining needs 7.7 half-iterations in the
 large build.
 
 Turbo encoder
@@ -1411,8 +1850,9 @@ crossbar with a select width parameter ``SelW``. In gather mode output i takes
 input sel[i] when sel_valid[i] is set, and in scatter mode input j goes to
 output sel[j] when in_valid[j] is set. Output data holds while its valid is
 low. ``mct_lane_net`` is the combinational network of the boundary store
-between engines and lane-ordered slots, with ``fence_mask`` and ``shift`` as
-its only controls (see Boundary store). The RAM wrappers ``mct_ram_1r1w`` and
+between engines and lane-ordered slots, with ``fence_mask`` and a
+``group_log`` and ``shift`` per segment as its only controls (see Boundary
+store). The RAM wrappers ``mct_ram_1r1w`` and
 ``mct_ram_1p`` have one cycle of read latency, and read data is defined only
 in the cycle after a read. A read and a write of one address in one cycle
 return the old word. How an array is built for synthesis is described under

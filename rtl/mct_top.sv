@@ -114,13 +114,13 @@ module mct_top
   logic dec_regs_perf_drain_wait;
   logic [$clog2(pack_segments(NumSiso) + 1)-1:0] dec_regs_perf_blocks;
   logic [$clog2(NumSiso + 1)-1:0] dec_regs_perf_engines;
+  logic [$clog2(SegmentsMax+1)-1:0] decoder_perf_blocks;
+  logic [LaneCountW-1:0] decoder_perf_engines;
   logic dma_regs_idle;
 
-  // The decoder does not report drain waits, running blocks or busy engines yet, so those
-  // counters read 0.
-  assign dec_regs_perf_drain_wait = 1'b0;
-  assign dec_regs_perf_blocks = '0;
-  assign dec_regs_perf_engines = '0;
+  // The decoder gives its counts at the package's widths
+  assign dec_regs_perf_blocks  = $bits(dec_regs_perf_blocks)'(decoder_perf_blocks);
+  assign dec_regs_perf_engines = $bits(dec_regs_perf_engines)'(decoder_perf_engines);
 
   // Context unit, rate recovery, code block buffer and decoder
   logic ctx_cb_alloc_valid;
@@ -503,7 +503,10 @@ module mct_top
       .dec_regs_perf_busy          (dec_regs_perf_busy),
       .dec_regs_perf_block         (dec_regs_perf_block),
       .dec_regs_perf_idle_ready    (dec_regs_perf_idle_ready),
-      .dec_regs_perf_idle_not_ready(dec_regs_perf_idle_not_ready)
+      .dec_regs_perf_idle_not_ready(dec_regs_perf_idle_not_ready),
+      .dec_regs_perf_drain_wait    (dec_regs_perf_drain_wait),
+      .dec_regs_perf_blocks        (decoder_perf_blocks),
+      .dec_regs_perf_engines       (decoder_perf_engines)
   );
 
   // Turbo encoder and rate matcher
