@@ -238,6 +238,9 @@ module mct_top
       .dec_regs_perf_block         (dec_regs_perf_block),
       .dec_regs_perf_idle_ready    (dec_regs_perf_idle_ready),
       .dec_regs_perf_idle_not_ready(dec_regs_perf_idle_not_ready),
+      .dec_regs_perf_drain_wait    (dec_regs_perf_drain_wait),
+      .dec_regs_perf_blocks        (dec_regs_perf_blocks),
+      .dec_regs_perf_engines       (dec_regs_perf_engines),
       .dma_regs_idle               (dma_regs_idle),
       .regs_dma_cpl_req_valid      (clients_dma_wr_req_valid[WrClientCpl]),
       .dma_regs_cpl_req_ready      (dma_clients_wr_req_ready[WrClientCpl]),
@@ -499,13 +502,6 @@ module mct_top
       .dec_regs_perf_blocks        (dec_regs_perf_blocks),
       .dec_regs_perf_engines       (dec_regs_perf_engines)
   );
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The packing counters have no registers yet
-  logic unused_packing_perf;
-  assign unused_packing_perf = ^{dec_regs_perf_drain_wait, dec_regs_perf_blocks,
-                                 dec_regs_perf_engines};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Turbo encoder and rate matcher
 
