@@ -795,15 +795,18 @@ void CommandRunner::perf(const std::vector<std::string>& words, const Args& args
     env_.write_ok(reg::kPerfCtrl, 1);
     return;
   }
-  uint32_t cycles = env_.read_ok(reg::kPerfCycles);
+  // The counters run on while they are read one by one, so each bound below reads its smaller
+  // side first: PERF_ENGINE_BUSY before PERF_BUSY, PERF_IDLE_MAX before PERF_IDLE_READY, and
+  // PERF_CYCLES last of all
+  uint32_t engine_busy = env_.read_ok(reg::kPerfEngineBusy);
   uint32_t busy = env_.read_ok(reg::kPerfBusy);
-  uint32_t blocks = env_.read_ok(reg::kPerfBlocks);
+  uint32_t idle_max = env_.read_ok(reg::kPerfIdleMax);
   uint32_t idle_ready = env_.read_ok(reg::kPerfIdleReady);
   uint32_t idle_not_ready = env_.read_ok(reg::kPerfIdleNotReady);
-  uint32_t idle_max = env_.read_ok(reg::kPerfIdleMax);
-  uint32_t engine_busy = env_.read_ok(reg::kPerfEngineBusy);
   uint32_t running_max = env_.read_ok(reg::kPerfRunningMax);
   uint32_t drain_wait = env_.read_ok(reg::kPerfDrainWait);
+  uint32_t blocks = env_.read_ok(reg::kPerfBlocks);
+  uint32_t cycles = env_.read_ok(reg::kPerfCycles);
   std::string name = has(args, "name") ? args.at("name") : "perf";
   double k = static_cast<double>(get(args, "k", 0));
   char text[400];

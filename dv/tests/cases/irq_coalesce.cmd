@@ -64,7 +64,7 @@ read IRQ_STATUS value=0 mask=0x1
 # A second record does not restart the timer, which runs from the first one after the interrupt
 submit q=0 k=40 f1=3 f2=10 e=132 it_max=2
 wait idle
-wait 1000
+wait 700
 submit q=0 k=40 f1=3 f2=10 e=132 it_max=2
 wait idle
 poll IRQ_STATUS mask=0x1 value=0x1 timeout=700
