@@ -4,7 +4,8 @@ Design review record
 The plan was reviewed before design work by reviewers who had no part in it
 and read only the requirements and the plan. A second reading of the plan
 against the requirements found four more cases (S1 to S4), and the review of
-the duo-binary mode found seven (D1 to D7). Each row gives the
+the duo-binary mode found seven (D1 to D7), and the review of packing small
+blocks onto engine groups found eight (K1 to K8). Each row gives the
 failing case, its severity, the fix now in the design, and the test or run
 that covers it. The status column says whether that test exists and passes
 in the current tree; "open" means it does not yet, and says why. Every row
@@ -322,3 +323,95 @@ that is open is also a known issue in the README.
      - covered, passes (``make accuracy``, 0.106 dB and 0.195 dB against
        limits of 0.25 dB and 0.4 dB, and the ``siso`` bench's saturated and
        saturated-channel cases)
+   * - K1
+     - Two K = 128 blocks (P = 4) in groups 0 and 1 of the large build both
+       write hard-decision words (chunk 0, sub-blocks 0 to 3), because that
+       store is addressed by chunk and sub-block, not by bank. Each
+       overwrites the other's decisions, and the buffer alternation is one
+       global state.
+     - serious
+     - A group owns the columns of its own banks in every word of both
+       buffers, so a chunk of a block on G engines holds 32·G/S decisions
+       (this replaces the word ranges of the first fix, which needed several
+       write ports a column). Setup checks that the decisions fit the group's
+       columns. The buffer select and its hold are kept per context and
+       per segment. The bound checker of iteration control asserts that no
+       two running blocks own one segment, and so one column.
+     - ``pack_decisions`` (four small blocks of different data and stop
+       rules at once, then K = 1,544 between small blocks), decoder bench
+       ``pack_four`` and ``db_pack_four``, and the hard-decision store bench
+     - @K1@
+   * - K2
+     - A K = 128 block commits into engines 4 to 7 with each engine's lane
+       fixed at commit. FENCE_SET 5 then leaves lanes 0, 2, 3, 0 on the
+       engines for the next half-iteration, and lane 1 is never decoded.
+     - serious
+     - Engines register only the block's context, algorithm, scale and code
+       at commit. The lane is derived per pass from the engine's rank among
+       the unfenced engines of its group.
+     - ``pack_fence_rank``, decoder bench ``pack_fence_mid`` and
+       ``pack_fence_commit``
+     - @K2@
+   * - K3
+     - Four groups on K = 128 need a new block every 140 cycles, and rate
+       recovery paid the 100-cycle read latency once a job and took about
+       200 cycles a job, so 0.7 bits a clock could not be met.
+     - serious
+     - Rate recovery takes the next job and issues its LLR reads when the
+       front job starts its combine pass, and builds its column tables four
+       columns a cycle.
+     - ``rr`` bench case ``pack_stream`` (127.0 cycles a job against 140 in
+       the large build) and ``pack_throughput`` in both builds
+     - @K3@
+   * - K4
+     - A K = 6,144 job failed by SLVERR becomes a skipped whole-array block
+       that waits at the head slot for a long block to end, holding every
+       ready small block behind it.
+     - minor
+     - A skipped block takes no group and is reported at once, in order.
+     - ``pack_skip``, decoder bench ``pack_skip`` and ``db_pack_skip``
+     - @K4@
+   * - K5
+     - K = 1,544, then K = 6,144, then K = 128: the K = 128 block fits a free
+       group but waits in order, and PERF_IDLE_MAX read about 2,690 cycles
+       although the target held.
+     - minor
+     - Idle with the next block ready counts only while the head slot is
+       ready and a free group of its size exists. Drain waits have their own
+       counter, PERF_DRAIN_WAIT.
+     - ``pack_reconfig`` in both builds
+     - @K5@
+   * - K6
+     - N = 752 at G = 4 needs 188 words a bank in every bank of its region,
+       so the pool holds two such blocks and each group waits for rate
+       recovery after every block.
+     - minor
+     - G is capped so that a packed block's region takes at most a (Q + 2)-th
+       of the pool, so N = 752 runs on the whole array.
+     - ``ctx`` bench case ``group_rule`` over every legal K and N of both
+       builds against the model's rule, and the model's self-test of the
+       examples
+     - @K6@
+   * - K7
+     - FENCE_SET 5 is acknowledged, then FENCE_SET 4, 6, 7 arrives while the
+       block on engines 4 to 7 runs. Reading "keeps its engines" as the
+       group's engines would give engine 5 work after its acknowledge.
+     - minor
+     - The block keeps the effective mask it had before the write, and the
+       engines it had given up stay fenced. The interface specification
+       says so under Packed blocks.
+     - ``pack_fence_keep``, decoder bench ``pack_fence_keep`` and
+       ``db_pack_fence_keep`` with a check that no engine starts work after
+       its acknowledge
+     - @K7@
+   * - K8
+     - FENCE_SET 1 applies to the block in group 0 at its half-iteration
+       boundary while the block in group 1 still runs on its old mask, and
+       the boundary store's lane networks have one rotation and follow the
+       global mask, so one block gets wrong start values.
+     - minor
+     - The boundary store's lane networks compact and rotate every group on
+       its own mask and shift.
+     - decoder bench ``pack_fence_groups``, ``db_pack_fence_groups`` and
+       ``pack_windows``, and the lane network proofs ``lane_net_*``
+     - @K8@
