@@ -316,11 +316,29 @@ void CommandRunner::mix(const Args& args, TestOutcome& outcome) {
     if (!env_.queues[q].configured) run("queue " + std::to_string(q) + " setup sq=3 cq=3");
   }
 
+  // A flush ends in our model only when it is settled, so settle it before asking whether the queue
+  // takes descriptors again. Without this, once every queue has been flushed with nothing left
+  // pending, no ring would ever open.
+  auto ring_open = [&](unsigned q) {
+    env_.settle_flush(q, false);
+    return env_.ring_has_room(q) && !env_.queues[q].flushing;
+  };
+
   unsigned half = (blocks + 1) / 2;
   for (unsigned index = 0; index < blocks; index++) {
     const Size& size = index % 2 ? walk(whole, index / 2, blocks / 2) : walk(packed, index / 2, half);
     unsigned q = pick(queues);
-    while (!env_.ring_has_room(q) || env_.queues[q].flushing) {
+    uint64_t wait_start = cycle_count;
+    while (!ring_open(q)) {
+      if (cycle_count - wait_start > env_.watchdog_limit) {
+        std::string state;
+        for (unsigned other = 0; other < queues; other++) {
+          const QueueState& queue = env_.queues[other];
+          state += " queue " + std::to_string(other) + (env_.ring_has_room(other) ? " has room" : " is full") +
+                   (queue.flushing ? ", flushing" : "") + ", " + std::to_string(queue.pending.size()) + " pending;";
+        }
+        throw TestAbort("no submission ring took a descriptor:" + state);
+      }
       run("wait 64");
       q = pick(queues);
     }
