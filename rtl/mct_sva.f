@@ -1,6 +1,7 @@
 rtl/sva/mct_axi_dma_checker.sv
 rtl/sva/mct_bnd_store_checker.sv
 rtl/sva/mct_cb_buffer_checker.sv
+rtl/sva/mct_cb_order_checker.sv
 rtl/sva/mct_decoder_checker.sv
 rtl/sva/mct_desc_ctx_checker.sv
 rtl/sva/mct_desc_ctx_jobs_checker.sv

@@ -28,7 +28,9 @@ module mct_bnd_store_checker
     input logic [NumSiso-1:0] out_beta_valid,
     input logic [NumSiso-1:0] beta_scatter_valid,
     input logic [NumSiso-1:0] out_alpha_valid,
-    input logic [NumSiso-1:0] alpha_scatter_valid
+    input logic [NumSiso-1:0] alpha_scatter_valid,
+    input logic [NumSiso-1:0] ram_rd_en_s4,
+    input logic [NumSiso-1:0][$clog2(2*bnd_words(NumSiso))-1:0] ram_rd_addr_s3
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -93,6 +95,57 @@ module mct_bnd_store_checker
   assert property (@(posedge clk) disable iff (!checks_on)
                    (beta_from_bank & ~beta_gather_valid) == '0)
   else $error("an engine takes a beta from a bank that was not read");
+
+  // Each engine that starts a window on a stored beta finds it in the bank and word of its
+  // lane's index, counted here from the fence mask. Window w of lane b ends on index
+  // n = (w + 1)·P + b, and the last window of a lane on index b + 1, which sits in bank
+  // B + n mod G at word floor(n/G) of its constituent's half.
+  localparam int unsigned BankWords = bnd_words(NumSiso);
+  localparam int unsigned BankAddrW = $clog2(2 * BankWords);
+
+  logic [NumSiso-1:0][BankAddrW-1:0] ram_rd_addr_s4;
+  logic [NumSiso-1:0] beta_misread;
+
+  always_ff @(posedge clk) ram_rd_addr_s4 <= ram_rd_addr_s3;
+
+  always_comb begin
+    for (int engine = 0; engine < NumSiso; engine++) begin
+      int unsigned owner;
+      int unsigned size;
+      int unsigned base;
+      int unsigned rank;
+      int unsigned lane;
+      int unsigned lanes;
+      int unsigned index;
+      int unsigned bank;
+      int unsigned word;
+      /* verilator lint_off UNUSEDSIGNAL */
+      issue_t issue;
+      /* verilator lint_on UNUSEDSIGNAL */
+      owner = int'(CtxW'(seg_ctx[engine/SegmentSiso]));
+      size  = SegmentSiso << ctx_cfg[owner].group_log;
+      base  = owner * SegmentSiso;
+      issue = ctx_issue_s4[owner];
+      rank  = 0;
+      for (int other = 0; other < NumSiso; other++) begin
+        if ((other >= base) && (other < engine) && !fence_mask[other]) rank++;
+      end
+      lane = int'(issue.pass_base) + rank;
+      lanes = int'(ctx_cfg[owner].p);
+      index = issue.lane_last ? lane + 1 : (int'(issue.window) + 1) * lanes + lane;
+      bank = base + index % size;
+      word = index / size + (issue.half ? BankWords : 0);
+      beta_misread[engine] = 1'b0;
+      if (seg_owned[engine/SegmentSiso] && ctx_valid_s4[owner] && !fence_mask[engine] &&
+          (lane < lanes) && !issue.zero_bnd && !(issue.lane_last && (lane == lanes - 1))) begin
+        beta_misread[engine] = (bank >= NumSiso) || !ram_rd_en_s4[bank % NumSiso] ||
+            (int'(ram_rd_addr_s4[bank%NumSiso]) != word);
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!checks_on) beta_misread == '0)
+  else $error("an engine's stored beta was not read from the bank and word of its lane");
 
   // The scatters of every group lose no value and keep it in the group
   for (genvar ctx = 0; ctx < Segments; ctx++) begin : g_ctx

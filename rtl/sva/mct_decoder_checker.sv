@@ -20,6 +20,7 @@ module mct_decoder_checker
     input logic [NumSiso-1:0] engine_idle,
     input logic [NumSiso-1:0] engine_busy,
     input logic [NumSiso-1:0][CtxW-1:0] engine_ctx,
+    input logic [NumSiso-1:0] regs_dec_fence_mask,
     input logic [NumSiso-1:0] dec_regs_fence_ack,
 
     input logic [Segments-1:0] valid_s1,
@@ -148,7 +149,16 @@ module mct_decoder_checker
   assert property (@(posedge clk) disable iff (!checks_on) !foreign_write)
   else $error("an engine writes a bank outside its block's group");
 
-  // Engines: one block each, fenced only while idle, no work after the acknowledge
+  // Engines: one block each, fenced only while idle, no work after the acknowledge. An
+  // acknowledged engine stays out of work until its fence bit is cleared, whatever later
+  // fence writes do to the mask of the block beside it.
+  logic [NumSiso-1:0] acked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) acked_q <= '0;
+    else acked_q <= (acked_q | dec_regs_fence_ack) & regs_dec_fence_mask;
+  end
+
   for (genvar engine = 0; engine < NumSiso; engine++) begin : g_engine
     localparam int unsigned Segment = engine / SegmentSize;
 
@@ -174,6 +184,10 @@ module mct_decoder_checker
     assert property (@(posedge clk) disable iff (!checks_on)
         !(engine_busy[engine] && dec_regs_fence_ack[engine]))
     else $error("fenced engine %0d given work after its acknowledge", engine);
+
+    assert property (@(posedge clk) disable iff (!checks_on)
+        !((engine_busy[engine] || out_valid[engine]) && acked_q[engine]))
+    else $error("fenced engine %0d works after an earlier acknowledge", engine);
   end
 
   // Per block: lanes of a pass on distinct engines, all of the pass present, window spacing

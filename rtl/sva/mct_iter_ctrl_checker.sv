@@ -4,6 +4,8 @@ module mct_iter_ctrl_checker
   import mct_iter_pkg::*;
 #(
     parameter  int unsigned NumSiso        = SisoMax,
+    // Worst cycles from an output write request to its B response, stalls included
+    parameter  int unsigned MemoryLatency  = 400,
     localparam int unsigned Segments       = pack_segments(NumSiso),
     localparam int unsigned SegmentEngines = NumSiso / Segments,
     localparam int unsigned ColumnRows     = ChunkRows / NumSiso,
@@ -192,6 +194,7 @@ module mct_iter_ctrl_checker
   logic [Segments-1:0] owners_many;
   logic expect_found;
   int unsigned expect_lead;
+  int unsigned expect_unfenced;
 
   always_comb begin
     for (int segment = 0; segment < Segments; segment++) begin
@@ -229,6 +232,7 @@ module mct_iter_ctrl_checker
         best = unfenced;
       end
     end
+    expect_unfenced = best;
   end
 
   for (genvar segment = 0; segment < Segments; segment++) begin : g_segment
@@ -256,14 +260,33 @@ module mct_iter_ctrl_checker
       (dec_ctx_commit && !commit_report) |-> ((1 << ctx_dec_cfg.group_log) <= Segments))
   else $error("group size of the head slot larger than the array");
 
-  // Decision writes land only in segments of a running block and never in a held buffer,
-  // so two blocks never write one column
+  // Decision writes land only in segments of a running block, never in a held buffer and
+  // never past the block's own chunks, so two running blocks never write one word of a
+  // column. A chunk of a group-G block holds 16·G/S rows of a sub-block.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned decision_words(dec_cfg_t cfg);
+    int unsigned rows;
+    int unsigned chunk_rows;
+    rows = (cfg.code == CODE_DB) ? int'(cfg.m) : int'(cfg.m) / 2;
+    chunk_rows = ColumnRows * (SegmentEngines << cfg.group_log);
+    return ((rows + chunk_rows - 1) / chunk_rows) * int'(cfg.p);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   for (genvar bank = 0; bank < NumSiso; bank++) begin : g_hd_bank
     assert property (@(posedge clk) disable iff (!checks_on)
         (hd_wr_en[0][bank] || hd_wr_en[1][bank]) |->
         seg_owned[bank/SegmentEngines] &&
         !post_hold[bank/SegmentEngines][hd_wr_buffer[bank]])
     else $error("hard decision written outside a running block or into a held buffer");
+
+    for (genvar half = 0; half < 2; half++) begin : g_half
+      assert property (@(posedge clk) disable iff (!checks_on)
+          hd_wr_en[half][bank] |-> (int'(hd_wr_word[half][bank]) < decision_words(
+          ctx_cfg[seg_ctx[bank/SegmentEngines]]
+      )))
+      else $error("hard decision written past the words of its block");
+    end
   end
 
   assert property (@(posedge clk) disable iff (!checks_on) post_push |-> post_ready)
@@ -431,6 +454,103 @@ module mct_iter_ctrl_checker
     else $error("acknowledge of an engine that its block still uses");
   end
 
+  // Response bounds. A half-iteration runs ceil(P/U) passes of a lane's radix-4 steps, with
+  // U the fewest unfenced engines the block has had in its group, and each pass may wait up
+  // to a window before it starts. We double that for drains and fence changes. Every check
+  // job, the final job and a skipped block's report can also wait behind a full post unit,
+  // whose jobs read the decisions at most twice and may wait twice for the memory.
+  localparam int unsigned CycleW = 32;
+  localparam int unsigned PassGap = WindowR4;
+  localparam int unsigned DrainCycles = ReadLatency + SisoOutLat + 2 * WindowR4 + 32;
+  localparam int unsigned PostJobCycles = 2 * Words + 2 * MemoryLatency + 64;
+  localparam int unsigned PostWaitCycles = (PostDepth + 1) * PostJobCycles;
+  localparam int unsigned CommitSlack = 16;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned response_bound(dec_cfg_t cfg, int unsigned unfenced,
+                                                 logic report);
+    int unsigned rows;
+    int unsigned passes;
+    int unsigned half_cycles;
+    int unsigned checks;
+    if (report) return PostWaitCycles + MemoryLatency;
+    rows = (cfg.code == CODE_DB) ? int'(cfg.m) : int'(cfg.m) / 2;
+    passes = (int'(cfg.p) + unfenced - 1) / unfenced;
+    half_cycles = passes * (rows + PassGap) + DrainCycles;
+    checks = (cfg.stop == STOP_NONE) ? 0 : int'(cfg.it_max);
+    return CommitSlack + 4 * int'(cfg.it_max) * half_cycles + (checks + 2) * PostWaitCycles +
+        MemoryLatency;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic int unsigned unfenced_in(logic [NumSiso-1:0] mask, int unsigned lead,
+                                              logic [GroupLogW-1:0] group_log);
+    int unsigned count;
+    count = $countones(group_engines(lead, group_log) & ~mask);
+    return (count == 0) ? 1 : count;
+  endfunction
+
+  logic [CycleW-1:0] cycle_q;
+  logic [CycleW-1:0] start_q[JobSlots];
+  int unsigned fewest_q[JobSlots];
+  dec_cfg_t slot_cfg_q[JobSlots];
+  logic report_q[JobSlots];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cycle_q <= '0;
+    else cycle_q <= cycle_q + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < Segments; j++) begin
+      if (status[j].active && (unfenced_in(
+              block_fence[j], j, ctx_cfg[j].group_log
+          ) < fewest_q[ctx_cfg[j].slot])) begin
+        fewest_q[ctx_cfg[j].slot] <= unfenced_in(block_fence[j], j, ctx_cfg[j].group_log);
+      end
+    end
+    if (dec_ctx_commit) begin
+      start_q[ctx_dec_cfg.slot] <= cycle_q;
+      fewest_q[ctx_dec_cfg.slot] <= (expect_unfenced == 0) ? 1 : expect_unfenced;
+      slot_cfg_q[ctx_dec_cfg.slot] <= ctx_dec_cfg;
+      report_q[ctx_dec_cfg.slot] <= commit_report;
+    end
+  end
+
+  for (genvar slot = 0; slot < JobSlots; slot++) begin : g_response
+    assert property (@(posedge clk) disable iff (!checks_on)
+        outstanding_q[slot] |-> ((cycle_q - start_q[slot]) <= CycleW'(response_bound(
+        slot_cfg_q[slot], fewest_q[slot], report_q[slot]
+    ))))
+    else $error("block of slot %0d has not reported within its bound", slot);
+  end
+
+  // The head slot's group is chosen combinationally, so a ready head slot commits in the
+  // cycle a free group with an unfenced engine shows. Only a full post unit or a full release
+  // table holds it back. The post unit takes a job again within one job's time, and the
+  // table frees an entry when its oldest block ends, within that block's bound above.
+  logic head_ready;
+  logic table_full;
+  logic [CycleW-1:0] post_full_cycles_q;
+
+  assign head_ready = ctx_dec_cfg_valid && !ctx_dec_cfg.skip && !abort_seen_q[ctx_dec_cfg.slot];
+  assign table_full = ((commits_q - releases_q) == (PtrW + 1)'(JobSlots));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) post_full_cycles_q <= '0;
+    else if (post_ready) post_full_cycles_q <= '0;
+    else post_full_cycles_q <= post_full_cycles_q + 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!checks_on)
+      (head_ready && expect_found && post_ready && !table_full) |->
+      (dec_ctx_commit && !commit_report))
+  else $error("ready head slot not committed although a free group of its size exists");
+
+  assert property (@(posedge clk) disable iff (!checks_on)
+      post_full_cycles_q <= CycleW'(PostJobCycles))
+  else $error("post unit full for longer than one job");
+
   // Aborts of a running block and of a retiring one
   logic [JobSlots-1:0] retiring_q;
 
@@ -500,6 +620,65 @@ module mct_iter_ctrl_checker
   logic block_commit_any;
 
   assign block_commit_any = |block_commit;
+
+  // Blocks at once, group sizes, and fences and aborts inside packed groups
+  logic [Segments-1:0] packed_ctx;
+  logic [Segments-1:0][NumSiso-1:0] block_fence_q;
+  logic [Segments-1:0] running_q;
+  logic packed_fence_applied;
+  logic last_packed_q;
+  int unsigned commit_group;
+
+  always_comb begin
+    packed_fence_applied = 1'b0;
+    for (int j = 0; j < Segments; j++) begin
+      packed_ctx[j] = ((1 << ctx_cfg[j].group_log) < Segments);
+      if (status[j].running && running_q[j] && packed_ctx[j] && ((group_engines(
+              j, ctx_cfg[j].group_log
+          ) & (block_fence[j] ^ block_fence_q[j])) != '0)) begin
+        packed_fence_applied = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_fence_q <= '0;
+      running_q <= '0;
+      last_packed_q <= 1'b0;
+    end else begin
+      block_fence_q <= block_fence;
+      for (int j = 0; j < Segments; j++) running_q[j] <= status[j].running;
+      if (block_commit_any) last_packed_q <= ((1 << ctx_dec_cfg.group_log) < Segments);
+    end
+  end
+
+  assign commit_group = SegmentEngines << ctx_dec_cfg.group_log;
+
+  running_blocks_1 :
+  cover property (@(posedge clk) disable iff (!checks_on) ($countones(block_active) == 1));
+  running_blocks_2 :
+  cover property (@(posedge clk) disable iff (!checks_on) ($countones(block_active) == 2));
+  running_blocks_3 :
+  cover property (@(posedge clk) disable iff (!checks_on) ($countones(block_active) == 3));
+  running_blocks_4 :
+  cover property (@(posedge clk) disable iff (!checks_on) ($countones(block_active) == 4));
+  decode_g2 :
+  cover property (@(posedge clk) disable iff (!checks_on) block_commit_any && (commit_group == 2));
+  decode_g4 :
+  cover property (@(posedge clk) disable iff (!checks_on) block_commit_any && (commit_group == 4));
+  decode_g8 :
+  cover property (@(posedge clk) disable iff (!checks_on) block_commit_any && (commit_group == 8));
+  decode_g16 :
+  cover property (@(posedge clk) disable iff (!checks_on) block_commit_any && (commit_group == 16));
+  fence_in_packed_group :
+  cover property (@(posedge clk) disable iff (!checks_on) packed_fence_applied);
+  abort_packed_block :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      |(running_abort & ~block_aborting & packed_ctx));
+  whole_array_after_packed :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      block_commit_any && ((1 << ctx_dec_cfg.group_log) == Segments) && last_packed_q);
 
   decode_p1 :
   cover property (@(posedge clk) disable iff (!checks_on)
