@@ -270,6 +270,8 @@ module mct_decoder_checker
 
     duo_binary_read_swap :
     cover property (@(posedge clk) disable iff (!checks_on) valid_s4[ctx] && swap_s4[ctx]);
+    duo_binary_write_swap :
+    cover property (@(posedge clk) disable iff (!checks_on) writing && swap_w2[ctx]);
   end
 
   // Two blocks in flight at once, reading and writing in the same cycle

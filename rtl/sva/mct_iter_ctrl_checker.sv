@@ -458,7 +458,9 @@ module mct_iter_ctrl_checker
   // U the fewest unfenced engines the block has had in its group, and each pass may wait up
   // to a window before it starts. We double that for drains and fence changes. Every check
   // job, the final job and a skipped block's report can also wait behind a full post unit,
-  // whose jobs read the decisions at most twice and may wait twice for the memory.
+  // whose jobs read the decisions at most twice and may wait twice for the memory. For
+  // example K = 128 on four unfenced engines, six iterations and stop=none gets 15,640
+  // cycles in the large build, most of them for the post unit.
   localparam int unsigned CycleW = 32;
   localparam int unsigned PassGap = WindowR4;
   localparam int unsigned DrainCycles = ReadLatency + SisoOutLat + 2 * WindowR4 + 32;
