@@ -243,8 +243,9 @@ void CommandRunner::run_line(const std::string& raw, TestOutcome& outcome) {
       uint64_t target = get(args, watch ? "out_bytes" : "harq_out_bytes", 0);
       if (get(args, "beats", 0)) target *= kBusBytes;
       if (!env_.wait_until([&] { return env_.watch_bytes[watch] >= target; }, env_.watchdog_limit)) {
-        throw TestAbort(std::string(watch ? "output" : "HARQ-out") + " writes never reached " +
-                        std::to_string(target) + " bytes");
+        throw TestAbort(std::string(watch ? "output" : "HARQ-out") + " writes of the last job reached " +
+                        std::to_string(env_.watch_bytes[watch]) + " of " + std::to_string(target) + " bytes in " +
+                        std::to_string(env_.watchdog_limit) + " cycles; " + env_.describe_busy());
       }
     } else if (has(args, "read_beats")) {
       // Read beats of one AXI ID accepted from now on, within a time limit
@@ -268,7 +269,10 @@ void CommandRunner::run_line(const std::string& raw, TestOutcome& outcome) {
           seen = env_.completions_total();
           last_change = cycle_count;
         }
-        if (cycle_count - last_change > env_.watchdog_limit) throw TestAbort("hang waiting for completions");
+        if (cycle_count - last_change > env_.watchdog_limit) {
+          throw TestAbort("hang: " + std::to_string(seen) + " of " + std::to_string(target) + " completions, none for " +
+                          std::to_string(cycle_count - last_change) + " cycles; " + env_.describe_busy());
+        }
       }
     } else {
       env_.wait_cycles(words.size() > 1 ? number(words[1]) : 1);
@@ -321,6 +325,8 @@ void CommandRunner::run_line(const std::string& raw, TestOutcome& outcome) {
         env_.check_qstat(q, clear);
       }
     }
+  } else if (command == "check_idle") {
+    env_.check_idle();
   } else if (command == "check_pending") {
     unsigned q = static_cast<unsigned>(get(args, "q", 0));
     size_t pending = env_.queues[q].pending.size();
@@ -335,8 +341,13 @@ void CommandRunner::run_line(const std::string& raw, TestOutcome& outcome) {
   } else if (command == "irq" && words.size() > 1 && words[1] == "rise") {
     // Wait for irq, which may rise only after the B response of a record that came in meanwhile
     unsigned before = env_.completions_total();
-    if (!env_.wait_until([&] { return env_.irq(); }, get(args, "timeout", env_.watchdog_limit))) {
-      throw TestAbort("irq never rose");
+    uint64_t timeout = get(args, "timeout", env_.watchdog_limit);
+    if (!env_.wait_until([&] { return env_.irq(); }, timeout)) {
+      uint32_t status = env_.read_ok(reg::kIrqStatus);
+      uint32_t enable = env_.read_ok(reg::kIrqEnable);
+      throw TestAbort("irq never rose within " + std::to_string(timeout) + " cycles, IRQ_STATUS " + hex(status) +
+                      " IRQ_ENABLE " + hex(enable) + ", " + std::to_string(env_.completions_total() - before) +
+                      " records since the command");
     }
     if (env_.completions_total() == before) checks.fail("irq rose before the B response of any new record");
   } else if (command == "irq") {
@@ -688,9 +699,14 @@ void CommandRunner::fence(bool set, const Args& args, bool expect_error) {
   }
   if (set && !expect_error && get(args, "wait_ack", 0)) {
     uint64_t start = cycle_count;
-    while ((env_.read_ok(reg::kFenceAck) & mask) != mask) {
+    uint32_t ack = 0;
+    while (((ack = env_.read_ok(reg::kFenceAck)) & mask) != mask) {
       env_.wait_cycles(16);
-      if (cycle_count - start > env_.watchdog_limit) throw TestAbort("FENCE_ACK never rose for " + hex(mask));
+      if (cycle_count - start > env_.watchdog_limit) {
+        throw TestAbort("FENCE_ACK reads " + hex(ack) + " after " + std::to_string(cycle_count - start) +
+                        " cycles, short of " + hex(mask) + " (FENCE_MASK " + hex(env_.read_ok(reg::kFenceMask)) +
+                        "); " + env_.describe_busy());
+      }
     }
   }
 }
@@ -741,10 +757,13 @@ void CommandRunner::poll(const std::vector<std::string>& words, const Args& args
   auto done = [&](uint32_t seen) {
     return has(args, "above") ? seen > get(args, "above", 0) : (seen & mask) == value;
   };
-  while (!done(env_.read_ok(address))) {
+  uint32_t seen = 0;
+  while (!done(seen = env_.read_ok(address))) {
     env_.wait_cycles(8);
     if (cycle_count - start > timeout) {
-      throw TestAbort("poll " + words[1] + " for " + hex(value) + " timed out");
+      std::string wanted = has(args, "above") ? "above " + args.at("above") : hex(value) + " under mask " + hex(mask);
+      throw TestAbort("poll " + words[1] + " for " + wanted + " timed out after " + std::to_string(timeout) +
+                      " cycles, last read " + hex(seen));
     }
   }
 }

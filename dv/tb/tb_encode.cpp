@@ -287,7 +287,14 @@ void EncodeSupport::wait_done(const std::vector<EncodeRecord*>& records) {
   while (!all_done()) {
     env_.wait_cycles(1);
     if (cycle_count % 16 == 0) env_.service();
-    if (cycle_count - start > env_.watchdog_limit) throw TestAbort("hang waiting for encode jobs to complete");
+    if (cycle_count - start > env_.watchdog_limit) {
+      std::string tags;
+      for (const EncodeRecord* record : records) {
+        if (!record->done) tags += " " + std::to_string(record->job.tag);
+      }
+      throw TestAbort("hang: encode jobs with tags" + tags + " not complete after " +
+                      std::to_string(cycle_count - start) + " cycles; " + env_.describe_busy());
+    }
   }
 }
 
@@ -300,7 +307,12 @@ void EncodeSupport::wait_output(const EncodeRecord& record, size_t bytes) {
   while (!record.done && !written()) {
     env_.wait_cycles(1);
     if (cycle_count % 16 == 0) env_.service();
-    if (cycle_count - start > env_.watchdog_limit) throw TestAbort("hang waiting for encode output");
+    if (cycle_count - start > env_.watchdog_limit) {
+      size_t count = static_cast<size_t>(std::count(record.written.begin(), record.written.end(), 1));
+      throw TestAbort("hang: encode job tag " + std::to_string(record.job.tag) + " wrote " + std::to_string(count) +
+                      " of " + std::to_string(bytes) + " output bytes in " + std::to_string(cycle_count - start) +
+                      " cycles; " + env_.describe_busy());
+    }
   }
 }
 
@@ -315,7 +327,8 @@ void EncodeSupport::wait_queue(unsigned q, size_t left) {
       start = cycle_count;
     }
     if (cycle_count - start > env_.watchdog_limit) {
-      throw TestAbort("hang: queue " + std::to_string(q) + " stopped completing");
+      throw TestAbort("hang: no record for " + std::to_string(cycle_count - start) + " cycles while waiting for " +
+                      std::to_string(left) + " or fewer outstanding; " + env_.describe_queue(q));
     }
   }
 }

@@ -354,7 +354,10 @@ void Env::submit(PendingJob job, const mct::JobImages& images, bool chained_harq
   while ((state.sq_tail + wrap - (state.sq_tail_base + state.completed) % wrap) % wrap >= ring) {
     tick();
     if (++waited % 16 == 0) service();
-    if (waited > watchdog_limit) throw TestAbort("submission ring of queue " + std::to_string(q) + " never drained");
+    if (waited > watchdog_limit) {
+      throw TestAbort("submission ring of queue " + std::to_string(q) + " stayed full for " + std::to_string(waited) +
+                      " cycles; " + describe_queue(q));
+    }
   }
 
   // A doorbell during a flush is flushed too. With fewer than two records still to come the flush may
@@ -478,15 +481,12 @@ void Env::wait_idle(uint64_t limit) {
       last_total = completions_total_;
       last_change = cycle_count;
     }
-    if (cycle_count - last_change > watchdog_limit || cycle_count - start > limit) {
-      std::string detail;
-      for (unsigned q = 0; q < build.num_queues; q++) {
-        if (!queues[q].pending.empty()) {
-          detail += " q" + std::to_string(q) + ":" + std::to_string(queues[q].pending.size());
-        }
-      }
-      throw TestAbort("hang: no completion for " + std::to_string(cycle_count - last_change) +
-                      " cycles, pending" + detail);
+    if (cycle_count - last_change > watchdog_limit) {
+      throw TestAbort("hang: no completion for " + std::to_string(cycle_count - last_change) + " cycles; " +
+                      describe_busy());
+    }
+    if (cycle_count - start > limit) {
+      throw TestAbort("not idle within " + std::to_string(limit) + " cycles; " + describe_busy());
     }
   }
   service();
@@ -579,17 +579,103 @@ void Env::settle_flush(unsigned q, bool wait) {
   while (!state.pending.empty()) {
     if (!wait) return;
     wait_cycles(16);
-    if (cycle_count - start > watchdog_limit) throw TestAbort("flush of queue " + std::to_string(q) + " never ended");
+    if (cycle_count - start > watchdog_limit) {
+      throw TestAbort("flush of queue " + std::to_string(q) + " never ended; " + describe_queue(q));
+    }
   }
+  uint64_t last_record = cycle_count;
   while (read_ok(reg::queue(q, reg::kQStatus)) & 0x2) {
     wait_cycles(8);
     if (cycle_count - start > watchdog_limit) {
-      throw TestAbort("queue " + std::to_string(q) + " flush busy stays set after its last record");
+      throw TestAbort("flush busy of queue " + std::to_string(q) + " still set " +
+                      std::to_string(cycle_count - last_record) + " cycles after its last record; " +
+                      describe_queue(q));
     }
   }
   state.flushing = false;
   state.paused = !state.resume_pending;
   state.resume_pending = false;
+}
+
+// Nothing but a settle ends a flush in our model, so a finished flush of a queue that gets no
+// further command would keep the queue flushing and paused for good. Commands that pick queues by
+// their state settle every finished flush first.
+void Env::settle_flushes() {
+  for (unsigned q = 0; q < build.num_queues; q++) settle_flush(q, false);
+}
+
+// Every configured queue with nothing outstanding, its ring indices and status against our counts
+void Env::check_idle() {
+  for (unsigned q = 0; q < build.num_queues; q++) {
+    if (queues[q].configured) settle_flush(q, true);
+  }
+  wait_cycles(16);
+  service();
+  for (unsigned q = 0; q < build.num_queues; q++) {
+    const QueueState& state = queues[q];
+    if (!state.configured) continue;
+    std::string name = "queue " + std::to_string(q);
+    if (!state.pending.empty()) {
+      checks.fail(name + " is not idle: " + describe_queue(q));
+      continue;
+    }
+    uint32_t sq_head = read_ok(reg::queue(q, reg::kSqHead));
+    uint32_t sq_tail = read_ok(reg::queue(q, reg::kSqTail));
+    uint32_t cq_tail = read_ok(reg::queue(q, reg::kCqTail));
+    uint32_t cq_head = read_ok(reg::queue(q, reg::kCqHead));
+    uint32_t status = read_ok(reg::queue(q, reg::kQStatus));
+    uint32_t control = read_ok(reg::queue(q, reg::kQCtrl));
+    if (sq_head != state.sq_tail || sq_tail != state.sq_tail) {
+      checks.fail(name + " SQ_HEAD " + std::to_string(sq_head) + " and SQ_TAIL " + std::to_string(sq_tail) +
+                  " with nothing outstanding, testbench SQ_TAIL " + std::to_string(state.sq_tail));
+    }
+    if (cq_tail != state.cq_written || (!state.hold_cq && cq_head != cq_tail)) {
+      checks.fail(name + " CQ_TAIL " + std::to_string(cq_tail) + " and CQ_HEAD " + std::to_string(cq_head) +
+                  " with nothing outstanding, records seen up to " + std::to_string(state.cq_written));
+    }
+    uint32_t expected_status = state.enabled ? 0 : 1;
+    if ((status & 0xFFFF) != expected_status) {
+      checks.fail(name + " Q_STATUS " + hex(status) + " with nothing outstanding, expected " + hex(expected_status));
+    }
+    uint32_t expected_control = (state.enabled ? 1 : 0) | (state.paused ? 2 : 0);
+    if ((control & 0x3) != expected_control) {
+      checks.fail(name + " Q_CTRL " + hex(control) + ", expected enable and pause bits " + hex(expected_control));
+    }
+  }
+}
+
+// Our view of a queue and, outside reset, its ring registers, for the text of a hang
+std::string Env::describe_queue(unsigned q) {
+  const QueueState& state = queues[q];
+  std::string text = "queue " + std::to_string(q) + " " + std::to_string(state.pending.size()) + " pending";
+  if (!state.enabled) text += ", disabled";
+  if (state.paused) text += ", paused";
+  if (state.flushing) text += ", flushing";
+  if (state.resume_pending) text += ", resume pending";
+  if (state.hold_cq) text += ", CQ_HEAD held";
+  text += ", SQ_TAIL " + std::to_string(state.sq_tail);
+  if (block_in_reset()) return text + ", in reset";
+  static const std::pair<const char*, uint32_t> kShown[] = {
+      {"SQ_HEAD", reg::kSqHead}, {"CQ_TAIL", reg::kCqTail}, {"CQ_HEAD", reg::kCqHead}, {"Q_STATUS", reg::kQStatus}};
+  try {
+    for (const auto& [name, offset] : kShown) {
+      ApbResult result = apb_read(reg::queue(q, offset));
+      text += std::string(", ") + name + " " + (offset == reg::kQStatus ? hex(result.data) : std::to_string(result.data));
+    }
+  } catch (const TestAbort& abort) {
+    text += std::string(", registers unread (") + abort.what() + ")";
+  }
+  return text;
+}
+
+std::string Env::describe_busy() {
+  std::string text;
+  for (unsigned q = 0; q < build.num_queues; q++) {
+    const QueueState& state = queues[q];
+    if (!state.configured || (state.pending.empty() && !state.flushing && !state.hold_cq)) continue;
+    text += (text.empty() ? "" : "; ") + describe_queue(q);
+  }
+  return text.empty() ? "no queue has descriptors outstanding" : text;
 }
 
 // How long after an abort a job may still complete normally. A job in its retiring context runs one
@@ -1114,7 +1200,8 @@ void Env::clear_qstat_after_record(unsigned q, unsigned delay) {
     tick();
     if (cycle_count % 16 == 0) service();
     if (cycle_count - start > watchdog_limit) {
-      throw TestAbort("no record of queue " + std::to_string(q) + " came for a QSTAT clear");
+      throw TestAbort("no record of queue " + std::to_string(q) + " came for a QSTAT clear within " +
+                      std::to_string(watchdog_limit) + " cycles; " + describe_queue(q));
     }
   }
   ticks(delay);

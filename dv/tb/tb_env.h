@@ -210,6 +210,10 @@ class Env {
   void end_stop(unsigned q, bool flush, unsigned head_after, bool refused);
   unsigned pending_offset(unsigned q, unsigned head) const;
   void settle_flush(unsigned q, bool wait);
+  void settle_flushes();
+  void check_idle();
+  std::string describe_queue(unsigned q);
+  std::string describe_busy();
   uint64_t retire_bound(const PendingJob& job) const;
   bool ring_has_room(unsigned q) const;
   void check_qstat(unsigned q, bool clear);

@@ -107,6 +107,7 @@ void CommandRunner::stress(const Args& args, TestOutcome& outcome) {
   };
 
   for (unsigned step = 0; step < steps; step++) {
+    env_.settle_flushes();
     unsigned q = pick(queues);
     QueueState& state = env_.queues[q];
     unsigned action = pick(100);
@@ -326,6 +327,7 @@ void CommandRunner::mix(const Args& args, TestOutcome& outcome) {
 
   unsigned half = (blocks + 1) / 2;
   for (unsigned index = 0; index < blocks; index++) {
+    env_.settle_flushes();
     const Size& size = index % 2 ? walk(whole, index / 2, blocks / 2) : walk(packed, index / 2, half);
     unsigned q = pick(queues);
     uint64_t wait_start = cycle_count;
@@ -333,11 +335,11 @@ void CommandRunner::mix(const Args& args, TestOutcome& outcome) {
       if (cycle_count - wait_start > env_.watchdog_limit) {
         std::string state;
         for (unsigned other = 0; other < queues; other++) {
-          const QueueState& queue = env_.queues[other];
-          state += " queue " + std::to_string(other) + (env_.ring_has_room(other) ? " has room" : " is full") +
-                   (queue.flushing ? ", flushing" : "") + ", " + std::to_string(queue.pending.size()) + " pending;";
+          state += std::string(state.empty() ? "" : "; ") + env_.describe_queue(other) +
+                   (env_.ring_has_room(other) ? ", ring has room" : ", ring full");
         }
-        throw TestAbort("no submission ring took a descriptor:" + state);
+        throw TestAbort("no submission ring took a descriptor in " + std::to_string(cycle_count - wait_start) +
+                        " cycles: " + state);
       }
       run("wait 64");
       q = pick(queues);
