@@ -647,7 +647,7 @@ void Env::check_idle() {
 // Our view of a queue and, outside reset, its ring registers, for the text of a hang
 std::string Env::describe_queue(unsigned q) {
   const QueueState& state = queues[q];
-  std::string text = "queue " + std::to_string(q) + " " + std::to_string(state.pending.size()) + " pending";
+  std::string text = "queue " + std::to_string(q) + ": " + std::to_string(state.pending.size()) + " pending";
   if (!state.enabled) text += ", disabled";
   if (state.paused) text += ", paused";
   if (state.flushing) text += ", flushing";
