@@ -320,6 +320,10 @@ flush_one_slot        flush of nine descriptors into a one-slot completion ring 
                       full, while another queue completes twelve jobs
 flush_writes          doorbell, second flush, abort, resume, pause, disable, ring and
                       CQ_HEAD writes during a flush
+flush_all_resume      every queue paused with one or two descriptors, flushed and
+                      resumed, then idle with every ring drained for 2,000 cycles,
+                      and new packed, whole-array and duo-binary blocks on every
+                      queue completing bit-exact
 abort_stages          abort of a job waiting in the job table, in rate recovery, in a
                       shadow slot, active with the next block in shadow, and retiring
 abort_retiring        abort of a block in its final CRC pass, which completes normally
@@ -475,25 +479,28 @@ at work. Plain aborts and flushes go to a running queue with descriptors
 outstanding, an abort burst rings blocks of K = 512 or more into a running
 queue and aborts it within 800 cycles, and a paused flush rings descriptors
 into a paused queue and flushes them. A stress test fails when it gets fewer
-than three ABORTED or three FLUSHED records. A run of ``make test`` and of
-``make -C dv/tb long BUILD=large`` on a fresh clone gave these totals. The
-"before" column gives aborted, flushed and cycles for the same seeds with the
-previous mix, which aimed neither command at a busy queue. The testbench
-prints cycles only for a passing test.
+than three ABORTED or three FLUSHED records. Runs of ``make -C dv/tb ci`` in
+both builds and of the four ``stress_long`` tests of the long list in the large
+build gave these totals. Before each step the command settles every flush that
+has ended, because a queue whose flush the testbench had not yet settled was
+left out of later submissions, stops and ring moves. The "before" column gives
+aborted, flushed and cycles for the same seeds as the previous run recorded
+them, without that settle. The testbench prints cycles only for a passing
+test.
 
 =============  =====  =======  =======  ===========  ===============  ======
 test           build  aborted  flushed  cycles       before           result
 =============  =====  =======  =======  ===========  ===============  ======
-stress_1       large  5        19       65,492       1, 4, 87,071     pass
-stress_2       large  15       13       77,922       0, 12, 92,117    pass
-stress_3       large  24       10       58,961       5, 5, 82,551     pass
-stress_1       small  13       15       65,157       0, 8, 98,648     pass
-stress_2       small  5        21       71,121       2, 1, 101,394    pass
-stress_3       small  35       11       57,575       8, 15, 94,262    pass
-stress_long_4  large  32       37       237,085      not run          pass
-stress_long_5  large  33       38       276,487      not run          pass
-stress_long_6  large  22       56       257,218      not run          pass
-stress_long_7  large  32       39       263,439      not run          pass
+stress_1       large  31       23       78,824       5, 19, 65,492    pass
+stress_2       large  25       27       83,686       15, 13, 77,922   pass
+stress_3       large  30       15       65,878       24, 10, 58,961   pass
+stress_1       small  39       12       106,688      13, 15, 65,157   pass
+stress_2       small  23       23       81,756       5, 21, 71,121    pass
+stress_3       small  47       31       73,014       35, 11, 57,575   pass
+stress_long_4  large  135      95       255,573      32, 37, 237,085  pass
+stress_long_5  large  116      150      297,305      33, 38, 276,487  pass
+stress_long_6  large  110      145      276,306      22, 56, 257,218  pass
+stress_long_7  large  123      116      280,144      32, 39, 263,439  pass
 =============  =====  =======  =======  ===========  ===============  ======
 
 Earlier runs failed ``stress_2`` and ``stress_3`` of the large build and the
@@ -693,7 +700,48 @@ pack_mixed         all      ``mix seed=1 blocks=60``: whole-array and packed blo
                             smallest to the largest, over every queue, with random
                             fences, aborts and flushes, at least three ABORTED and
                             three FLUSHED records
+pack_mixed_2 to    all      the same on seeds 2 to 6, with 80 blocks on seed 4
+pack_mixed_6
 =================  =======  ========================================================
+
+The small build's ``pack_mixed`` once ran without end. The cause was in the
+testbench: a flush ended in its model only at a later submission or stop of
+the queue, so once every queue had been flushed with nothing pending, the mix
+found no queue that took a descriptor while the design sat idle with every
+ring drained. The mix now settles finished flushes first, and every wait of
+the testbench ends in the cycle watchdog. ``flush_all_resume`` holds that
+state on purpose. The six mix cases of the CI list gave these figures, the
+cycles from ``make -C dv/tb ci`` and the CPU time of each case alone from
+``make -C dv/tb run TESTS=NAME``:
+
+============  =====  =======  =======  =======  ========
+test          build  aborted  flushed  cycles   CPU time
+============  =====  =======  =======  =======  ========
+pack_mixed    large  7        17       53,613   7.5 s
+pack_mixed_2  large  10       16       80,951   10.7 s
+pack_mixed_3  large  6        14       63,189   10.5 s
+pack_mixed_4  large  9        14       99,280   13.5 s
+pack_mixed_5  large  7        21       45,269   6.7 s
+pack_mixed_6  large  6        7        68,750   10.1 s
+pack_mixed    small  14       19       85,775   3.4 s
+pack_mixed_2  small  16       18       87,494   3.3 s
+pack_mixed_3  small  9        27       74,454   2.9 s
+pack_mixed_4  small  23       40       74,833   3.0 s
+pack_mixed_5  small  12       3        121,430  4.5 s
+pack_mixed_6  small  6        16       82,985   3.0 s
+============  =====  =======  =======  =======  ========
+
+Together with ``flush_all_resume`` (1.2 s and 0.2 s) they add 60 s of one
+core to the large build's CI list and 20 s to the small one's. With them the
+CI list took 5 min 10 s of CPU time in the large build and 2 min 14 s in the
+small one (``make -C dv/tb ci``, on a shared machine where the wall times were
+6 min 55 s and 3 min 48 s). Every mix case passes in both builds.
+
+At 60 blocks seed 4 reached only two ABORTED records in the small build, so
+``pack_mixed_4`` runs 80 blocks. The long list adds ``pack_mixed_long``, seed 7
+over 400 blocks with at least 20 ABORTED and 20 FLUSHED records. It passed in
+356,950 cycles (52 s of CPU time) in the large build and 421,437 cycles (16 s)
+in the small one (``make -C dv/tb run TESTS=pack_mixed_long``).
 
 K6's group rule is checked in the context unit bench over every legal K and
 N of both builds, and K8 in the decoder bench. The existing ``throughput``,
