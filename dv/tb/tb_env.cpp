@@ -583,13 +583,12 @@ void Env::settle_flush(unsigned q, bool wait) {
       throw TestAbort("flush of queue " + std::to_string(q) + " never ended; " + describe_queue(q));
     }
   }
-  uint64_t last_record = cycle_count;
+  uint64_t polled = cycle_count;
   while (read_ok(reg::queue(q, reg::kQStatus)) & 0x2) {
     wait_cycles(8);
     if (cycle_count - start > watchdog_limit) {
-      throw TestAbort("flush busy of queue " + std::to_string(q) + " still set " +
-                      std::to_string(cycle_count - last_record) + " cycles after its last record; " +
-                      describe_queue(q));
+      throw TestAbort("flush busy of queue " + std::to_string(q) + " still set after " +
+                      std::to_string(cycle_count - polled) + " cycles with every record in; " + describe_queue(q));
     }
   }
   state.flushing = false;
