@@ -5,23 +5,47 @@ import re
 import sys
 from pathlib import Path
 
-UNITS_REQUIRED = [
+TOP_UNITS = [
+    "u_reset_sync",
     "u_regs_queues",
     "u_desc_ctx",
     "u_axi_dma",
     "u_rate_recovery",
     "u_cb_buffer",
     "u_decoder/u_iter_ctrl",
-    "u_decoder/u_agu_read",
-    "u_decoder/u_agu_parity",
-    "u_decoder/u_agu_write",
     "u_decoder/u_array",
     "u_decoder/u_bnd_store",
     "u_decoder/u_ext_mem",
-    "u_decoder/u_tail_beta1",
-    "u_decoder/u_tail_beta2",
+    "u_decoder/u_write",
     "u_encoder",
 ]
+
+# Segments of the packed decoder, as pack_segments of the package gives them
+SEGMENTS = {"large": 4, "small": 2}
+HALVES = 2
+
+
+def units_required(build):
+    """Every unit the build must hold, and the units nested inside another unit
+    (the write address units sit in the decoder's write side)."""
+    units = list(TOP_UNITS)
+    nested = []
+    for segment in range(SEGMENTS[build]):
+        units += [
+            f"u_decoder/g_agu[{segment}].u_agu_read",
+            f"u_decoder/g_agu[{segment}].u_agu_parity",
+            f"u_decoder/g_tail[{segment}].u_tail_beta1",
+            f"u_decoder/g_tail[{segment}].u_tail_beta2",
+        ]
+        nested.append(f"u_decoder/u_write/g_agu[{segment}].u_agu_write")
+    for half in range(HALVES):
+        units += [
+            f"u_decoder/g_read_net[{half}].u_sys_ext_net",
+            f"u_decoder/g_read_net[{half}].u_par_net",
+        ]
+    return units, nested
+
+
 OWN = ["(top)", "u_decoder/(own)"]
 
 
@@ -56,7 +80,7 @@ def read_sections(log_path, expected):
 
 
 def parse_unit(log_path):
-    unit = {"paths": [], "failing": None, "unconstrained": False, "contains": {}}
+    unit = {"paths": [], "failing": None, "unconstrained": False, "contains": {}, "models": {}}
     records, warnings = read_sections(log_path, ["cells", "paths"])
     for section, number, line in records:
         fields = line.split("\t")
@@ -64,6 +88,8 @@ def parse_unit(log_path):
             unit["cells"] = (int(fields[2]), float(fields[3]), int(fields[4]))
         elif section == "cells" and fields[0] == "contains" and len(fields) == 4:
             unit["contains"][fields[2]] = int(fields[3])
+        elif section == "cells" and fields[0] == "model" and len(fields) == 4:
+            unit["models"][fields[2]] = fields[3]
         elif section == "paths" and fields[0] == "path" and len(fields) == 5:
             unit["paths"].append((float(fields[2]), fields[3], fields[4]))
         elif section == "paths" and fields[0] == "unconstrained" and len(fields) == 2:
@@ -74,6 +100,11 @@ def parse_unit(log_path):
             fail(f"{log_path}:{number}: line not understood: {line}")
     if "cells" not in unit or unit["failing"] is None:
         fail(f"{log_path}: no cell count or failing count")
+    counts = {}
+    for model in unit["models"].values():
+        counts[model] = counts.get(model, 0) + 1
+    if counts != unit["contains"]:
+        fail(f"{log_path}: model instances {counts} do not match the counts {unit['contains']}")
     if not unit["paths"] and not unit["unconstrained"]:
         fail(f"{log_path}: no register-to-register paths reported")
     return unit, warnings
@@ -137,9 +168,25 @@ def main():
             worst += [below[3]] if below[3] is not None else []
         return cells, area, macros, min(worst, default=None), failing, tns
 
-    missing = [unit for unit in UNITS_REQUIRED if unit not in top["instances"]]
+    if build not in SEGMENTS:
+        fail(f"unknown build {build}")
+    required, nested_required = units_required(build)
+    missing = [unit for unit in required if unit not in top["instances"]]
     if missing:
         fail(f"units missing from the netlist: {missing}")
+    unknown = sorted(unit for unit in top["instances"] if unit not in required)
+    if unknown:
+        fail(f"units in the netlist that the report does not list: {unknown}")
+
+    # Units inside another unit are found among the timing models of its module
+    nested = {}
+    for name in nested_required:
+        parent = next(unit for unit in required if name.startswith(unit + "/"))
+        models = modules[top["instances"][parent]]["models"]
+        inner = name[len(parent) + 1:]
+        if inner not in models:
+            fail(f"unit {name} missing from the netlist of {parent}")
+        nested[name] = (parent, models[inner])
 
     # One row a unit instance, with the figures of its module
     rows = {}
@@ -153,12 +200,12 @@ def main():
         return "-" if value is None else f"{value:.1f}"
 
     def line(name, module, cells, area, macros, worst):
-        return f"{name:<28}{module:<22}{cells:>10}{area:>14.1f}{macros:>8}{slack_text(worst):>16}"
+        return f"{name:<40}{module:<22}{cells:>10}{area:>14.1f}{macros:>8}{slack_text(worst):>16}"
 
     decoder = sorted(name for name in rows if name.startswith("u_decoder/"))
     others = sorted(name for name in rows if not name.startswith("u_decoder/"))
     lines = [f"mct_top, {build} build, ASAP7 slow corner, 3125 ps, synthesized netlist", ""]
-    lines.append(f"{'unit':<28}{'module':<22}{'cells':>10}{'area um2':>14}{'macros':>8}"
+    lines.append(f"{'unit':<40}{'module':<22}{'cells':>10}{'area um2':>14}{'macros':>8}"
                  f"{'worst slack ps':>16}")
     for name in others:
         lines.append(line(name, *rows[name]))
@@ -168,11 +215,21 @@ def main():
                       sum(rows[name][3] for name in decoder), min(slacks, default=None)))
     for name in decoder:
         lines.append(line("  " + name.split("/", 1)[1], *rows[name]))
+        for inner_name, (parent, module) in nested.items():
+            if parent == name:
+                lines.append(line("    " + inner_name[len("u_decoder/"):], module,
+                                  *total(module)[:4]))
     inner = [row[4] for row in rows.values() if row[4] is not None]
     cross = top["cross"][0][0]
     lines.append(line("total", "", sum(row[1] for row in rows.values()),
                       sum(row[2] for row in rows.values()),
                       sum(row[3] for row in rows.values()), min(inner + [cross])))
+
+    # Worst own path of any module or of the top's and decoder's own logic
+    owners = [(module, figures["paths"]) for module, figures in modules.items()]
+    owners += list(top["paths"].items())
+    worst_inner = min((paths[0][0], owner, paths[0][1], paths[0][2])
+                      for owner, paths in owners if paths)
 
     failing = sum(total(m)[4] for m in top["instances"].values())
     tns = sum(total(m)[5] for m in top["instances"].values())
@@ -182,6 +239,12 @@ def main():
         f"between units: WNS {cross:.1f} ps, {top['cross_failing'][0]} failing endpoints, "
         f"TNS {top['cross_failing'][1]:.1f} ps",
         f"between units and ports included: WNS {top['wns']:.1f} ps, TNS {top['tns']:.1f} ps",
+        "",
+        "rows indented under a unit are included in its figures",
+        "",
+        f"worst path inside a unit: {worst_inner[0]:.1f} ps in {worst_inner[1]}, "
+        f"{worst_inner[2]} -> {worst_inner[3]}",
+        f"worst path between units: {cross:.1f} ps, {top['cross'][0][1]} -> {top['cross'][0][2]}",
         "",
         "worst register-to-register paths per module, models below it left out "
         "(slack ps, startpoint, endpoint)",

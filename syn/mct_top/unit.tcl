@@ -28,11 +28,12 @@ set_load $::env(ABC_LOAD_IN_FF) [all_outputs]
 
 # Own cells, and the modules below that come in as timing models
 set models [dict create]
+set model_instances {}
 set cells 0
 set area 0.0
 set macros 0
 proc walk {inst} {
-  global cells area macros models
+  global cells area macros models model_instances
   set children [$inst child_iterator]
   while {[$children has_next]} {
     set child [$children next]
@@ -43,6 +44,7 @@ proc walk {inst} {
       }
       if {[string match mct_* [$libcell name]]} {
         dict incr models [$libcell name]
+        lappend model_instances [list [get_full_name $child] [$libcell name]]
         continue
       }
       incr cells
@@ -61,6 +63,9 @@ puts "== cells"
 puts [join [list cells $module $cells [format %.3f $area] $macros] "\t"]
 foreach model [lsort [dict keys $models]] {
   puts [join [list contains $module $model [dict get $models $model]] "\t"]
+}
+foreach pair [lsort -index 0 $model_instances] {
+  puts [join [concat [list model $module] $pair] "\t"]
 }
 
 # Without port delays only register-to-register paths are timed, models
