@@ -1726,8 +1726,9 @@ therefore runs the flow's steps itself:
 
 1. The build is elaborated with the flow's slang arguments, and
    ``dedupe.py`` merges modules whose RTLIL is identical apart from source
-   locations and generated names. Both builds come down to 104 distinct
-   modules (289 instances in the small build, 501 in the large one).
+   locations and generated names. The small build comes down to 112
+   distinct modules to map (306 module instances), and the large build to
+   114 (538 module instances).
 2. The distinct modules are packed into 16 shares of similar size, and each
    share is mapped by its own Yosys process (``synth.tcl``), with the other
    modules left as boxes with their ports. ``SYNTH_JOBS`` processes (4 by
@@ -1751,9 +1752,14 @@ therefore runs the flow's steps itself:
 flatten, and nothing is flattened here. On the read multiplexers of the
 encoder input store the ``check`` passes had not finished after 40 minutes,
 and ``check -assert -mapped`` still runs on every mapped share. The script writes
-``build/synth_<build>/report.txt`` and fails when a share, a block, a log
-section or a figure is missing, or when a timing log holds a line it does not
-understand.
+``build/synth_<build>/report.txt`` and fails when a share, a block, a unit, a
+log section or a figure is missing, when the netlist holds a unit that the
+report does not list, or when a timing log holds a line it does not
+understand. The units are the children of the top and of the decoder, with
+one read and one parity address unit and a pair of tail beta units for every
+segment and a pair of read networks for every half. The write address units
+(one for each segment) sit inside the decoder's write side, and the report finds
+them among its timing models.
 
 Note that this is a netlist before placement. There are no wires, no buffers on
 high-fanout nets and no clock tree, so every slack below is better than the
@@ -1767,7 +1773,120 @@ slack covers the blocks inside it, and paths between units are listed apart.
 Cells include the macros, and area is the Liberty cell area in square
 micrometres.
 
-Both builds of the current design went through this flow to the end. The
+Packed decoder
+~~~~~~~~~~~~~~
+
+Both builds of the packed decoder were synthesized with
+``make synth BUILD=large`` and ``make synth BUILD=small`` at
+``SYNTH_JOBS=3``. The two runs overlapped and shared the machine with
+Verilator builds at a load of 15 to 30 on eight cores. The large build took
+2,324 s in all (29 s of elaboration, mapping done after 1,122 s with a
+largest process of 1.6 GB, and timing with a largest process of 1.3 GB). The
+small build took 1,549 s (123 s of elaboration, mapping done after 1,149 s at
+2.3 GB, and timing at 1.2 GB).
+
+No path fails in either build, and the TNS is 0 inside and between units. The
+tables give every unit beside the last runs before packing, which are listed
+further down. The macro counts are the same as before packing in every unit.
+
+Large build (16 engines, 4 segments):
+
+=====================  =========  ===========  ======  ==========  =========  ===========  ==========
+unit                   cells      area (µm²)   macros  worst       cells      area (µm²)   worst
+                                                       slack (ps)  before     before       slack (ps)
+                                                                   packing    packing      before
+                                                                                           packing
+=====================  =========  ===========  ======  ==========  =========  ===========  ==========
+``mct_axi_dma``        38,202     9,079        22      +2,184.6    38,471     9,112        +2,192.3
+``mct_cb_buffer``      1,399,915  193,872      0       +2,356.8    1,399,905  193,873      +2,341.9
+``mct_desc_ctx``       99,385     13,931       0       +1,423.7    98,259     13,825       +1,451.6
+``mct_encoder``        340,658    42,728       11      +1,049.5    338,781    42,721       +1,090.1
+``mct_rate_recovery``  268,098    83,472       192     +1,316.8    261,426    82,682       +1,438.2
+``mct_regs_queues``    70,551     9,100        0       +1,194.7    70,024     9,028        +1,226.2
+``mct_reset_sync``     5          1            0       +2,986.3    5          1            +2,986.3
+``mct_decoder``        1,598,474  208,345      176     +1,375.9    1,441,236  190,707      +1,391.8
+total                  3,815,288  560,528      401     +689.0      3,648,107  541,950      +659.0
+=====================  =========  ===========  ======  ==========  =========  ===========  ==========
+
+Small build (4 engines, 2 segments):
+
+=====================  =========  ===========  ======  ==========  =========  ===========  ==========
+unit                   cells      area (µm²)   macros  worst       cells      area (µm²)   worst
+                                                       slack (ps)  before     before       slack (ps)
+                                                                   packing    packing      before
+                                                                                           packing
+=====================  =========  ===========  ======  ==========  =========  ===========  ==========
+``mct_axi_dma``        27,844     6,031        12      +2,173.8    27,767     6,029        +2,175.8
+``mct_cb_buffer``      10,800     87,029       312     +2,316.9    10,768     87,026       +2,302.5
+``mct_desc_ctx``       82,836     11,741       0       +1,596.7    82,069     11,668       +1,649.2
+``mct_encoder``        332,427    41,925       8       +1,087.9    332,210    41,878       +1,056.2
+``mct_rate_recovery``  197,913    75,039       192     +1,401.9    191,322    74,241       +1,521.5
+``mct_regs_queues``    41,830     5,360        0       +1,395.9    40,852     5,239        +1,354.7
+``mct_reset_sync``     5          1            0       +2,986.3    5          1            +2,986.3
+``mct_decoder``        497,545    75,019       76      +1,378.6    438,779    68,536       +1,406.1
+total                  1,191,200  302,145      600     +1,026.1    1,123,772  294,617      +1,056.2
+=====================  =========  ===========  ======  ==========  =========  ===========  ==========
+
+A unit's slack is its worst register-to-register path inside it, and the
+slack of the total row also covers the paths between units. The decoder is
+split up below. A row of several instances gives their sum and the worst
+slack of any of them.
+
+=========================================  ========================  ========================
+decoder part                               large build               small build
+                                           (cells, µm², macros, ps)  (cells, µm², macros, ps)
+=========================================  ========================  ========================
+iteration control (``u_iter_ctrl``)        118,905, 15,547, 0,       109,991, 14,210, 0,
+                                           +1,529.5                  +2,060.5
+SISO array (``u_array``)                   979,982, 118,099, 80,     248,368, 29,799, 20,
+                                           +1,375.9                  +1,378.6
+boundary store (``u_bnd_store``)           165,692, 20,285, 32,      31,619, 5,756, 8,
+                                           +1,719.3                  +1,910.0
+extrinsic memory (``u_ext_mem``)           1,696, 17,801, 64,        1,480, 13,357, 48,
+                                           +2,922.3                  +2,890.8
+write side (``u_write``)                   120,658, 13,373, 0,       38,788, 4,446, 0,
+                                           +1,793.0                  +1,881.2
+of which write address units               73,588, 7,885, 0,         26,730, 2,910, 0,
+                                           +2,018.7                  +2,067.4
+read and parity address units              147,176, 15,770, 0,       53,460, 5,820, 0,
+                                           +2,018.7                  +2,067.4
+tail beta units                            5,864, 810, 0, +2,589.7   2,924, 398, 0, +2,586.8
+read networks (``g_read_net``)             27,506, 3,116, 0,         1,900, 256, 0, +2,953.9
+                                           +2,952.4
+decoder's own logic                        30,995, 3,545, 0,         9,015, 976, 0, +2,608.5
+                                           +2,303.8
+=========================================  ========================  ========================
+
+Packing adds 157,238 cells to the large decoder (11 %) and 58,766 cells to
+the small one (13 %). Every segment now has its own read, parity and write
+address unit where the decoder had one of each, so the large build holds
+twelve address units of 18,397 cells (220,764 in all) and the small build six
+of 13,365 cells. Iteration control grew from
+105,923 to 118,905 cells in the large build and from 104,415 to 109,991 in
+the small one, and the boundary store from 131,521 to 165,692 cells and from
+23,922 to 31,619.
+
+The worst path inside a unit is still the encoder's ARP start in its address
+unit, from ``u_trellis/k_q`` into ``enc_step_q`` (+1,049.5 ps in the large
+build and +1,087.9 ps in the small one). Inside the decoder the worst path
+runs from the SISO array's registered code select (``code_q``) into
+``cfg_code`` of an engine, at +1,375.9 ps and +1,378.6 ps.
+
+Between units the worst path of the large build now runs from the segment
+context output of iteration control (``seg_ctx``) into the boundary store, at
++689.0 ps. Before packing it was the fence mask into ``cmd_init`` of the read
+and parity address units (+659.0 ps), and the per-segment ``agu_init`` into
+``cmd_init`` is now at +823.5 ps. Counting the top's ports gives no worse
+path in the large build. In the small build the worst path between units
+runs from ``seg_ctx`` into the systematic inputs of the SISO array
+(``in_sys``) at +1,026.1 ps (+1,324.2 ps before packing), and +963.1 ps once
+the top's ports are counted (+925.3 ps before). The netlist of the small
+build's run is the one that ``make gls-top`` simulates.
+
+Earlier runs
+~~~~~~~~~~~~
+
+The first runs of both builds went through this flow to the end. The
 small build's run shared the machine with two detailed routes and CI jobs (a
 load of 28 to 57 on eight cores, and at times less than 0.5 GB of free
 memory). The large build ran with ``SYNTH_JOBS=2`` beside two detailed
@@ -1795,8 +1914,8 @@ limit, so the default is now 8,000 MB. That last run, which kept the other
 15 shares, and the timing took 1,379 s. On a machine with free cores the
 large build's shares took 2 to 4 minutes each.
 
-``make synth BUILD=small`` on the current RTL, with the duo-binary mode
-wired at the top, gave this table, where a unit's slack is its worst
+Before packing, ``make synth BUILD=small`` with the duo-binary mode
+wired at the top gave this table, where a unit's slack is its worst
 register-to-register path inside it. It took 444 s with ``SYNTH_JOBS=3``
 beside two layouts and a Verilator build (32 s of elaboration, 305 s of
 mapping with a largest process of 2.4 GB, and the timing, whose largest
@@ -1823,10 +1942,10 @@ fence mask of iteration control into ``cmd_init`` of the read and parity QPP
 units, and +925.3 ps once the top's ports are counted. Within the decoder,
 iteration control takes 104,415 cells, the boundary store 23,922 cells and
 8 macros, the SISO array 245,576 cells and 20 macros, and the extrinsic
-memory 1,480 cells and 48 macros. The netlist of this run is the one that
-``make gls-top`` simulates.
+memory 1,480 cells and 48 macros. The earlier ``make gls-top`` runs
+simulated the netlist of this run.
 
-``make synth BUILD=large`` on the current RTL (the engines' registered code
+``make synth BUILD=large`` before packing (the engines' registered code
 select included) gave the table below in 1,002 s (658 s of mapping, largest
 process 1.2 GB) beside two layouts.
 
@@ -1866,8 +1985,8 @@ unit                           cells      area (µm²)   macros  worst slack (ps
 total                          1,885,181  355,454      398     +1,336.0
 =============================  =========  ===========  ======  ==================
 
-This run is on the current RTL, after the LLR beat count of rate recovery took
-one bit more. It took 59 minutes with ``SYNTH_JOBS=2`` on a shared machine:
+This run was made after the LLR beat count of rate recovery took one bit
+more. It took 59 minutes with ``SYNTH_JOBS=2`` on a shared machine:
 97 s of elaboration, 41 minutes of mapping and 18 minutes of timing. The
 mapping time is set by the share of the encoder input store alone (29
 minutes, 2.4 GB), while the other 15 shares ran beside it two at a time in
