@@ -35,6 +35,9 @@ module mct_cb_buffer
 );
 
   localparam int unsigned RamAddrW = (PoolWords > 1) ? $clog2(PoolWords) : 1;
+  // A 6-bit bank has no register file shape of its own, so the wrapper may put
+  // eight consecutive words of a bank in one 64-bit macro word
+  localparam int unsigned BankFold = 8;
   localparam logic [CbAddrW:0] PoolLimit = (CbAddrW + 1)'(PoolWords);
 
   if (PoolWords > (1 << CbAddrW)) begin : g_size_check
@@ -83,8 +86,9 @@ module mct_cb_buffer
     for (genvar half = 0; half < Halves; half++) begin : g_half
       for (genvar bank = 0; bank < NumSiso; bank++) begin : g_bank
         mct_ram_1r1w #(
-            .Words(PoolWords),
-            .Width(ChW)
+            .Words  (PoolWords),
+            .Width  (ChW),
+            .FoldMax(BankFold)
         ) u_ram (
             .clk    (clk),
             .wr_en  (rr_cb_wr_en[stream][half][bank]),
