@@ -71,6 +71,13 @@ int region_words_max() {
   return most;
 }
 
+// Runs on the macro models are named apart from the runs on flops
+#ifdef TILED
+constexpr const char* kVariant = "_tiles";
+#else
+constexpr const char* kVariant = "";
+#endif
+
 const int kRegionWordsMax = region_words_max();
 const int kPoolWords = 2 * kRegionWordsMax + kRegionWordsMax / 8;
 
@@ -231,12 +238,12 @@ int main(int argc, char** argv) {
   int passed = 0;
   int failed = 0;
   (errors == 0 ? passed : failed)++;
-  std::printf("%s cb%d.model: %d mismatches in %ld checks\n", errors == 0 ? "PASS" : "FAIL", LANES,
-              errors, checks);
+  std::printf("%s cb%d%s.model: %d mismatches in %ld checks\n", errors == 0 ? "PASS" : "FAIL", LANES,
+              kVariant, errors, checks);
   (exercised ? passed : failed)++;
   std::printf("pool of %d words, regions up to %d words\n", kPoolWords, kRegionWordsMax);
-  std::printf("%s cb%d.traffic: %ld allocations, %ld refused cycles, %ld wrapped writes\n",
-              exercised ? "PASS" : "FAIL", LANES, allocations, refusals, wraps);
+  std::printf("%s cb%d%s.traffic: %ld allocations, %ld refused cycles, %ld wrapped writes\n",
+              exercised ? "PASS" : "FAIL", LANES, kVariant, allocations, refusals, wraps);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
