@@ -523,6 +523,90 @@ couple fit in its row. Le(01), Le(10) and Le(11) are packed from bit 0 of the
 even half up, so Le(10) takes bits 11:8 of the even half and 3:0 of the odd
 one. The LTE code uses bits 7:0 of each half.
 
+Code block buffer
+-----------------
+
+``mct_cb_buffer`` holds the channel LLRs of every block from its deinterleave
+pass until the decoder releases it. It is one pool of ``cb_pool_words`` words
+a bank (416 in the large build, 1,632 in the small one) in three streams
+(systematic, parity 1 and parity 2), two halves and S banks, so 6S banks of
+6 bits in all. Regions are handed out from a ring in allocation order and
+freed oldest first. The ports carry the region base plus the word index, and
+the buffer wraps that with one compare and subtract. The tails of each job
+slot are kept in a small flop store.
+
+**Accesses.** Rate recovery fills the region of the next block while the
+decoder reads the regions of the running blocks, and every region spans all
+S banks, so a bank can be read and written in the same cycle. Inside a group
+of G banks, row r of sub-block b lies in bank g·G + (r + b) mod G at word
+floor(r/G)·P + b (see Packed blocks). Per bank and cycle the two sides need:
+
+=============  ===========  ==================================================================
+side           stream       access
+=============  ===========  ==================================================================
+decoder        systematic   one read in each half, each at its own word, because interleaved
+                            order gives the even and odd halves their own rows
+decoder        parity       one read at one word for both halves, parity 1 in constituent 1
+                            and parity 2 in constituent 2, in natural order only
+rate recovery  all three    one write at one word for every stream and both halves, taking
+                            one row of a chunk of G rows of one sub-block
+=============  ===========  ==================================================================
+
+In a read cycle the banks of a group serve different sub-blocks at different
+words, and in a write cycle they take consecutive rows of one sub-block. A
+macro word that spanned several banks would therefore have to be read at
+several words in one cycle, and every bank needs a read and a write port of
+its own.
+
+**Organization.** Every bank is one ``mct_ram_1r1w``, as in simulation. For
+synthesis the wrapper puts eight consecutive words of a bank side by side in
+one 64-bit register file word and writes a word under the macro's bit mask
+(see RAM wrappers). A bank of 416 × 6 bits in the large build becomes 52
+words of 48 bits and fits one fakeregfile_64x64. A bank of 1,632 words in the
+small build becomes 204 words in two fakeregfile_128x64. For example word 203
+of a bank is in macro word 25 (203 = 8·25 + 3), slot 3, bits 23:18. The read
+takes the whole macro word, and the slot, registered with the read, selects
+the 6 bits in the next cycle. A write of one slot and a read of another slot
+of the same macro word in one cycle do not disturb each other, because the
+mask keeps the other slots. The ports, their timing and the decoder's cycles
+are the same as with flops.
+
+We compared these organizations by the LEF area of their macros:
+
+====================================  ================================  ================================
+organization                          large build (S = 16)              small build (S = 4)
+====================================  ================================  ================================
+flops                                 none, 182,108 µm² estimated       not offered (over 4,096 bits)
+register files, unfolded              384 fakeregfile_128x64,           312 fakeregfile_128x64,
+                                      107,864 µm²                       87,640 µm²
+one-port fakeram7                     672 fakeram7_64x21, 41,471 µm²    624 fakeram7_64x21, 38,508 µm²
+register files, folded (built)        96 fakeregfile_64x64,             48 fakeregfile_128x64,
+                                      22,472 µm²                        13,483 µm²
+folded, parity halves in one word     32 fakeregfile_64x64 and          44 fakeregfile_128x64,
+                                      32 fakeregfile_128x64,            12,359 µm²
+                                      16,479 µm²
+====================================  ================================  ================================
+
+The second row is what the wrapper offered before folding. It takes more
+than half the area of flops in the large build, so those banks stayed flops
+(about 1.4 million cells), and in the small build it was the buffer. The
+one-port shapes have no write mask and cannot take a write in a cycle in
+which the decoder reads the bank. For K = 6,144 the decoder reads every bank
+in 192 of the 222 cycles of a half-iteration, and a region of the next
+block shares tiles with the running ones wherever regions meet and wherever
+short blocks are packed, so rate recovery would have to stall, which the
+throughput figures do not allow.
+
+The systematic stream needs a read of its own in each half and bank, so one
+macro a bank is the least it can take. Parity is different. Both halves of a
+parity bank are read at one word, and rate recovery writes them together, so
+the even and odd values could share a 12-bit word with four words in a
+fakeregfile_128x64 (or all four parity values a 24-bit word with two). That is
+the last row. It saves 5,992 µm² and 32 macros in the large build and
+1,124 µm² and 4 macros in the small one. We have not built it, because it
+ties the parity ports to the access pattern above, while the unit bench drives
+every bank independently and would have to change with it.
+
 Boundary store
 --------------
 
@@ -1880,15 +1964,25 @@ least LEF area and use it when the array is over 4,096 bits, because the flow
 refuses larger flop arrays, or when the tiling takes at most half the area of
 the same array in flops. Every other array stays flops.
 
+A user of ``mct_ram_1r1w`` may also let the wrapper fold up to ``FoldMax``
+consecutive words (a power of two, 1 by default) into one register file word.
+The wrapper then also weighs every fold that fits the width of one macro,
+writes a word into its slot under the bit mask of the register file and
+selects the slot of a read with the low address bits, registered with the
+read. The fakeram7 shapes have no bit mask, so ``mct_ram_1p`` does not fold.
+Only the code block buffer folds (``FoldMax`` = 8), and every other array
+keeps the tiling it had.
+
 The flop estimate is 0.76 µm² a bit. It is the flop that the synthesis picks
 (DFFHQx4, 0.3645 µm² in the Liberty file), the AO21x1 that holds it between
 writes (0.0875 µm²) and 0.31 µm² of read multiplexer and address decode, which
 is what the NAND2x1, NOR2x1, OA21x2, OAI21x1 and AOI21x1 cells of a 196 × 8
 flop bank come to per bit. Buffers are left out, and that bank measures
 0.79 µm² a bit with them. For example an extrinsic bank of 196 × 12 bits takes
-two fakeregfile_128x64 (561.8 µm²) against 1,788 µm² in flops and is tiled,
-while a code block bank of 416 × 6 bits would take four of them (1,123.6 µm²)
-against 1,897 µm² and stays flops.
+two fakeregfile_128x64 (561.8 µm²) against 1,788 µm² in flops and is tiled.
+A code block bank of 416 × 6 bits would take four of them (1,123.6 µm²)
+against 1,897 µm² and stayed flops until it could fold. With eight words a
+macro word it takes one fakeregfile_64x64 (234.1 µm²).
 
 Users of a tiled array must read data only in the cycle after its read
 enable, because the macros do not hold their output. Every array in the
@@ -1909,10 +2003,11 @@ small  ``mct_rr_buffer``      ``g_array[*].g_bank[*].u_ram``   96      193 × 8 
 =====  =====================  ===============================  ======  ============  ==================  =====
 
 Every array takes two tiles, except the DMA buffers, which take three side
-by side. The large build goes from 97 to 417 macros and the small one from
-398 to 604. The code block banks of the large build (416 × 6) stay flops, and
-only fakeregfile_32x46 and fakeregfile_128x64 are used, which the synthesis
-and layout configurations already list.
+by side. The large build went from 97 to 417 macros and the small one from
+398 to 604. The code block banks of the large build (416 × 6) stayed flops
+then. With folding they take 96 fakeregfile_64x64, and the 24 banks of the
+small build go from 312 fakeregfile_128x64 to 48 (see Code block buffer).
+The synthesis and layout configurations list all three register file shapes.
 
 Each module that holds such an array was synthesized alone with the script of
 ``make synth`` (``syn/mct_top/synth.tcl``, ASAP7, macros as black boxes at
