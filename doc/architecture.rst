@@ -588,8 +588,8 @@ folded, parity halves in one word     32 fakeregfile_64x64 and          44 faker
 ====================================  ================================  ================================
 
 The second row is what the wrapper offered before folding. It takes more
-than half the area of flops in the large build, so those banks stayed flops
-(about 1.4 million cells), and in the small build it was the buffer. The
+than half the area of flops in the large build, so those banks stayed flops,
+and in the small build it was the buffer. The
 one-port shapes have no write mask and cannot take a write in a cycle in
 which the decoder reads the bank. For K = 6,144 the decoder reads every bank
 in 192 of the 222 cycles of a half-iteration, and a region of the next
@@ -606,6 +606,40 @@ the last row. It saves 5,992 µm² and 32 macros in the large build and
 1,124 µm² and 4 macros in the small one. We have not built it, because it
 ties the parity ports to the access pattern above, while the unit bench drives
 every bank independently and would have to change with it.
+
+**Results.** Both builds were synthesized with ``make synth BUILD=large`` and
+``make synth BUILD=small`` (ASAP7 slow corner, 3,125 ps, before placement),
+on the RTL before folding and after. Areas take the macros at their Liberty
+area (229.3 µm² for fakeregfile_64x64 and 275.2 µm² for fakeregfile_128x64).
+
+=======================================  ===========  ===========  ===========  ===========
+figure                                   large        large        small        small
+                                         before       after        before       after
+=======================================  ===========  ===========  ===========  ===========
+code block buffer, cells                 1,399,915    20,683       10,800       11,408
+code block buffer, area (µm²)            193,872.1    24,259.8     87,028.6     14,437.7
+code block buffer, macros                0            96           312          48
+whole design, cells                      3,815,288    2,438,649    1,191,200    1,190,836
+whole design, area (µm²)                 560,527.7    391,233.3    302,144.8    229,452.9
+whole design, macros                     401          497          600          336
+worst slack inside units (ps)            +1,049.5     +1,049.5     +1,087.9     +1,087.9
+worst slack between units (ps)           +689.0       +689.0       +1,026.1     +1,025.3
+=======================================  ===========  ===========  ===========  ===========
+
+The buffer's own worst path is in the ring allocator (+2,356.8 ps in the
+large build, +2,314.3 ps in the small one). The worst paths of the whole
+design stay where they were, in the encoder and between iteration control and
+the decoder's units, and none of the paths between units that the report
+lists passes through the buffer. The RTL of the other units is the same in
+both runs, yet their counts differ by up to 1,923 cells (the decoder of the
+large build), which we have not traced.
+
+The ``cb_buffer`` unit bench also runs on the macro models of the netlist
+test. The small build's synthesized buffer, put in place of its RTL by
+``GLS_UNITS=mct_cb_buffer GLS_RESET=0 make gls-top``, passes the top-level
+``decode_harq`` and ``encode`` tests in the RTL's cycles (15,449 and 5,814).
+That run leaves out the reset check from X on the whole netlist, and the large
+build's netlist has no such test.
 
 Boundary store
 --------------
@@ -2030,5 +2064,6 @@ module                                  build  before (cells, µm²)       after
 ======================================  =====  ========================  ========================
 
 These runs map the logic without timing it. A fakeregfile gives its read data
-218 ps after the clock at the slow corner, later than a flop, and the whole
-design has not been timed with the new macros yet.
+218 ps after the clock at the slow corner, later than a flop. ``make synth``
+times the whole design with them, and Code block buffer gives its figures
+for both builds.
