@@ -582,7 +582,7 @@ register files, unfolded              384 fakeregfile_128x64,           312 fake
 one-port fakeram7                     672 fakeram7_64x21, 41,471 µm²    624 fakeram7_64x21, 38,508 µm²
 register files, folded (built)        96 fakeregfile_64x64,             48 fakeregfile_128x64,
                                       22,472 µm²                        13,483 µm²
-folded, parity halves in one word     32 fakeregfile_64x64 and          44 fakeregfile_128x64,
+folded, parity of a row in one word   32 fakeregfile_64x64 and          44 fakeregfile_128x64,
                                       32 fakeregfile_128x64,            12,359 µm²
                                       16,479 µm²
 ====================================  ================================  ================================
@@ -598,14 +598,15 @@ short blocks are packed, so rate recovery would have to stall, which the
 throughput figures do not allow.
 
 The systematic stream needs a read of its own in each half and bank, so one
-macro a bank is the least it can take. Parity is different. Both halves of a
-parity bank are read at one word, and rate recovery writes them together, so
-the even and odd values could share a 12-bit word with four words in a
-fakeregfile_128x64 (or all four parity values a 24-bit word with two). That is
-the last row. It saves 5,992 µm² and 32 macros in the large build and
+macro a bank is the least it can take. Parity is different. Both halves and
+both parity streams of a bank are read at one word, and rate recovery writes
+them together. The even and odd values of a stream could therefore share a
+12-bit word with four words in a fakeregfile_128x64, or all four parity
+values could share a 24-bit word with two. That is the last row. Either word
+saves 5,992 µm² and 32 macros in the large build, and the 24-bit word saves
 1,124 µm² and 4 macros in the small one. We have not built it, because it
-ties the parity ports to the access pattern above, while the unit bench drives
-every bank independently and would have to change with it.
+ties the parity ports to the access pattern above, while the unit bench
+drives every bank independently and would have to change with it.
 
 **Results.** Both builds were synthesized with ``make synth BUILD=large`` and
 ``make synth BUILD=small`` (ASAP7 slow corner, 3,125 ps, before placement),
