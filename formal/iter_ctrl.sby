@@ -5,8 +5,8 @@ report
 
 [options]
 mode prove
-release: depth 4
-report: depth 4
+release: depth 8
+report: depth 8
 
 [engines]
 groups: abc pdr

@@ -20,7 +20,6 @@ module mct_fv_iter_ctrl
   localparam int unsigned ColumnRows = ChunkRows / NumSiso;
   localparam int unsigned IndexW = (ColumnRows > 1) ? $clog2(ColumnRows) : 1;
   localparam int unsigned HdWordW = $clog2(hd_words(NumSiso));
-  localparam int unsigned BlocksW = $clog2(Segments + 1);
   localparam int unsigned EnginesW = $clog2(NumSiso + 1);
   localparam int unsigned OrderW = JobSlotW + 1;
   localparam int unsigned WritesW = $clog2(PostDepth + 2);
@@ -209,7 +208,7 @@ module mct_fv_iter_ctrl
   assign skipped = head.skip || abort_seen_q[head.slot];
 
   // Group exclusivity
-  logic [Segments-1:0][1:0] owners;
+  logic [Segments-1:0][SegmentW:0] owners;
   logic [Segments-1:0][SegmentW-1:0] owner;
   logic owners_ok;
 
@@ -224,7 +223,7 @@ module mct_fv_iter_ctrl
           owner[segment]  = SegmentW'(j);
         end
       end
-      owners_ok = owners_ok && (owners[segment] <= 2'd1) &&
+      owners_ok = owners_ok && (owners[segment] <= 1) &&
           (seg_owned[segment] == (owners[segment] != '0)) &&
           (!seg_owned[segment] || (seg_ctx[segment] == owner[segment]));
     end
