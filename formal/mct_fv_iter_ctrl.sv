@@ -79,7 +79,7 @@ module mct_fv_iter_ctrl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) fence_q <= '0;
-    else if (&stim[40:36]) fence_q <= stim[44:41];
+    else if (&stim[40:36]) fence_q <= NumSiso'({stim_more[63:52], stim[44:41]});
   end
 
   // Write responses only for requests sent
@@ -169,7 +169,7 @@ module mct_fv_iter_ctrl
       .issue                       (),
       .agu_init                    (),
       .agu_forward                 (),
-      .pipe_idle                   (stim[46:45]),
+      .pipe_idle                   (Segments'({stim_more[51:48], stim[46:45]})),
       .seg_ctx                     (seg_ctx),
       .seg_owned                   (seg_owned),
       .fence_mask                  (),
@@ -361,7 +361,7 @@ module mct_fv_iter_ctrl
   // job queue or job register (as a final job or report), or the queue of written blocks.
   localparam int unsigned WrittenW = JobSlotW + IterW + 2;
 
-  // Wide enough for every place at once (two contexts, two queues and the job register)
+  // Wide enough for every place at once (the contexts, two queues and the job register)
   logic [JobSlots-1:0][3:0] places;
   logic result_ok;
   logic places_ok;
@@ -547,6 +547,12 @@ module mct_fv_iter_ctrl
   int unsigned results_seen;
   int unsigned releases_seen;
   int unsigned packed_seen;
+  int unsigned running;
+
+  always_comb begin
+    running = 0;
+    for (int j = 0; j < Segments; j++) running += int'(status[j].active);
+  end
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -554,7 +560,7 @@ module mct_fv_iter_ctrl
       reports_seen  <= reports_seen + 32'(dec_ctx_commit && skipped);
       results_seen  <= results_seen + 32'(result_valid);
       releases_seen <= releases_seen + 32'(release_valid);
-      packed_seen   <= packed_seen + 32'(status[0].active && status[1].active);
+      packed_seen   <= packed_seen + 32'(running >= 2);
     end else begin
       commits_seen  <= 0;
       reports_seen  <= 0;
@@ -565,7 +571,7 @@ module mct_fv_iter_ctrl
   end
 
   final begin
-    $display("blocks %0d, skipped %0d, results %0d, releases %0d, cycles with two blocks %0d",
+    $display("blocks %0d, skipped %0d, results %0d, releases %0d, cycles with two or more blocks %0d",
              commits_seen, reports_seen, results_seen, releases_seen, packed_seen);
     if (commits_seen == 0 || reports_seen == 0 || results_seen == 0 || packed_seen == 0) begin
       $error("the run did not commit, skip, report and pack blocks");
