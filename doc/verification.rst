@@ -882,13 +882,15 @@ passed too. The whole target then ran again with ``JOBS=3`` (one-minute load
 in 32 s and 23 s. Its Verilator runs reused the builds of the run before.
 On the current tree, a fresh clone held to two cores with ``JOBS=2`` (so its
 Verilator runs built from nothing) passed all 56 in 10.0 minutes (602 s).
-With the three iteration control proofs the target holds 34 proofs and 32
-Verilator runs, and ``make formal JOBS=3`` passed all 66 in 8.8 minutes
-(530 s) on the eight-core machine, whose one-minute load from other builds
-was 17 to 22 at its start and 8 at its end. The Verilator run of the iteration control harness
-(``sim_iter_ctrl_groups``, which checks the assertions of all three proofs)
-reused its build from an earlier run, and the other Verilator runs built from
-nothing. The iteration control rows of the table come from this run.
+With the six iteration control proofs the target holds 37 proofs and 33
+Verilator runs, and ``make formal JOBS=3`` passed all 70 in 10.2 minutes
+(612 s) on the eight-core machine, whose one-minute load from other builds
+was 12 at its start and 14 at its end. The two Verilator runs of the
+iteration control harness (``sim_iter_ctrl_groups`` and
+``sim_iter_ctrl_groups_16``, each checking the assertions of all three
+proofs of its size) were built again after the harness changed, and the
+other Verilator runs reused the builds of an earlier run. The iteration control rows of the table come
+from this run.
 
 ========================  ==============================================  ==============  ====================  ======  =====
 module                    properties                                      size            proof                 result  time
@@ -1007,7 +1009,7 @@ module                    properties                                      size  
 ``mct_enc_select``        low port p takes no row at or past its bound    128-bit beat,   k-induction, depth 2  pass    307 s
                           in the row table, in windows of v0 and of v1    every legal
                           and v2                                          job
-``mct_iter_ctrl``         no segment owned by two running blocks, every   S 4, two        abc pdr, unbounded    pass    22 s
+``mct_iter_ctrl``         no segment owned by two running blocks, every   S 4, two        abc pdr, unbounded    pass    20 s
                           running block in an aligned group of its size   segments
                           inside the array, segment owners as reported,
                           a commit onto exactly one context (none for a
@@ -1015,15 +1017,21 @@ module                    properties                                      size  
                           head slot's size with an unfenced engine and
                           the most unfenced engines, the committed block
                           holding its slot and size
-``mct_iter_ctrl``         regions released in commit order, exactly when  S 4, two        k-induction, depth 8  pass    41 s
+``mct_iter_ctrl``         regions released in commit order, exactly when  S 4, two        k-induction, depth 8  pass    43 s
                           the oldest unreleased block has ended, with     segments
                           the size recorded at its commit, at most eight
                           unreleased
-``mct_iter_ctrl``         every block owed a report in exactly one        S 4, two        k-induction, depth 8  pass    28 s
+``mct_iter_ctrl``         every block owed a report in exactly one        S 4, two        k-induction, depth 8  pass    31 s
                           place (a context, the post unit's job queue     segments
                           or job register, or the queue of written
                           blocks), every result for a committed slot
                           that has not reported
+``mct_iter_ctrl``         the group properties                            S 16, four      abc pdr, unbounded    pass    50 s
+                                                                          segments
+``mct_iter_ctrl``         the release properties                          S 16, four      k-induction, depth 8  pass    166 s
+                                                                          segments
+``mct_iter_ctrl``         the report properties                           S 16, four      k-induction, depth 8  pass    89 s
+                                                                          segments
 ========================  ==============================================  ==============  ====================  ======  =====
 
 The splitter proof reads four internal registers in helper assertions, so
@@ -1083,19 +1091,20 @@ still working on order and emptiness after 17 minutes. With them
 ``bitwuzla`` closes the induction in under a minute and ``yices`` had not
 finished after ten.
 
-The iteration control harness drives ``mct_iter_ctrl`` of the small build
-(4 engines in two segments, so at most two blocks at once) the way the
-context unit does. Every cycle it draws a new head shadow slot with any code,
-job table slot, group size, P, M, K, iteration limits, stop rule and CRC
-type, and offers it only if that job table slot has reported. The job table
+The iteration control harness drives ``mct_iter_ctrl`` the way the context
+unit does, at the sizes of both builds (4 engines in two segments and 16
+engines in four segments, so at most two or four blocks at once). Every
+cycle it draws a new head shadow slot with any code, job table slot, group
+size, P, M, K, iteration limits, stop rule and CRC type, and offers it only
+if that job table slot has reported. The job table
 gives a slot to a new job only after the decoder's result for it, and the
 iteration control checker asserts the same rule in every top-level test. A
 fresh head slot every cycle covers the held one of the context unit, and the
 two group sizes beyond the array, which must never commit, are drawn as
 well. Abort bits, the pipeline idle flags and the output handshakes are free,
 the fence register can change in any cycle, and a write response comes only
-while a request waits for one. The iteration control checker asserts that
-rule in every top-level test as well.
+while a request waits for one, which the iteration control checker also
+asserts in every top-level test.
 
 In the proofs, Yosys ``cutpoint`` replaces the outputs of both sequencers
 (busy and done), of the decision reader (valid, last, changed and busy) and
@@ -1105,9 +1114,11 @@ every timing the real units produce, and the decision store, the CRC table
 and the output data drop out of the model. None of the properties reads
 data. The Verilator run keeps every unit and draws short, consistent blocks
 (K = P·M, at most three iterations) so that the decision reader and the
-output beats agree. With seed 1 it commits 664 blocks and 2,564 skipped
-blocks in 200,000 cycles, and two blocks run at once in a third of the
-cycles. The run fails if it commits, skips, reports or packs no block.
+output beats agree. With seed 1 in 200,000 cycles, the small size commits
+664 blocks and 2,564 skipped blocks and runs two blocks at once in a third of
+the cycles, and the large size commits 1,489 blocks and 1,869 skipped blocks
+and runs two or more at once in two thirds of the cycles. A run fails if it
+commits, skips, reports or packs no block.
 
 The harness keeps its own record of every commit.
 
@@ -1131,29 +1142,32 @@ These are safety properties. They show that no block is lost or reported
 twice, that no result appears for a slot that owes none, and that a region
 is released as soon as its turn comes. They do not show that a block ever
 leaves its context, because that depends on the sequencer and the memory
-system making progress, and the top-level tests cover that. Fence masks and
-acknowledges stay outside these proofs.
+system making progress, and the top-level tests cover that. The effective
+fence masks of running blocks and the fence acknowledges stay outside these
+proofs.
 
 The group proof closes with ``abc pdr`` as it stands. Without helper
 assertions, ``abc pdr`` had not finished the release proof after 15 minutes
-nor the report proof after 29, so the harness adds helpers for those two. The pointers of the
-post unit's job queue and queue of written blocks agree with their counts.
+nor the report proof after 29 (small size), so the harness adds helpers for
+those two. The pointers of the post unit's job queue and queue of written
+blocks agree with their counts.
 The post unit holds no report past its first state and only a final job from
 the output request on, and it has room for the block it writes out. A
 retiring block's job carries the block's slot and is no check job. The order
 table's head, tail, region sizes and done flags equal the reference entry by
 entry, and every running block's order index is the latest entry of its
-slot, still unreleased and not ended, and differs from that of the other
+slot, still unreleased and not ended, and differs from that of every other
 running block. Both proofs also assert the segment owner property, and the
 release proof the report property, as helpers. With these, k-induction over
-eight steps closes each of them in under a minute with ``yices``. Eight
+eight steps closes each of them in a few minutes with ``yices``. Eight
 steps also let the base case reach a released region and a retired block. At
 depth 4 it did not, and the two planted faults below then left the
 induction undecided instead of giving a trace.
 
 To check that these proofs can fail, we changed one line at a time in a
-scratch copy of the RTL and ran the proof and the Verilator run of that
-copy. Every change made both fail:
+scratch copy of the RTL and ran the proof of both sizes and the Verilator run
+of the small size on that copy. Every change made all three fail, and both
+sizes failed the same assertions at the same step:
 
 =================================================  =======================  =============
 planted bug                                        proof fails in           simulation
