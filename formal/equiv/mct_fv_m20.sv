@@ -1,233 +1,164 @@
-// Miter of iteration control against mutant M20 (reset value of stop_q made 1)
+// Miter of one block controller against mutant M20 (reset value of stop_q made 1)
 module mct_fv_m20
   import mct_pkg::*;
   import mct_iter_pkg::*;
 #(
-    parameter  int unsigned NumSiso  = 4,
-    parameter  int unsigned AxiDataW = 128,
-    localparam int unsigned Groups   = ChunkRows / NumSiso,
-    localparam int unsigned GroupW   = (Groups > 1) ? $clog2(Groups) : 1,
-    localparam int unsigned HdWordW  = $clog2(hd_words(NumSiso))
+    parameter int unsigned NumSiso = 4,
+    parameter int unsigned Context = 0
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Inputs of iteration control
-    input logic ctx_dec_cfg_valid,
-    input dec_cfg_t ctx_dec_cfg,
-    input logic ctx_dec_pending,
-    input logic [JobSlots-1:0] ctx_dec_abort,
-    input logic dma_dec_out_req_ready,
-    input logic dma_dec_out_ready,
-    input logic dma_dec_out_rsp_valid,
-    input logic [1:0] dma_dec_out_rsp_resp,
-    input logic [NumSiso-1:0] regs_dec_fence_mask,
-    input logic [LaneCountW-1:0] unfenced_count,
-    input logic [NumSiso-1:0] engine_idle,
+    input logic commit,
+    input dec_cfg_t commit_cfg,
+    input logic commit_buffer,
+    input logic [JobSlots-1:0] abort_seen,
+    input logic [NumSiso-1:0] global_fence_mask,
     input logic pipe_idle,
-    input logic [1:0][NumSiso-1:0] hd_wr_en,
-    input logic [1:0][NumSiso-1:0] hd_wr_bit,
-    input logic [1:0][NumSiso-1:0][HdWordW-1:0] hd_wr_word,
-    input logic [1:0][GroupW-1:0] hd_wr_group,
-
-    // Outputs of the shared post unit and hard-decision store
-    input logic post_push_ready,
-    input logic [1:0] post_hold,
-    input logic post_verdict_valid,
-    input logic post_verdict_crc_pass,
-    input logic post_verdict_stable,
-    input logic post_rd_en,
-    input logic [HdWordW-1:0] post_rd_word,
-    input logic post_req_valid,
-    input logic [AddrW-1:0] post_req_addr,
-    input logic [DmaBeatsW-1:0] post_req_beats,
-    input logic post_out_valid,
-    input logic [AxiDataW-1:0] post_out_data,
-    input logic [AxiDataW/8-1:0] post_out_strb,
-    input logic post_out_last,
-    input logic post_result_valid,
-    input dec_result_t post_result,
-    input logic post_idle,
-    input logic [1:0][1:0][NumSiso-1:0][Groups-1:0] store_rd_data
+    input logic post_grant,
+    input logic [1:0] hold,
+    input logic verdict_valid,
+    input logic verdict_crc_pass,
+    input logic verdict_stable
 );
 
-  localparam logic [2:0] CtrlIdle = 3'd0;
-  localparam logic [2:0] CtrlRetire = 3'd6;
-  localparam logic [1:0] SeqIdle = 2'd0;
-
-  // Outputs of one side
   typedef struct packed {
-    logic commit;
-    logic result_valid;
-    dec_result_t result;
-    logic release_valid;
-    logic [CbAddrW-1:0] release_words;
-    logic req_valid;
-    logic [AddrW-1:0] req_addr;
-    logic [DmaBeatsW-1:0] req_beats;
-    logic out_valid;
-    logic [AxiDataW-1:0] out_data;
-    logic [AxiDataW/8-1:0] out_strb;
-    logic out_last;
-    logic [NumSiso-1:0] fence_ack;
-    logic perf_busy;
-    logic perf_block;
-    logic perf_idle_ready;
-    logic perf_idle_not_ready;
-    dec_cfg_t cfg;
     logic [NumSiso-1:0] fence_mask;
-    logic tail_valid;
+    dec_cfg_t cfg;
+    logic started;
     logic half;
     logic issue_valid;
     logic agu_init;
     logic agu_forward;
+    logic post_request;
+    logic retire;
+    logic retire_ok;
   } side_t;
 
-  side_t  gold;
-  side_t  gate;
+  side_t gold;
+  side_t gate;
   issue_t gold_issue;
   issue_t gate_issue;
+  post_job_t gold_job;
+  post_job_t gate_job;
+  block_status_t gold_status;
+  block_status_t gate_status;
 
-  mct_iter_ctrl #(
-      .NumSiso (NumSiso),
-      .AxiDataW(AxiDataW)
+  mct_iter_block #(
+      .NumSiso(NumSiso),
+      .Context(Context)
   ) u_gold (
-      .clk                         (clk),
-      .rst_n                       (rst_n),
-      .ctx_dec_cfg_valid           (ctx_dec_cfg_valid),
-      .ctx_dec_cfg                 (ctx_dec_cfg),
-      .ctx_dec_pending             (ctx_dec_pending),
-      .ctx_dec_abort               (ctx_dec_abort),
-      .dec_ctx_commit              (gold.commit),
-      .dec_ctx_result_valid        (gold.result_valid),
-      .dec_ctx_result              (gold.result),
-      .dec_cb_release_valid        (gold.release_valid),
-      .dec_cb_release_words        (gold.release_words),
-      .dec_dma_out_req_valid       (gold.req_valid),
-      .dma_dec_out_req_ready       (dma_dec_out_req_ready),
-      .dec_dma_out_req_addr        (gold.req_addr),
-      .dec_dma_out_req_beats       (gold.req_beats),
-      .dec_dma_out_valid           (gold.out_valid),
-      .dma_dec_out_ready           (dma_dec_out_ready),
-      .dec_dma_out_data            (gold.out_data),
-      .dec_dma_out_strb            (gold.out_strb),
-      .dec_dma_out_last            (gold.out_last),
-      .dma_dec_out_rsp_valid       (dma_dec_out_rsp_valid),
-      .dma_dec_out_rsp_resp        (dma_dec_out_rsp_resp),
-      .regs_dec_fence_mask         (regs_dec_fence_mask),
-      .dec_regs_fence_ack          (gold.fence_ack),
-      .dec_regs_perf_busy          (gold.perf_busy),
-      .dec_regs_perf_block         (gold.perf_block),
-      .dec_regs_perf_idle_ready    (gold.perf_idle_ready),
-      .dec_regs_perf_idle_not_ready(gold.perf_idle_not_ready),
-      .cfg                         (gold.cfg),
-      .fence_mask                  (gold.fence_mask),
-      .unfenced_count              (unfenced_count),
-      .engine_idle                 (engine_idle),
-      .tail_valid                  (gold.tail_valid),
-      .half                        (gold.half),
-      .issue_valid                 (gold.issue_valid),
-      .issue                       (gold_issue),
-      .agu_init                    (gold.agu_init),
-      .agu_forward                 (gold.agu_forward),
-      .pipe_idle                   (pipe_idle),
-      .hd_wr_en                    (hd_wr_en),
-      .hd_wr_bit                   (hd_wr_bit),
-      .hd_wr_word                  (hd_wr_word),
-      .hd_wr_group                 (hd_wr_group)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .commit           (commit),
+      .commit_cfg       (commit_cfg),
+      .commit_buffer    (commit_buffer),
+      .abort_seen       (abort_seen),
+      .global_fence_mask(global_fence_mask),
+      .fence_mask       (gold.fence_mask),
+      .cfg              (gold.cfg),
+      .started          (gold.started),
+      .half             (gold.half),
+      .issue_valid      (gold.issue_valid),
+      .issue            (gold_issue),
+      .agu_init         (gold.agu_init),
+      .agu_forward      (gold.agu_forward),
+      .pipe_idle        (pipe_idle),
+      .post_request     (gold.post_request),
+      .post_job         (gold_job),
+      .post_grant       (post_grant),
+      .hold             (hold),
+      .verdict_valid    (verdict_valid),
+      .verdict_crc_pass (verdict_crc_pass),
+      .verdict_stable   (verdict_stable),
+      .retire           (gold.retire),
+      .retire_ok        (gold.retire_ok),
+      .status           (gold_status)
   );
 
-  mct_iter_ctrl_gate #(
-      .NumSiso (NumSiso),
-      .AxiDataW(AxiDataW)
+  mct_iter_block_gate #(
+      .NumSiso(NumSiso),
+      .Context(Context)
   ) u_gate (
-      .clk                         (clk),
-      .rst_n                       (rst_n),
-      .ctx_dec_cfg_valid           (ctx_dec_cfg_valid),
-      .ctx_dec_cfg                 (ctx_dec_cfg),
-      .ctx_dec_pending             (ctx_dec_pending),
-      .ctx_dec_abort               (ctx_dec_abort),
-      .dec_ctx_commit              (gate.commit),
-      .dec_ctx_result_valid        (gate.result_valid),
-      .dec_ctx_result              (gate.result),
-      .dec_cb_release_valid        (gate.release_valid),
-      .dec_cb_release_words        (gate.release_words),
-      .dec_dma_out_req_valid       (gate.req_valid),
-      .dma_dec_out_req_ready       (dma_dec_out_req_ready),
-      .dec_dma_out_req_addr        (gate.req_addr),
-      .dec_dma_out_req_beats       (gate.req_beats),
-      .dec_dma_out_valid           (gate.out_valid),
-      .dma_dec_out_ready           (dma_dec_out_ready),
-      .dec_dma_out_data            (gate.out_data),
-      .dec_dma_out_strb            (gate.out_strb),
-      .dec_dma_out_last            (gate.out_last),
-      .dma_dec_out_rsp_valid       (dma_dec_out_rsp_valid),
-      .dma_dec_out_rsp_resp        (dma_dec_out_rsp_resp),
-      .regs_dec_fence_mask         (regs_dec_fence_mask),
-      .dec_regs_fence_ack          (gate.fence_ack),
-      .dec_regs_perf_busy          (gate.perf_busy),
-      .dec_regs_perf_block         (gate.perf_block),
-      .dec_regs_perf_idle_ready    (gate.perf_idle_ready),
-      .dec_regs_perf_idle_not_ready(gate.perf_idle_not_ready),
-      .cfg                         (gate.cfg),
-      .fence_mask                  (gate.fence_mask),
-      .unfenced_count              (unfenced_count),
-      .engine_idle                 (engine_idle),
-      .tail_valid                  (gate.tail_valid),
-      .half                        (gate.half),
-      .issue_valid                 (gate.issue_valid),
-      .issue                       (gate_issue),
-      .agu_init                    (gate.agu_init),
-      .agu_forward                 (gate.agu_forward),
-      .pipe_idle                   (pipe_idle),
-      .hd_wr_en                    (hd_wr_en),
-      .hd_wr_bit                   (hd_wr_bit),
-      .hd_wr_word                  (hd_wr_word),
-      .hd_wr_group                 (hd_wr_group)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .commit           (commit),
+      .commit_cfg       (commit_cfg),
+      .commit_buffer    (commit_buffer),
+      .abort_seen       (abort_seen),
+      .global_fence_mask(global_fence_mask),
+      .fence_mask       (gate.fence_mask),
+      .cfg              (gate.cfg),
+      .started          (gate.started),
+      .half             (gate.half),
+      .issue_valid      (gate.issue_valid),
+      .issue            (gate_issue),
+      .agu_init         (gate.agu_init),
+      .agu_forward      (gate.agu_forward),
+      .pipe_idle        (pipe_idle),
+      .post_request     (gate.post_request),
+      .post_job         (gate_job),
+      .post_grant       (post_grant),
+      .hold             (hold),
+      .verdict_valid    (verdict_valid),
+      .verdict_crc_pass (verdict_crc_pass),
+      .verdict_stable   (verdict_stable),
+      .retire           (gate.retire),
+      .retire_ok        (gate.retire_ok),
+      .status           (gate_status)
   );
 
-  // Both sides start from reset, which is held in the first cycle
+  // Reset in the first cycle
   logic init_q = 1'b1;
 
   always_ff @(posedge clk) init_q <= 1'b0;
 
   always_comb assume (!init_q || !rst_n);
 
-  // Outputs. The decoder takes issue only with issue_valid, so issue is
-  // compared only then.
+  // Outputs as iteration control and the decoder read them. The decoder registers issue
+  // only with issue_valid, iteration control takes post_job only with a grant, and
+  // status.stop is read only by the checker, and only for a running block.
+  block_status_t gold_status_read;
+  block_status_t gate_status_read;
   logic outputs_ok;
   logic issue_ok;
+  logic job_ok;
+  logic status_ok;
+
+  always_comb begin
+    gold_status_read = gold_status;
+    gate_status_read = gate_status;
+    if (!gold_status.running) begin
+      gold_status_read.stop = 1'b0;
+      gate_status_read.stop = 1'b0;
+    end
+  end
 
   assign outputs_ok = (gold == gate);
-  assign issue_ok   = !gold.issue_valid || (gold_issue == gate_issue);
+  assign issue_ok = !gold.issue_valid || (gold_issue == gate_issue);
+  assign job_ok = !gold.post_request || (gold_job == gate_job);
+  assign status_ok = (gold_status_read == gate_status_read);
 
-  // Inputs of the cut units, which must match for their shared outputs to stand
-  logic post_inputs_ok;
-  logic store_inputs_ok;
+  // Induction invariants. Every register matches but stop_q, which may differ only
+  // while the block and its sequencer are idle, with the product's stop_q clear. The
+  // final job has no reset and matches once the block retires.
+  localparam logic [2:0] BlockIdle = 3'd0;
+  localparam logic [2:0] BlockRetire = 3'd6;
+  localparam logic [1:0] SeqIdle = 2'd0;
 
-  assign post_inputs_ok = (u_gold.post_push == u_gate.post_push) &&
-      (!u_gold.post_push || (u_gold.post_job == u_gate.post_job));
-  assign store_inputs_ok = (u_gold.hd_buffer_q == u_gate.hd_buffer_q);
-
-  // Helper invariants: every register matches except stop_q, which may differ
-  // only while control and sequencer are idle. The retiring job is not reset
-  // and matches once a block retires.
-  logic control_ok;
+  logic block_ok;
   logic sequencer_ok;
   logic stop_ok;
-  logic retire_ok;
+  logic retire_job_ok;
 
-  assign control_ok = (u_gold.state_q == u_gate.state_q) && (u_gold.cfg_q == u_gate.cfg_q) &&
+  assign block_ok = (u_gold.state_q == u_gate.state_q) && (u_gold.cfg_q == u_gate.cfg_q) &&
       (u_gold.fence_q == u_gate.fence_q) && (u_gold.setup_q == u_gate.setup_q) &&
       (u_gold.iter_q == u_gate.iter_q) && (u_gold.half_q == u_gate.half_q) &&
       (u_gold.hd_buffer_q == u_gate.hd_buffer_q) &&
       (u_gold.verdict_pending_q == u_gate.verdict_pending_q) &&
       (u_gold.verdict_crc_q == u_gate.verdict_crc_q) &&
       (u_gold.stale_verdicts_q == u_gate.stale_verdicts_q) &&
-      (u_gold.abort_in_q == u_gate.abort_in_q) && (u_gold.abort_q == u_gate.abort_q) &&
-      (u_gold.region_words_q == u_gate.region_words_q) &&
-      (u_gold.release_q == u_gate.release_q) &&
-      (u_gold.dec_cb_release_words == u_gate.dec_cb_release_words);
+      (u_gold.abort_q == u_gate.abort_q);
   assign sequencer_ok = (u_gold.u_seq.state_q == u_gate.u_seq.state_q) &&
       (u_gold.u_seq.pass_base_q == u_gate.u_seq.pass_base_q) &&
       (u_gold.u_seq.window_q == u_gate.u_seq.window_q) &&
@@ -235,19 +166,20 @@ module mct_fv_m20
       (u_gold.u_seq.gap_q == u_gate.u_seq.gap_q) &&
       (u_gold.u_seq.done_q == u_gate.u_seq.done_q);
   assign stop_ok = (u_gold.stop_q == u_gate.stop_q) ||
-      ((u_gold.state_q == CtrlIdle) && (u_gold.u_seq.state_q == SeqIdle));
-  assign retire_ok = (u_gold.state_q != CtrlRetire) || (u_gold.retire_job_q == u_gate.retire_job_q);
+      ((u_gold.state_q == BlockIdle) && (u_gold.u_seq.state_q == SeqIdle) && !u_gold.stop_q);
+  assign retire_job_ok = (u_gold.state_q != BlockRetire) ||
+      (u_gold.retire_job_q == u_gate.retire_job_q);
 
   always_comb begin
     if (!init_q && rst_n) begin
       assert (outputs_ok);
       assert (issue_ok);
-      assert (post_inputs_ok);
-      assert (store_inputs_ok);
-      assert (control_ok);
+      assert (job_ok);
+      assert (status_ok);
+      assert (block_ok);
       assert (sequencer_ok);
       assert (stop_ok);
-      assert (retire_ok);
+      assert (retire_job_ok);
     end
   end
 
