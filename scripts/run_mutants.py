@@ -16,6 +16,7 @@ import signal
 import subprocess
 import sys
 import threading
+import time
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
@@ -163,10 +164,12 @@ def prune(copy):
 
 
 def run_one(row, out, waivers=(), products=None):
+    began = time.monotonic()
     try:
-        return judge(row, out, waivers, products)
+        ident, verdict, text = judge(row, out, waivers, products)
     finally:
         prune(out / row[0])
+    return ident, verdict, text, time.monotonic() - began
 
 
 def judge(row, out, waivers=(), products=None):
@@ -275,8 +278,10 @@ def main():
         started = {}
         for row in sorted(rows, key=lambda r: suite_position(r[5])):
             started[row[0]] = pool.submit(run_one, row, out, waivers, products)
+        row_time = 0.0
         for row in rows:
-            ident, verdict, text = started[row[0]].result()
+            ident, verdict, text, seconds = started[row[0]].result()
+            row_time += seconds
             if verdict == "proved" and ident in waivers:
                 verdict = "waived"
                 text = f"{text}, waived: {waivers[ident]}"
@@ -294,11 +299,12 @@ def main():
                 verdict = "known"
                 text = f"{text}, a known issue that still needs a test"
             counts[verdict] += 1
-            print(f"{ident}: {text}", flush=True)
+            print(f"{ident}: {text} ({seconds:.0f} s)", flush=True)
     print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
           f"{counts['waived']} waived as equivalent, {counts['known']} known survivors, "
           f"{counts['broken']} not built, "
           f"{counts['gone']} with their line gone")
+    print(f"mutants: {row_time:.0f} s of row time")
     return 0 if counts["survived"] == 0 else 1
 
 
