@@ -55,10 +55,22 @@ def main():
     gate = [name for name in flops if "u_gate_" in name and not any(word in name for word in keep)]
     if not gate:
         sys.exit("share_state: no flop of the mutant side")
+    # Flops that memory_map makes from a memory end in a number of their own on each
+    # side, so those are paired by the name without it
+    def plain(name):
+        return re.sub(r"\$\d+$", "", name)
+
+    gold_plain = {}
+    for name in flops:
+        if "u_gold_" in name:
+            gold_plain.setdefault(plain(name), []).append(name)
+
     drop = set()
     added = []
     for number, name in enumerate(sorted(gate)):
         partner = name.replace("u_gate_", "u_gold_")
+        if partner not in flops and len(gold_plain.get(plain(partner), [])) == 1:
+            partner = gold_plain[plain(partner)][0]
         if partner not in flops:
             sys.exit(f"share_state: {name} has no product flop {partner}")
         mine, theirs = flops[name], flops[partner]
