@@ -64,10 +64,10 @@ test-top:
 	@mkdir -p $(OUT)/logs
 	scripts/run_suite.sh top $(OUT)/logs
 
-# CI runs the first draw of the table and the duo-binary rows of the unit benches, the other
+# CI runs the first draw of the table and the later rows that name a unit bench, the other
 # later draws run in mutants-long
 MUTANT_CI_LAST := M37
-MUTANT_CI_ALSO := $(shell seq -f M%02g 72 92)
+MUTANT_CI_ALSO := $(shell seq -f M%02g 72 111)
 
 # CI leaves out the miters and eqy proofs of the listed survivors, which take up to half an hour each and
 # cannot change the verdict of a listed row; make mutants-long runs them
