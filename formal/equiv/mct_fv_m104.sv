@@ -3,21 +3,21 @@
 module mct_fv_m104
   import mct_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic [        KW-1:0] cfg_k,
-    input logic [LaneCountW-1:0] cfg_p,
-    input logic [        KW-1:0] cfg_m,
-    input qpp_seed_t             cfg_seed,
-    input logic                  cfg_interleave,
-    input logic [   SisoIdW-1:0] cfg_lane_base,
-    input logic                  cfg_db,
-    input arp_seed_t             cfg_arp,
-    input logic                  cmd_init,
-    input logic                  cmd_load,
-    input qpp_state_t            load_state,
-    input logic                  cmd_forward,
-    input logic                  cmd_backward
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic       [        KW-1:0] cfg_k,
+    input logic       [LaneCountW-1:0] cfg_p,
+    input logic       [        KW-1:0] cfg_m,
+    input qpp_seed_t                   cfg_seed,
+    input logic                        cfg_interleave,
+    input logic       [   SisoIdW-1:0] cfg_lane_base,
+    input logic                        cfg_db,
+    input arp_seed_t                   cfg_arp,
+    input logic                        cmd_init,
+    input logic                        cmd_load,
+    input qpp_state_t                  load_state,
+    input logic                        cmd_forward,
+    input logic                        cmd_backward
 );
 
   localparam int unsigned Lanes = 4;
@@ -33,8 +33,8 @@ module mct_fv_m104
 
   side_t gold;
   side_t gate;
-  logic gold_couple_odd;
-  logic gate_couple_odd;
+  logic  gold_couple_odd;
+  logic  gate_couple_odd;
   code_e code;
 
   assign code = cfg_db ? CODE_DB : CODE_LTE;

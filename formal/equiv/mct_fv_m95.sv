@@ -3,14 +3,14 @@ module mct_fv_m95
   import mct_pkg::*;
   import mct_iter_pkg::*;
 #(
-    parameter  int unsigned NumSiso        = 4,
-    parameter  int unsigned AxiDataW       = 128,
-    localparam int unsigned Segments       = pack_segments(NumSiso),
-    localparam int unsigned ColumnRows     = ChunkRows / NumSiso,
-    localparam int unsigned IndexW         = (ColumnRows > 1) ? $clog2(ColumnRows) : 1,
-    localparam int unsigned HdWordW        = $clog2(hd_words(NumSiso)),
-    localparam int unsigned BlocksW        = $clog2(Segments + 1),
-    localparam int unsigned EnginesW       = $clog2(NumSiso + 1)
+    parameter  int unsigned NumSiso    = 4,
+    parameter  int unsigned AxiDataW   = 128,
+    localparam int unsigned Segments   = pack_segments(NumSiso),
+    localparam int unsigned ColumnRows = ChunkRows / NumSiso,
+    localparam int unsigned IndexW     = (ColumnRows > 1) ? $clog2(ColumnRows) : 1,
+    localparam int unsigned HdWordW    = $clog2(hd_words(NumSiso)),
+    localparam int unsigned BlocksW    = $clog2(Segments + 1),
+    localparam int unsigned EnginesW   = $clog2(NumSiso + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -224,8 +224,10 @@ module mct_fv_m95
 
     assign offset = PtrW'(entry) - u_gold_ctrl.u_post.u_job_fifo.rd_ptr_q;
     assign queued_ok[entry] = (CountW'(offset) >= u_gold_ctrl.u_post.u_job_fifo.count_q) ||
-        same_job(u_gold_ctrl.u_post.u_job_fifo.entries_q[entry],
-                 u_gate_ctrl.u_post.u_job_fifo.entries_q[entry]);
+        same_job(
+        u_gold_ctrl.u_post.u_job_fifo.entries_q[entry],
+        u_gate_ctrl.u_post.u_job_fifo.entries_q[entry]
+    );
   end
 
   // The queue's own pointers, which the induction needs to know which entries are queued
@@ -235,8 +237,9 @@ module mct_fv_m95
       (u_gold_ctrl.u_post.u_job_fifo.wr_ptr_q ==
        PtrW'(u_gold_ctrl.u_post.u_job_fifo.rd_ptr_q + u_gold_ctrl.u_post.u_job_fifo.count_q));
 
-  assign current_ok = (u_gold_ctrl.u_post.state_q == PostIdle) ||
-      same_job(u_gold_ctrl.u_post.job_q, u_gate_ctrl.u_post.job_q);
+  assign current_ok = (u_gold_ctrl.u_post.state_q == PostIdle) || same_job(
+      u_gold_ctrl.u_post.job_q, u_gate_ctrl.u_post.job_q
+  );
 
   // A report goes from start straight back to idle
   logic report_ok;
