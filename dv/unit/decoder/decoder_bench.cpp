@@ -152,6 +152,7 @@ struct PackCase {
   std::vector<FenceStep> fences;
   unsigned concurrent = 1;  // blocks that must decode at once at some point
   unsigned preload = 0;     // blocks loaded before the first offer, 0 for as many as the pool holds
+  bool count_decoded = false;  // perf_block must pulse once for each block offered without a skip or abort
 };
 
 // A packed case reset a number of cycles after one of its commits, once for every delay, and
@@ -1897,6 +1898,7 @@ std::string Bench::play_pack(const PackCase& pc, unsigned slot_base, const StopP
 
   // Counters of the decoder, sampled every cycle of the case
   std::vector<uint8_t> blocks_seen, drain_seen;
+  unsigned decoded_pulses = 0;
   unsigned counter_errors = 0;
   std::string first_counter_error;
   auto counter_error = [&](const std::string& text) {
@@ -2069,6 +2071,7 @@ std::string Bench::play_pack(const PackCase& pc, unsigned slot_base, const StopP
     }
     blocks_seen.push_back(static_cast<uint8_t>(top_->perf_blocks));
     drain_seen.push_back(top_->perf_drain_wait);
+    decoded_pulses += top_->perf_block;
     if (top_->perf_blocks > pack_segments(kNumSiso)) counter_error("perf_blocks above the segment count");
     if (top_->perf_engines > kNumSiso) counter_error("perf_engines above the engine count");
     if (top_->perf_drain_wait && top_->perf_idle_ready) counter_error("perf_drain_wait and perf_idle_ready together");
@@ -2257,6 +2260,14 @@ std::string Bench::play_pack(const PackCase& pc, unsigned slot_base, const StopP
     if (waiting + kCommitBudget < f.commit_cycle - f.offer_cycle && counter_errors++ == 0) {
       first_counter_error = "block " + std::to_string(i) + " waited " + std::to_string(f.commit_cycle - f.offer_cycle) +
                             " cycles for a group, perf_drain_wait counted " + std::to_string(waiting);
+    }
+  }
+  if (pc.count_decoded && stop == nullptr && !timed_out) {
+    unsigned decoding = 0;
+    for (const PackBlock& b : pc.blocks) decoding += !b.skip && !b.abort_early && b.abort_half < 0;
+    if (decoded_pulses != decoding && counter_errors++ == 0) {
+      first_counter_error = "perf_block pulsed " + std::to_string(decoded_pulses) + " times for " +
+                            std::to_string(decoding) + " blocks decoded to the end";
     }
   }
   expect(counter_errors == 0, std::to_string(counter_errors) + " counter errors, first " + first_counter_error);
@@ -3499,6 +3510,19 @@ PackLists pack_cases() {
       pc.fences.push_back(fence_after(100 + rng.below(2000), rng.below(kAllEngines) & ~(1u << rng.below(kNumSiso)), 0));
     }
   }
+
+  // PERF_BLOCKS counts the blocks decoded to the end, which leaves out the skipped block and
+  // the one whose abort bit was set before its offer
+  if (large) {
+    add("pack", "pack_block_count", {lte(488, kStopNone, 8), skipped(lte(6144), -1), lte(128, kStopCrc, 6),
+                                     aborted_early(lte(2048), -1), lte(96)}, 3)
+        .count_decoded = true;
+  } else {
+    add("pack", "pack_block_count", {lte(112, kStopNone, 8), skipped(lte(6144), -1), lte(64, kStopCrc, 6),
+                                     aborted_early(lte(2048), -1), lte(40)}, 2)
+        .count_decoded = true;
+  }
+
   return lists;
 }
 
