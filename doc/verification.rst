@@ -1965,6 +1965,15 @@ No path fails in either build, and the TNS is 0 inside and between units. The
 tables give every unit beside the last runs before packing, which are listed
 further down. The macro counts are the same as before packing in every unit.
 
+These runs still had the code block buffer's banks in flops (large build) or
+in 312 small macros (small build). The buffer now folds eight words into one
+register file word, and ``make synth`` of both builds on that RTL gives the
+whole design 2,438,649 cells, 391,233 µm² and 497 macros in the large build
+and 1,190,836 cells, 229,453 µm² and 336 macros in the small one, with the
+same worst slack inside units and +1,025.3 ps between units in the small
+build. The microarchitecture document (Code block buffer) has the buffer's
+own figures.
+
 Large build (16 engines, 4 segments):
 
 =====================  =========  ===========  ======  ==========  =========  ===========  ==========

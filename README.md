@@ -40,10 +40,11 @@ them. The same units run the duo-binary tail-biting turbo code of DVB-RCS.
 ```
 
 This is release 1.0 of the LTE block with the duo-binary tail-biting mode
-of the interface specification built through the whole data path. Every
-feature of the specification, LTE and duo-binary, is built in both builds and
-passes its tests, and LTE and duo-binary jobs mix in every queue and on the
-array. The figures below are of this RTL unless a row says otherwise, and the
+of the interface specification built through the whole data path, and with
+small code blocks of both codes packed onto engine groups, several decoding
+at once. Every feature of the specification, LTE and duo-binary, is built in
+both builds and passes its tests, and LTE and duo-binary jobs mix in every
+queue and on the array. The figures below are of this RTL unless a row says otherwise, and the
 known issues at the end list every missed target, every check that is not in
 CI or has not run, and every weakness found so far.
 
@@ -90,8 +91,9 @@ suites listed in `dv/suites/` side by side, for both builds (it takes no
 one build alone run with `make -C dv/tb ci BUILD=small` (or `large`). `make elab` elaborates both builds with Yosys and
 fails on a latch, a combinational loop, an undriven or a multiply driven net.
 `make mutants` applies the first draws of the deliberate test bugs in
-`dv/mutants/mutants.tsv` (rows M01 to M37) and the duo-binary rows that name a
-unit bench (M72 to M92) to copies of the tree and fails if
+`dv/mutants/mutants.tsv` (rows M01 to M37), the duo-binary rows that name a
+unit bench (M72 to M92) and the rows drawn over the packed decoder (M93 to
+M111) to copies of the tree and fails if
 one survives that is neither waived with a proof nor listed in
 `dv/known_failures.txt`. Verilator 5.052, slang, Yosys with `read_slang`,
 Verible, ccache and g++ are needed, and `.ci/run` installs what Debian
@@ -108,7 +110,7 @@ OpenROAD-flow-scripts with its ASAP7 platform and `FLOW_HOME` set to its
 | `make -C dv/tb long BUILD=large` (or `small`) | longer top-level tests | 8 minutes for the large build, 80 s for the small one, after `make test` has built the testbench |
 | `make -C dv/tb db BUILD=small` (or `large`) | the duo-binary tests of the CI list alone | a part of the CI list's time (1.5 minutes for the small build's whole list and 4.4 for the large one, after `make test` has built the testbench) |
 | `make mutants-long` | every row of the mutant table, with the eqy proofs of the two waivers and the miters of the listed survivors | 38.7 minutes for all 92 rows with `MUTANT_JOBS=3` on a fresh clone beside CI and layouts, miters included, half an hour of it the M36 miter's time-out |
-| `make formal JOBS=4` | SymbiYosys proofs of `formal/` and the same properties in Verilator | 10.0 minutes with `JOBS=2` on a fresh clone of the current tree held to two cores, all 56 passed; 7.6 minutes on a quiet machine for all 56 before that |
+| `make formal JOBS=4` | SymbiYosys proofs of `formal/` and the same properties in Verilator | 10.2 minutes with `JOBS=3` beside other builds, all 70 passed (37 proofs and 33 Verilator runs), the packed iteration control proofs included |
 | `make coverage BUILD=large` (or `small`) | line, branch and named cover point coverage over the CI list | 9.6 minutes for the large build and 5.7 for the small one on a fresh clone held to two cores (8 and 4 on more cores beside a layout) |
 | `make accuracy` | frame error rates of the C++ models and the FER 1e-2 crossings of the LTE and duo-binary blocks, one thread a core (`ACCURACY_ARGS="--threads N"` limits it, `--code lte` or `--code db` runs one block) | 20 minutes for the LTE block with `--threads 4` on a fresh clone, beside a detailed route, and 29 minutes for the duo-binary block with `--threads 3` beside other jobs |
 | `make synth BUILD=small` (or `large`) | whole-design synthesis, each distinct module mapped once, and timing unit by unit | 19 to 32 minutes for the large build with `SYNTH_JOBS=2` beside layouts, 7.4 minutes for the small build with `SYNTH_JOBS=3` beside two layouts (59 minutes with `SYNTH_JOBS=2` on a more heavily loaded machine, when the encoder's input stage alone took 29 minutes to map) |
@@ -164,6 +166,22 @@ OpenROAD-flow-scripts with its ASAP7 platform and `FLOW_HOME` set to its
   the CRC and stability stops run over the 2N decisions. Abort, flush, fence,
   the defined points and completion order apply to the mode's jobs as to LTE
   jobs, and QSTAT_BITS counts 2N for them.
+- Packing of small code blocks onto engine groups, for both codes. A block
+  whose P is small takes an aligned group of G engines and the banks of the
+  same indices (G = 4, 8 or 16 in the large build, so up to four blocks at
+  once, and G = 2 or 4 in the small one, up to two). Setup picks the
+  smallest G that holds the block's layout in every store and keeps its
+  region within a (Q + 2)-th of the pool. The head shadow slot commits into
+  the free group of its size with the most unfenced engines, a skipped block
+  is reported at once without a group, and blocks end in any order while
+  code block regions are released in commit order. Each running block has
+  its own sequencer, address unit segments, boundary latches and retiring
+  context, the boundary store's networks rotate per group, engines take their
+  lane from their rank among the block's unfenced engines, and the CRC and
+  output unit is shared. Fences, aborts and flushes apply per block as the
+  interface specification states, and PERF_ENGINE_BUSY, PERF_RUNNING_MAX and
+  PERF_DRAIN_WAIT count the array's use. Results are bit-exact with one
+  block at a time, so the reference model is unchanged.
 
 ## Test status
 
@@ -181,9 +199,9 @@ that run only documents changed.
 
 | figure | large | small | target | measured by |
 |---|---|---|---|---|
-| throughput, back-to-back K=6,144, HARQ combine, 6 iterations, 100-cycle memory with 25 % stalls | 2.325 bits/clock | 0.646 bits/clock | 2.2 / 0.6 | `make test` (top `throughput`) |
+| throughput, back-to-back K=6,144, HARQ combine, 6 iterations, 100-cycle memory with 25 % stalls | 2.334 bits/clock | 0.645 bits/clock | 2.2 / 0.6 | `make test` (top `throughput`) |
 | array idle per block boundary with the next block ready, mixed sequence | 1 cycle (largest, PERF_IDLE_MAX), 1.1 (mean) | 1 cycle (largest), 1.1 (mean) | at most 64 | `make test` (top `reconfig`) |
-| array idle per block boundary with the next block not yet loaded, same sequence | 184.6 cycles (mean) | 344.7 cycles (mean) | reported separately | `make test` (top `reconfig`) |
+| array idle per block boundary with the next block not yet loaded, same sequence | 227.5 cycles (mean) | 410.5 cycles (mean) | reported separately | `make test` (top `reconfig`) |
 | array idle from an abort of the active block to the next block's first read | 7 to 10 cycles | 7 to 10 cycles | at most 64 | `make test` (`decoder_large`, `decoder_small`) |
 | decode throughput beside a queue of K=6,144 encode jobs, 6 iterations | 2.335 bits/clock (2.315 alone) | 0.645 (0.640 alone) | unaffected | `make test` (top `encode_mixed`) |
 | encoder, K=6,144, E=18,444, 100-cycle memory with 25 % stalls | 902 cycles a job back to back, 1,620 for one job | 991 and 1,846 | 8 information bits a cycle (768 cycles a job) | `make test` (top `encode_cycles`) |
@@ -194,6 +212,9 @@ that run only documents changed.
 | duo-binary half-iteration, one block at a time, 6 against 3 iterations | 109.0 cycles at N=864 (P=12), 189.0 at N=2,400 (P=15) | 253.0 at N=864, 637.0 at N=2,400 (P=4) | M + L + 14: 110 and 190 / 254 and 638 | `make test` (top `db_throughput_864`, `db_throughput_2400`) |
 | duo-binary throughput, back-to-back blocks, rate 1/3, 6 iterations, 100-cycle memory with 25 % stalls | 1.285 bits/clock at N=864, 2.109 at N=2,400 | 0.564 and 0.628 | reported | `make test` (top `db_throughput_864`, `db_throughput_2400`) |
 | array idle per block boundary with the next block ready, LTE and duo-binary blocks alternating | 1 cycle (largest), 1.1 (mean) | 1 cycle (largest), 1.1 (mean) | at most 64 | `make test` (top `db_reconfig`) |
+| packed decoding, back-to-back K=128 blocks (K=64 in the small build), rate 1/3, no HARQ, 6 iterations, no early stop, every queue, 100-cycle memory with 25 % stalls | 0.931 bits/clock, 4 blocks at once | 0.236 bits/clock, 2 at once | 0.7 / 0.18 | `make test` (top `pack_throughput`) |
+| idle cycles of a group between its blocks, with the next block ready and a free group of its size | 1 cycle (largest, `pack_throughput`), 3 (largest, `pack_reconfig`) | 1 and 2 | at most 64 | `make test` (top `pack_throughput`, `pack_reconfig`) |
+| busy cycles of four small blocks of different stop rules decoded together, against one at a time | 0.40 | 0.54 (two at a time) | below 0.85 (the test's own limit) | `make test` (top `pack_decisions`) |
 | rate recovery, back-to-back K=6,144 combine jobs, 100-cycle memory with 25 % stalls | 1,712 cycles a job | 3,754 cycles a job | inside the block's decode time | `make test` (`rr`) |
 | rate recovery, a stream of K=128 jobs (K=64 in the small build), E=3K+12, no HARQ, 100-cycle memory with 25 % stalls | 127.0 cycles a job | 116.1 cycles a job | 140 / 355.6 | `make test` (`rr`) |
 | fixed-point Log-MAP gap to double-precision Log-MAP at FER 1e-2 | 0.121 dB (95 % interval 0.107 to 0.125) | same model | 0.25 dB | `make accuracy` |
@@ -202,10 +223,11 @@ that run only documents changed.
 | duo-binary, same block: Max-Log-MAP, scale 0.75, gap at FER 1e-2 | 0.195 dB (95 % interval 0.168 to 0.200) | same model | 0.4 dB | `make accuracy` (`--code db`) |
 | state metric loop slack, ASAP7 slow corner, 3,125 ps, after synthesis | +714.5 ps with the duo-binary neighbour select (+441.4 ps before it) | same unit | 0 | `make synth-smu` |
 | QPP address unit worst slack, same conditions | +975.0 ps (every path, with the ARP mode), +967 ps before it | not run | 0 | `make synth-qpp` |
-| whole design, worst register-to-register slack, same conditions, before placement | +659.0 ps between units, +1,090.1 ps inside them, TNS 0 (the same counting the top's ports) | +1,324.2 ps between units (+925.3 ps counting the top's ports), +1,056.2 ps inside them, TNS 0 | 0 | `make synth BUILD=large`, `BUILD=small` |
-| whole design, cells and area before placement | 3,648,107 cells, 541,950 µm², 401 macros | 1,123,772 cells, 294,617 µm², 600 macros | none | `make synth BUILD=large`, `BUILD=small` |
-| iteration control, cells before placement | 105,923 cells, 13,733 µm² (135,028 before the stability compare moved into the CRC read) | 104,415 cells, 13,482 µm² | none | `make synth BUILD=large`, `BUILD=small` |
-| boundary store, cells before placement | 131,521 cells, 16,788 µm², 32 macros, with the tail-biting wrap registers (508,640 cells before its rebuild) | 23,922 cells, 4,901 µm², 8 macros | none | `make synth BUILD=large`, `BUILD=small` |
+| whole design, worst register-to-register slack, same conditions, before placement | +689.0 ps between units, +1,049.5 ps inside them, TNS 0 (the same counting the top's ports), against +659.0 and +1,090.1 before packing | +1,025.3 ps between units (+963.1 ps counting the top's ports, before the buffer's folding), +1,087.9 ps inside them, TNS 0, against +1,324.2 and +1,056.2 before packing | 0 | `make synth BUILD=large`, `BUILD=small` |
+| whole design, cells and area before placement | 2,438,649 cells, 391,233 µm², 497 macros with the code block buffer in macros (3,815,288 cells and 560,528 µm² with it in flops, 3,648,107 and 541,950 before packing) | 1,190,836 cells, 229,453 µm², 336 macros (1,191,200, 302,145 and 600 with the buffer in 312 smaller macros, 1,123,772 and 294,617 before packing) | none | `make synth BUILD=large`, `BUILD=small` |
+| iteration control, cells before placement | 118,905 cells, 15,547 µm² (105,923 and 13,733 before packing) | 109,991 cells, 14,210 µm² (104,415 and 13,482 before packing) | none | `make synth BUILD=large`, `BUILD=small` |
+| boundary store, cells before placement | 165,692 cells, 20,285 µm², 32 macros (131,521 and 16,788 before packing) | 31,619 cells, 5,756 µm², 8 macros (23,922 and 4,901 before packing) | none |
+| decoder, cells before placement | 1,598,474 cells, 208,345 µm², 176 macros, +1,375.9 ps inside it (1,441,236 and 190,707 before packing) | 497,545 cells, 75,019 µm², 76 macros, +1,378.6 ps (438,779 and 68,536 before packing) | none | `make synth BUILD=large`, `BUILD=small` |
 | QPP address unit layout (16 lanes), after detailed routing, with the ARP mode | 33,625 cells, 3,845 µm², 45.3 % utilization, setup +404.3 ps and TNS 0 (WC), hold +45.6 ps (BC), 0 DRC, 25.6 mW (WC), 30 hold buffers. With the code and ARP seed ports timed after routing, hold is +35.3 ps (see the known issues) | 4 lanes, before the ARP mode: 12,188 cells, 1,395 µm², 45.4 %, setup +465.0 ps, hold +20.6 ps, 0 DRC, 7.79 mW, 1 hold buffer | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_qpp_agu`, `BUILD=small` |
 | encoder setup stage layout, after detailed routing | 4,492 cells, 511 µm², 49.9 % utilization, setup +1,600.5 ps and TNS 0 (WC), hold +17.8 ps (BC), 0 DRC, 1.64 mW (WC), 1 hold buffer | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_setup` |
 | QPP address unit, routed netlist through the QPP unit bench, ARP cases included | 12 passed (6 of them ARP), 0 failed, reset check from X passes | not run | bit-exact | `make gls BLOCK=mct_qpp_agu` |
@@ -223,20 +245,20 @@ that run only documents changed.
 | encoder staging stage layout (4 macros), after detailed routing | 3,603 cells, 1,543 µm², 47.3 % utilization, setup +1,644.0 ps and TNS 0 (WC), hold +3.5 ps (BC), 0 DRC, 7.88 mW (WC), 263 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_staging` |
 | encoder output stage layout (7 macros), after detailed routing | 7,173 cells, 1,572 µm², 50.1 % utilization, setup +1,107.3 ps and TNS 0 (WC), hold +0.8 ps (BC), 0 DRC, 14.0 mW (WC), 908 hold buffers | 4 macros: 4,099 cells, 884 µm², 49.7 %, setup +1,247.6 ps, hold +8.6 ps, 0 DRC, 7.99 mW, 416 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_output`, `BUILD=small` |
 | encoder selection stage layout, after detailed routing, second attempt | 46,105 cells, 4,726 µm², 38.9 % utilization, setup +230.2 ps and TNS 0 (WC), hold +39.4 ps (BC), 0 DRC, 30.7 mW (WC), 928 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_select` |
-| synthesized netlist, top-level `decode_harq` and `encode` with each unit in turn as netlist, and the reset check from X on the whole netlist | not run | each of the eight units (reset synchronizer, code block buffer, DMA master, register file, context unit, rate recovery, encoder and decoder) passes both tests with the RTL cycle counts (15,364 and 5,814), bit-exact against the model. The reset check passes (520 checks). | bit-exact, control outputs known after reset | `make gls-top` |
+| synthesized netlist, top-level `decode_harq` and `encode` with each unit in turn as netlist, and the reset check from X on the whole netlist | not run | each of the eight units (reset synchronizer, code block buffer, DMA master, register file, context unit, rate recovery, encoder and decoder) passed both tests with the RTL cycle counts of the time (15,364 and 5,814), bit-exact against the model, before packing. The reset check passed (520 checks). With packing only the decoder's netlist was run again: both tests pass at the packed RTL's cycle counts (15,449 and 5,814). | bit-exact, control outputs known after reset | `make gls-top` |
 | SISO engine, routed netlist through the SISO unit bench | with the duo-binary datapath, 168 passed (96 of them duo-binary), 0 failed, reset check from X passes | same module | bit-exact | `make gls BLOCK=mct_siso` |
 | line and branch coverage over the CI list, duo-binary tests included | 95.8 % lines, 97.9 % branches, all 191 checks passed | 95.8 %, 97.8 %, 191 passed | 90 % | `make coverage BUILD=large`, `BUILD=small` |
 
 The idle time with the next block not yet loaded comes from short blocks in
 the mixed sequence, which decode faster than rate recovery can load the next
 one behind a 100-cycle memory. The specification reports it separately from
-the reconfiguration figure. The accuracy figures come from one run of
+the reconfiguration figure. Before packing it was 184.6 and 344.7 cycles a
+boundary. Where the rise comes from has not been measured. The accuracy figures come from one run of
 `make accuracy` with at least 100 frame errors at every point that brackets
 a crossing, and the verification plan gives every point. The synthesis
-figures are before placement. Both builds were synthesized on this RTL. The first synthesis of the large build with the mode wired
-put the code select's path from iteration control into the engines at
-+11.4 ps, so each engine now takes a registered copy of it, which gave the
-+659.0 ps of the table. The layout figures are after detailed routing,
+figures are before placement. Both builds were synthesized on this RTL,
+packing included (`make synth`, about 40 and 26 minutes with
+`SYNTH_JOBS=3` on a loaded machine). The layout figures are after detailed routing,
 timed with extracted parasitics at each corner.
 
 ## Known issues
@@ -386,21 +408,28 @@ covering test or run.
   unit benches. The 4-lane QPP bench, the tail beta and the RAM wrapper
   benches have no netlist run, and no gate-level simulation has delays.
 - The whole-design synthesis (`make synth`) maps each distinct module once
-  (105 modules in the large build) in parallel processes and times each unit
+  (114 modules in the large build) in parallel processes and times each unit
   alone, with its neighbours as timing models, which is approximate at the
   unit boundaries. Placement, routing and a clock tree have not been run on
   the whole design. Its worst path between units in the large build runs
-  from the fence mask of iteration control into `cmd_init` of the read and
-  parity QPP units (+659.0 ps), and its worst path inside a unit is the
-  encoder's ARP start in the address unit (+1,090.1 ps). The fakeregfile
-  macros are timed from their Liberty models, which give read data about
-  218 ps after the clock at the slow corner. The small build's worst
-  paths are the same two, at +1,324.2 ps and +1,056.2 ps.
-- Iteration control (105,923 cells) and the boundary store (131,521 cells,
-  mostly its four lane networks) are still far over what one layout takes.
+  from the segment owners of iteration control (`seg_ctx`) into the boundary
+  store (+689.0 ps), and in the small build from the same flops into the
+  engines' systematic inputs (+1,026.1 ps). The worst path inside a unit is
+  the encoder's ARP start in both builds (+1,049.5 ps and +1,087.9 ps). The
+  fakeregfile macros are timed from their Liberty models, which give read
+  data about 218 ps after the clock at the slow corner.
+- Iteration control (118,905 cells) and the boundary store (165,692 cells,
+  mostly its four lane networks) grew with packing and are still far over
+  what one layout takes.
 - The RAM wrappers keep an array in flops unless macros take at most half
-  its area, so the code block buffer of the large build (96 banks of
-  416 × 6 bits) is still a flop array (1,400,571 cells). Rate recovery's
+  its area. The two-port wrapper may fold up to eight consecutive words into
+  one register file word under its write mask, and the code block buffer
+  does so, so its 6-bit banks are one 64 × 64 register file each in the
+  large build (96 macros, 20,683 cells against 1.4 million in flops) and two
+  128 × 64 in the small one (48 macros against 312). Other arrays do not
+  fold yet. Packing the four parity values of a row into one word would
+  save 32 more macros in the large build and is not built (see Code block
+  buffer in the microarchitecture document). Rate recovery's
   buffer tiles by a small margin (561.8 µm² against a limit of 586.7). The
   small build's first DMA master layout above was run while every array of
   4,096 bits or fewer stayed in flops. Since then rate recovery's buffer, the
@@ -426,11 +455,33 @@ covering test or run.
   and N = 64 with P = 4, unbounded with abc pdr) among them. The read engine
   proof `dma_read_credits` did not elaborate, because its harness did not
   read the models of the RAM macros that the wrapper picks under Yosys. With
-  them the next run passed all 56 in 7.6 minutes, and a run on the current
-  tree, held to two cores with `JOBS=2`, passed all 56 in 10.0 minutes.
-- CI runs the first mutant draws (M01 to M37) and the duo-binary rows of the
-  unit benches (M72 to M92), without the miters and eqy proofs of the listed
-  survivors. `make mutants-long` ran all 92 rows on the current tree: 77
+  them the next run passed all 56 in 7.6 minutes. With packing, six proofs
+  of iteration control were added: group exclusivity, region release in
+  commit order and a single report for every committed block, each at the
+  small build's size (4 engines, two blocks at once) and the large one's
+  (16 engines, four), unbounded (abc pdr, or k-induction at depth 8 with
+  helper assertions). They cut the sequencers, the decision reader and the
+  CRC unit to free outputs and assume the context unit's rules (a head slot
+  is offered only once its job table slot has reported). They are safety
+  properties, so whether a block leaves its context at all rests on the
+  bound assertions of the iteration control checker in simulation. The whole
+  `make formal` on this tree passed all 70 in 10.2 minutes with `JOBS=3`.
+- CI runs the first mutant draws (M01 to M37), the duo-binary rows of the
+  unit benches (M72 to M92) and the packing rows (M93 to M111), without the
+  miters and eqy proofs of the listed survivors. The packing rows were drawn
+  with seed 11 over the seventeen units that packing changed (9 in control
+  logic), each naming a unit bench. Of them 14 are killed, M100 is rejected
+  (does not build), M95 and M104 are proved equivalent by miters and M102 by
+  eqy, and M97 (extrinsic banks read when only the a-priori flag asks for it,
+  reads whose data no engine takes) survives with neither a test nor a proof.
+  All four are listed in `dv/known_failures.txt`. The split of iteration
+  control moved the lines of M20 and M59 to M61 unchanged into the block
+  controller, and their rows follow the lines. M61 (the decoded-block pulse
+  stopped) survived until the decoder bench case `pack_block_count` was
+  added. M23, M24, M70, M72 and M73 lost their lines to packing. `make
+  mutants` ran the CI part (77 rows) in 13.1 minutes with `MUTANT_JOBS=3`
+  and a warm ccache beside other builds. Before packing,
+  `make mutants-long` ran all 92 rows then in the table: 77
   killed, 2 waived, 6 listed survivors, 5 rejected by slang and 2 with their
   line gone (M15 and M19). Rows M68 to M92 were drawn over the units that
   the duo-binary mode changed. M77 and M90 are proved
