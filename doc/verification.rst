@@ -320,6 +320,10 @@ flush_one_slot        flush of nine descriptors into a one-slot completion ring 
                       full, while another queue completes twelve jobs
 flush_writes          doorbell, second flush, abort, resume, pause, disable, ring and
                       CQ_HEAD writes during a flush
+flush_all_resume      every queue paused with one or two descriptors, flushed and
+                      resumed, then idle with every ring drained for 2,000 cycles,
+                      and new packed, whole-array and duo-binary blocks on every
+                      queue completing bit-exact
 abort_stages          abort of a job waiting in the job table, in rate recovery, in a
                       shadow slot, active with the next block in shadow, and retiring
 abort_retiring        abort of a block in its final CRC pass, which completes normally
@@ -475,25 +479,28 @@ at work. Plain aborts and flushes go to a running queue with descriptors
 outstanding, an abort burst rings blocks of K = 512 or more into a running
 queue and aborts it within 800 cycles, and a paused flush rings descriptors
 into a paused queue and flushes them. A stress test fails when it gets fewer
-than three ABORTED or three FLUSHED records. A run of ``make test`` and of
-``make -C dv/tb long BUILD=large`` on a fresh clone gave these totals. The
-"before" column gives aborted, flushed and cycles for the same seeds with the
-previous mix, which aimed neither command at a busy queue. The testbench
-prints cycles only for a passing test.
+than three ABORTED or three FLUSHED records. Runs of ``make -C dv/tb ci`` in
+both builds and of the four ``stress_long`` tests of the long list in the large
+build gave these totals. Before each step the command settles every flush that
+has ended, because a queue whose flush the testbench had not yet settled was
+left out of later submissions, stops and ring moves. The "before" column gives
+aborted, flushed and cycles for the same seeds as the previous run recorded
+them, without that settle. The testbench prints cycles only for a passing
+test.
 
 =============  =====  =======  =======  ===========  ===============  ======
 test           build  aborted  flushed  cycles       before           result
 =============  =====  =======  =======  ===========  ===============  ======
-stress_1       large  5        19       65,492       1, 4, 87,071     pass
-stress_2       large  15       13       77,922       0, 12, 92,117    pass
-stress_3       large  24       10       58,961       5, 5, 82,551     pass
-stress_1       small  13       15       65,157       0, 8, 98,648     pass
-stress_2       small  5        21       71,121       2, 1, 101,394    pass
-stress_3       small  35       11       57,575       8, 15, 94,262    pass
-stress_long_4  large  32       37       237,085      not run          pass
-stress_long_5  large  33       38       276,487      not run          pass
-stress_long_6  large  22       56       257,218      not run          pass
-stress_long_7  large  32       39       263,439      not run          pass
+stress_1       large  31       23       78,824       5, 19, 65,492    pass
+stress_2       large  25       27       83,686       15, 13, 77,922   pass
+stress_3       large  30       15       65,878       24, 10, 58,961   pass
+stress_1       small  39       12       106,688      13, 15, 65,157   pass
+stress_2       small  23       23       81,756       5, 21, 71,121    pass
+stress_3       small  47       31       73,014       35, 11, 57,575   pass
+stress_long_4  large  135      95       255,573      32, 37, 237,085  pass
+stress_long_5  large  116      150      297,305      33, 38, 276,487  pass
+stress_long_6  large  110      145      276,306      22, 56, 257,218  pass
+stress_long_7  large  123      116      280,144      32, 39, 263,439  pass
 =============  =====  =======  =======  ===========  ===============  ======
 
 Earlier runs failed ``stress_2`` and ``stress_3`` of the large build and the
@@ -693,7 +700,48 @@ pack_mixed         all      ``mix seed=1 blocks=60``: whole-array and packed blo
                             smallest to the largest, over every queue, with random
                             fences, aborts and flushes, at least three ABORTED and
                             three FLUSHED records
+pack_mixed_2 to    all      the same on seeds 2 to 6, with 80 blocks on seed 4
+pack_mixed_6
 =================  =======  ========================================================
+
+The small build's ``pack_mixed`` once ran without end. The cause was in the
+testbench: a flush ended in its model only at a later submission or stop of
+the queue, so once every queue had been flushed with nothing pending, the mix
+found no queue that took a descriptor while the design sat idle with every
+ring drained. The mix now settles finished flushes first, and every wait of
+the testbench ends in the cycle watchdog. ``flush_all_resume`` holds that
+state on purpose. The six mix cases of the CI list gave these figures, the
+cycles from ``make -C dv/tb ci`` and the CPU time of each case alone from
+``make -C dv/tb run TESTS=NAME``:
+
+============  =====  =======  =======  =======  ========
+test          build  aborted  flushed  cycles   CPU time
+============  =====  =======  =======  =======  ========
+pack_mixed    large  7        17       53,613   7.5 s
+pack_mixed_2  large  10       16       80,951   10.7 s
+pack_mixed_3  large  6        14       63,189   10.5 s
+pack_mixed_4  large  9        14       99,280   13.5 s
+pack_mixed_5  large  7        21       45,269   6.7 s
+pack_mixed_6  large  6        7        68,750   10.1 s
+pack_mixed    small  14       19       85,775   3.4 s
+pack_mixed_2  small  16       18       87,494   3.3 s
+pack_mixed_3  small  9        27       74,454   2.9 s
+pack_mixed_4  small  23       40       74,833   3.0 s
+pack_mixed_5  small  12       3        121,430  4.5 s
+pack_mixed_6  small  6        16       82,985   3.0 s
+============  =====  =======  =======  =======  ========
+
+Together with ``flush_all_resume`` (1.2 s and 0.2 s) they add 60 s of one
+core to the large build's CI list and 20 s to the small one's. With them the
+CI list took 5 min 10 s of CPU time in the large build and 2 min 14 s in the
+small one (``make -C dv/tb ci``, on a shared machine where the wall times were
+6 min 55 s and 3 min 48 s). Every mix case passes in both builds.
+
+At 60 blocks seed 4 reached only two ABORTED records in the small build, so
+``pack_mixed_4`` runs 80 blocks. The long list adds ``pack_mixed_long``, seed 7
+over 400 blocks with at least 20 ABORTED and 20 FLUSHED records. It passed in
+356,950 cycles (52 s of CPU time) in the large build and 421,437 cycles (16 s)
+in the small one (``make -C dv/tb run TESTS=pack_mixed_long``).
 
 K6's group rule is checked in the context unit bench over every legal K and
 N of both builds, and K8 in the decoder bench. The existing ``throughput``,
@@ -831,9 +879,10 @@ No legal stimulus reaches any of the three.
 Formal proofs
 -------------
 
-``make formal`` proves properties of the small units that the top-level
-tests reach only by chance: order, nothing lost or duplicated, exclusive
-grants and progress within a bound. Each harness in ``formal/`` instantiates
+``make formal`` proves properties of the small units, and of the block
+bookkeeping of iteration control, that the top-level tests reach only by
+chance: order, nothing lost or duplicated, exclusive grants and progress
+within a bound. Each harness in ``formal/`` instantiates
 one unit at a small size and turns free inputs into legal stimulus by masking
 (no pop when empty, no write beyond the client's share, commands only inside
 the lane), so the only assumption is reset in the first cycle (the two
@@ -881,6 +930,15 @@ passed too. The whole target then ran again with ``JOBS=3`` (one-minute load
 in 32 s and 23 s. Its Verilator runs reused the builds of the run before.
 On the current tree, a fresh clone held to two cores with ``JOBS=2`` (so its
 Verilator runs built from nothing) passed all 56 in 10.0 minutes (602 s).
+With the six iteration control proofs the target holds 37 proofs and 33
+Verilator runs, and ``make formal JOBS=3`` passed all 70 in 10.2 minutes
+(612 s) on the eight-core machine, whose one-minute load from other builds
+was 12 at its start and 14 at its end. The two Verilator runs of the
+iteration control harness (``sim_iter_ctrl_groups`` and
+``sim_iter_ctrl_groups_16``, each checking the assertions of all three
+proofs of its size) were built again after the harness changed, and the
+other Verilator runs reused the builds of an earlier run. The iteration control rows of the table come
+from this run.
 
 ========================  ==============================================  ==============  ====================  ======  =====
 module                    properties                                      size            proof                 result  time
@@ -999,6 +1057,29 @@ module                    properties                                      size  
 ``mct_enc_select``        low port p takes no row at or past its bound    128-bit beat,   k-induction, depth 2  pass    307 s
                           in the row table, in windows of v0 and of v1    every legal
                           and v2                                          job
+``mct_iter_ctrl``         no segment owned by two running blocks, every   S 4, two        abc pdr, unbounded    pass    20 s
+                          running block in an aligned group of its size   segments
+                          inside the array, segment owners as reported,
+                          a commit onto exactly one context (none for a
+                          skipped block) that leads a free group of the
+                          head slot's size with an unfenced engine and
+                          the most unfenced engines, the committed block
+                          holding its slot and size
+``mct_iter_ctrl``         regions released in commit order, exactly when  S 4, two        k-induction, depth 8  pass    43 s
+                          the oldest unreleased block has ended, with     segments
+                          the size recorded at its commit, at most eight
+                          unreleased
+``mct_iter_ctrl``         every block owed a report in exactly one        S 4, two        k-induction, depth 8  pass    31 s
+                          place (a context, the post unit's job queue     segments
+                          or job register, or the queue of written
+                          blocks), every result for a committed slot
+                          that has not reported
+``mct_iter_ctrl``         the group properties                            S 16, four      abc pdr, unbounded    pass    50 s
+                                                                          segments
+``mct_iter_ctrl``         the release properties                          S 16, four      k-induction, depth 8  pass    166 s
+                                                                          segments
+``mct_iter_ctrl``         the report properties                           S 16, four      k-induction, depth 8  pass    89 s
+                                                                          segments
 ========================  ==============================================  ==============  ====================  ======  =====
 
 The splitter proof reads four internal registers in helper assertions, so
@@ -1057,6 +1138,101 @@ for. Without them ``abc pdr`` proved three of the five properties and was
 still working on order and emptiness after 17 minutes. With them
 ``bitwuzla`` closes the induction in under a minute and ``yices`` had not
 finished after ten.
+
+The iteration control harness drives ``mct_iter_ctrl`` the way the context
+unit does, at the sizes of both builds (4 engines in two segments and 16
+engines in four segments, so at most two or four blocks at once). Every
+cycle it draws a new head shadow slot with any code, job table slot, group
+size, P, M, K, iteration limits, stop rule and CRC type, and offers it only
+if that job table slot has reported. The job table
+gives a slot to a new job only after the decoder's result for it, and the
+iteration control checker asserts the same rule in every top-level test. A
+fresh head slot every cycle covers the held one of the context unit, and the
+two group sizes beyond the array, which must never commit, are drawn as
+well. Abort bits, the pipeline idle flags and the output handshakes are free,
+the fence register can change in any cycle, and a write response comes only
+while a request waits for one, which the iteration control checker also
+asserts in every top-level test.
+
+In the proofs, Yosys ``cutpoint`` replaces the outputs of both sequencers
+(busy and done), of the decision reader (valid, last, changed and busy) and
+of the CRC unit (ready and zero) with free values. Half-iterations, reads,
+check verdicts and output words can then end at any time, which includes
+every timing the real units produce, and the decision store, the CRC table
+and the output data drop out of the model. None of the properties reads
+data. The Verilator run keeps every unit and draws short, consistent blocks
+(K = P·M, at most three iterations) so that the decision reader and the
+output beats agree. With seed 1 in 200,000 cycles, the small size commits
+664 blocks and 2,564 skipped blocks and runs two blocks at once in a third of
+the cycles, and the large size commits 1,489 blocks and 1,869 skipped blocks
+and runs two or more at once in two thirds of the cycles. A run fails if it
+commits, skips, reports or packs no block.
+
+The harness keeps its own record of every commit.
+
+* Groups. It counts the running blocks (committed and not yet idle again)
+  on every segment, and works out which aligned groups of the head slot's
+  size are free and how many engines of each the fence register leaves.
+  Between free groups with as many unfenced engines, the lowest lead wins,
+  as in the RTL.
+* Release order. It numbers the commits and stores with each the region
+  size (floor((rows - 1)/G) + 1)·P. An entry has ended when its block posts
+  its final job or report to the post unit, or at its commit for a skipped
+  block. A release must come exactly when the oldest unreleased entry has
+  ended, so every region is released once, in commit order and without
+  delay. The proof takes the division as a shift, because G is a power of
+  two, and the Verilator run divides.
+* Reports. It keeps one owed bit per job table slot, set by the commit and
+  cleared by the result, and looks for every owed block in the contexts, the
+  post unit's job queue and job register, and the queue of written blocks.
+
+These are safety properties. They show that no block is lost or reported
+twice, that no result appears for a slot that owes none, and that a region
+is released as soon as its turn comes. They do not show that a block ever
+leaves its context, because that depends on the sequencer and the memory
+system making progress, and the top-level tests cover that. The effective
+fence masks of running blocks and the fence acknowledges stay outside these
+proofs.
+
+The group proof closes with ``abc pdr`` as it stands. Without helper
+assertions, ``abc pdr`` had not finished the release proof after 15 minutes
+nor the report proof after 29 (small size), so the harness adds helpers for
+those two. The pointers of the post unit's job queue and queue of written
+blocks agree with their counts.
+The post unit holds no report past its first state and only a final job from
+the output request on, and it has room for the block it writes out. A
+retiring block's job carries the block's slot and is no check job. The order
+table's head, tail, region sizes and done flags equal the reference entry by
+entry, and every running block's order index is the latest entry of its
+slot, still unreleased and not ended, and differs from that of every other
+running block. Both proofs also assert the segment owner property, and the
+release proof the report property, as helpers. With these, k-induction over
+eight steps closes each of them in a few minutes with ``yices``. Eight
+steps also let the base case reach a released region and a retired block. At
+depth 4 it did not, and the two planted faults below then left the
+induction undecided instead of giving a trace.
+
+To check that these proofs can fail, we changed one line at a time in a
+scratch copy of the RTL and ran the proof of both sizes and the Verilator run
+of the small size on that copy. Every change made all three fail, and both
+sizes failed the same assertions at the same step:
+
+=================================================  =======================  =============
+planted bug                                        proof fails in           simulation
+                                                                            fails in
+=================================================  =======================  =============
+a group counts as free while a running block       ``iter_ctrl_groups``,    a_commit
+owns one of its segments (``mct_iter_ctrl``)       a_commit, step 4
+a region is released when any entry is done, not   ``iter_ctrl_release``,   a_release
+only the oldest (``mct_iter_ctrl``)                a_release, step 4
+a retiring block goes idle without waiting for     ``iter_ctrl_report``,    a_places
+its post grant (``mct_iter_block``)                a_places, step 7
+the post unit stays in its first state after a     ``iter_ctrl_report``,    a_places
+report and reports it again (``mct_iter_post``)    a_places and
+                                                   a_result, step 5
+=================================================  =======================  =============
+
+The proofs found no fault in the design.
 
 The two encoder proofs are chained. ``enc_low_bound`` drives the real
 ``mct_enc_select`` with jobs whose walk start follows the k0 formula, and
@@ -1726,8 +1902,9 @@ therefore runs the flow's steps itself:
 
 1. The build is elaborated with the flow's slang arguments, and
    ``dedupe.py`` merges modules whose RTLIL is identical apart from source
-   locations and generated names. Both builds come down to 104 distinct
-   modules (289 instances in the small build, 501 in the large one).
+   locations and generated names. The small build comes down to 112
+   distinct modules to map (306 module instances), and the large build to
+   114 (538 module instances).
 2. The distinct modules are packed into 16 shares of similar size, and each
    share is mapped by its own Yosys process (``synth.tcl``), with the other
    modules left as boxes with their ports. ``SYNTH_JOBS`` processes (4 by
@@ -1751,9 +1928,14 @@ therefore runs the flow's steps itself:
 flatten, and nothing is flattened here. On the read multiplexers of the
 encoder input store the ``check`` passes had not finished after 40 minutes,
 and ``check -assert -mapped`` still runs on every mapped share. The script writes
-``build/synth_<build>/report.txt`` and fails when a share, a block, a log
-section or a figure is missing, or when a timing log holds a line it does not
-understand.
+``build/synth_<build>/report.txt`` and fails when a share, a block, a unit, a
+log section or a figure is missing, when the netlist holds a unit that the
+report does not list, or when a timing log holds a line it does not
+understand. The units are the children of the top and of the decoder, with
+one read and one parity address unit and a pair of tail beta units for every
+segment and a pair of read networks for every half. The write address units
+(one for each segment) sit inside the decoder's write side, and the report finds
+them among its timing models.
 
 Note that this is a netlist before placement. There are no wires, no buffers on
 high-fanout nets and no clock tree, so every slack below is better than the
@@ -1767,7 +1949,129 @@ slack covers the blocks inside it, and paths between units are listed apart.
 Cells include the macros, and area is the Liberty cell area in square
 micrometres.
 
-Both builds of the current design went through this flow to the end. The
+Packed decoder
+~~~~~~~~~~~~~~
+
+Both builds of the packed decoder were synthesized with
+``make synth BUILD=large`` and ``make synth BUILD=small`` at
+``SYNTH_JOBS=3``. The two runs overlapped and shared the machine with
+Verilator builds at a load of 15 to 30 on eight cores. The large build took
+2,324 s in all (29 s of elaboration, mapping done after 1,122 s with a
+largest process of 1.6 GB, and timing with a largest process of 1.3 GB). The
+small build took 1,549 s (123 s of elaboration, mapping done after 1,149 s at
+2.3 GB, and timing at 1.2 GB).
+
+No path fails in either build, and the TNS is 0 inside and between units. The
+tables give every unit beside the last runs before packing, which are listed
+further down. The macro counts are the same as before packing in every unit.
+
+These runs still had the code block buffer's banks in flops (large build) or
+in 312 small macros (small build). The buffer now folds eight words into one
+register file word, and ``make synth`` of both builds on that RTL gives the
+whole design 2,438,649 cells, 391,233 µm² and 497 macros in the large build
+and 1,190,836 cells, 229,453 µm² and 336 macros in the small one, with the
+same worst slack inside units and +1,025.3 ps between units in the small
+build. The microarchitecture document (Code block buffer) has the buffer's
+own figures.
+
+Large build (16 engines, 4 segments):
+
+=====================  =========  ===========  ======  ==========  =========  ===========  ==========
+unit                   cells      area (µm²)   macros  worst       cells      area (µm²)   worst
+                                                       slack (ps)  before     before       slack (ps)
+                                                                   packing    packing      before
+                                                                                           packing
+=====================  =========  ===========  ======  ==========  =========  ===========  ==========
+``mct_axi_dma``        38,202     9,079        22      +2,184.6    38,471     9,112        +2,192.3
+``mct_cb_buffer``      1,399,915  193,872      0       +2,356.8    1,399,905  193,873      +2,341.9
+``mct_desc_ctx``       99,385     13,931       0       +1,423.7    98,259     13,825       +1,451.6
+``mct_encoder``        340,658    42,728       11      +1,049.5    338,781    42,721       +1,090.1
+``mct_rate_recovery``  268,098    83,472       192     +1,316.8    261,426    82,682       +1,438.2
+``mct_regs_queues``    70,551     9,100        0       +1,194.7    70,024     9,028        +1,226.2
+``mct_reset_sync``     5          1            0       +2,986.3    5          1            +2,986.3
+``mct_decoder``        1,598,474  208,345      176     +1,375.9    1,441,236  190,707      +1,391.8
+total                  3,815,288  560,528      401     +689.0      3,648,107  541,950      +659.0
+=====================  =========  ===========  ======  ==========  =========  ===========  ==========
+
+Small build (4 engines, 2 segments):
+
+=====================  =========  ===========  ======  ==========  =========  ===========  ==========
+unit                   cells      area (µm²)   macros  worst       cells      area (µm²)   worst
+                                                       slack (ps)  before     before       slack (ps)
+                                                                   packing    packing      before
+                                                                                           packing
+=====================  =========  ===========  ======  ==========  =========  ===========  ==========
+``mct_axi_dma``        27,844     6,031        12      +2,173.8    27,767     6,029        +2,175.8
+``mct_cb_buffer``      10,800     87,029       312     +2,316.9    10,768     87,026       +2,302.5
+``mct_desc_ctx``       82,836     11,741       0       +1,596.7    82,069     11,668       +1,649.2
+``mct_encoder``        332,427    41,925       8       +1,087.9    332,210    41,878       +1,056.2
+``mct_rate_recovery``  197,913    75,039       192     +1,401.9    191,322    74,241       +1,521.5
+``mct_regs_queues``    41,830     5,360        0       +1,395.9    40,852     5,239        +1,354.7
+``mct_reset_sync``     5          1            0       +2,986.3    5          1            +2,986.3
+``mct_decoder``        497,545    75,019       76      +1,378.6    438,779    68,536       +1,406.1
+total                  1,191,200  302,145      600     +1,026.1    1,123,772  294,617      +1,056.2
+=====================  =========  ===========  ======  ==========  =========  ===========  ==========
+
+A unit's slack is its worst register-to-register path inside it, and the
+slack of the total row also covers the paths between units. The decoder is
+split up below. A row of several instances gives their sum and the worst
+slack of any of them.
+
+=========================================  ========================  ========================
+decoder part                               large build               small build
+                                           (cells, µm², macros, ps)  (cells, µm², macros, ps)
+=========================================  ========================  ========================
+iteration control (``u_iter_ctrl``)        118,905, 15,547, 0,       109,991, 14,210, 0,
+                                           +1,529.5                  +2,060.5
+SISO array (``u_array``)                   979,982, 118,099, 80,     248,368, 29,799, 20,
+                                           +1,375.9                  +1,378.6
+boundary store (``u_bnd_store``)           165,692, 20,285, 32,      31,619, 5,756, 8,
+                                           +1,719.3                  +1,910.0
+extrinsic memory (``u_ext_mem``)           1,696, 17,801, 64,        1,480, 13,357, 48,
+                                           +2,922.3                  +2,890.8
+write side (``u_write``)                   120,658, 13,373, 0,       38,788, 4,446, 0,
+                                           +1,793.0                  +1,881.2
+of which write address units               73,588, 7,885, 0,         26,730, 2,910, 0,
+                                           +2,018.7                  +2,067.4
+read and parity address units              147,176, 15,770, 0,       53,460, 5,820, 0,
+                                           +2,018.7                  +2,067.4
+tail beta units                            5,864, 810, 0, +2,589.7   2,924, 398, 0, +2,586.8
+read networks (``g_read_net``)             27,506, 3,116, 0,         1,900, 256, 0, +2,953.9
+                                           +2,952.4
+decoder's own logic                        30,995, 3,545, 0,         9,015, 976, 0, +2,608.5
+                                           +2,303.8
+=========================================  ========================  ========================
+
+Packing adds 157,238 cells to the large decoder (11 %) and 58,766 cells to
+the small one (13 %). Every segment now has its own read, parity and write
+address unit where the decoder had one of each, so the large build holds
+twelve address units of 18,397 cells (220,764 in all) and the small build six
+of 13,365 cells. Iteration control grew from
+105,923 to 118,905 cells in the large build and from 104,415 to 109,991 in
+the small one, and the boundary store from 131,521 to 165,692 cells and from
+23,922 to 31,619.
+
+The worst path inside a unit is still the encoder's ARP start in its address
+unit, from ``u_trellis/k_q`` into ``enc_step_q`` (+1,049.5 ps in the large
+build and +1,087.9 ps in the small one). Inside the decoder the worst path
+runs from the SISO array's registered code select (``code_q``) into
+``cfg_code`` of an engine, at +1,375.9 ps and +1,378.6 ps.
+
+Between units the worst path of the large build now runs from the segment
+context output of iteration control (``seg_ctx``) into the boundary store, at
++689.0 ps. Before packing it was the fence mask into ``cmd_init`` of the read
+and parity address units (+659.0 ps), and the per-segment ``agu_init`` into
+``cmd_init`` is now at +823.5 ps. Counting the top's ports gives no worse
+path in the large build. In the small build the worst path between units
+runs from ``seg_ctx`` into the systematic inputs of the SISO array
+(``in_sys``) at +1,026.1 ps (+1,324.2 ps before packing), and +963.1 ps once
+the top's ports are counted (+925.3 ps before). The netlist of the small
+build's run is the one that ``make gls-top`` simulates.
+
+Earlier runs
+~~~~~~~~~~~~
+
+The first runs of both builds went through this flow to the end. The
 small build's run shared the machine with two detailed routes and CI jobs (a
 load of 28 to 57 on eight cores, and at times less than 0.5 GB of free
 memory). The large build ran with ``SYNTH_JOBS=2`` beside two detailed
@@ -1795,8 +2099,8 @@ limit, so the default is now 8,000 MB. That last run, which kept the other
 15 shares, and the timing took 1,379 s. On a machine with free cores the
 large build's shares took 2 to 4 minutes each.
 
-``make synth BUILD=small`` on the current RTL, with the duo-binary mode
-wired at the top, gave this table, where a unit's slack is its worst
+Before packing, ``make synth BUILD=small`` with the duo-binary mode
+wired at the top gave this table, where a unit's slack is its worst
 register-to-register path inside it. It took 444 s with ``SYNTH_JOBS=3``
 beside two layouts and a Verilator build (32 s of elaboration, 305 s of
 mapping with a largest process of 2.4 GB, and the timing, whose largest
@@ -1823,10 +2127,10 @@ fence mask of iteration control into ``cmd_init`` of the read and parity QPP
 units, and +925.3 ps once the top's ports are counted. Within the decoder,
 iteration control takes 104,415 cells, the boundary store 23,922 cells and
 8 macros, the SISO array 245,576 cells and 20 macros, and the extrinsic
-memory 1,480 cells and 48 macros. The netlist of this run is the one that
-``make gls-top`` simulates.
+memory 1,480 cells and 48 macros. The earlier ``make gls-top`` runs
+simulated the netlist of this run.
 
-``make synth BUILD=large`` on the current RTL (the engines' registered code
+``make synth BUILD=large`` before packing (the engines' registered code
 select included) gave the table below in 1,002 s (658 s of mapping, largest
 process 1.2 GB) beside two layouts.
 
@@ -1866,8 +2170,8 @@ unit                           cells      area (µm²)   macros  worst slack (ps
 total                          1,885,181  355,454      398     +1,336.0
 =============================  =========  ===========  ======  ==================
 
-This run is on the current RTL, after the LLR beat count of rate recovery took
-one bit more. It took 59 minutes with ``SYNTH_JOBS=2`` on a shared machine:
+This run was made after the LLR beat count of rate recovery took one bit
+more. It took 59 minutes with ``SYNTH_JOBS=2`` on a shared machine:
 97 s of elaboration, 41 minutes of mapping and 18 minutes of timing. The
 mapping time is set by the share of the encoder input store alone (29
 minutes, 2.4 GB), while the other 15 shares ran beside it two at a time in
