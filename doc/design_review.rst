@@ -3,9 +3,10 @@ Design review record
 
 The plan was reviewed before design work by reviewers who had no part in it
 and read only the requirements and the plan. A second reading of the plan
-against the requirements found four more cases (S1 to S4), and the review of
-the duo-binary mode found seven (D1 to D7), and the review of packing small
-blocks onto engine groups found eight (K1 to K8). Each row gives the
+against the requirements found four more cases (S1 to S4), the review of
+the duo-binary mode found seven (D1 to D7), the review of packing small
+blocks onto engine groups found eight (K1 to K8), and a reading of the
+packed decoder as it landed found three more (L1 to L3). Each row gives the
 failing case, its severity, the fix now in the design, and the test or run
 that covers it. The status column says whether that test exists and passes
 in the current tree; "open" means it does not yet, and says why. Every row
@@ -340,7 +341,7 @@ that is open is also a known issue in the README.
      - ``pack_decisions`` (four small blocks of different data and stop
        rules at once, then K = 1,544 between small blocks), decoder bench
        ``pack_four`` and ``db_pack_four``, and the hard-decision store bench
-     - @K1@
+     - covered, passes in both builds (``make test``: ``pack_decisions``, ``pack_four``, ``db_pack_four`` and the ``hd_store`` bench)
    * - K2
      - A K = 128 block commits into engines 4 to 7 with each engine's lane
        fixed at commit. FENCE_SET 5 then leaves lanes 0, 2, 3, 0 on the
@@ -351,7 +352,7 @@ that is open is also a known issue in the README.
        the unfenced engines of its group.
      - ``pack_fence_rank``, decoder bench ``pack_fence_mid`` and
        ``pack_fence_commit``
-     - @K2@
+     - covered, passes in both builds (``make test``)
    * - K3
      - Four groups on K = 128 need a new block every 140 cycles, and rate
        recovery paid the 100-cycle read latency once a job and took about
@@ -362,7 +363,7 @@ that is open is also a known issue in the README.
        columns a cycle.
      - ``rr`` bench case ``pack_stream`` (127.0 cycles a job against 140 in
        the large build) and ``pack_throughput`` in both builds
-     - @K3@
+     - covered, passes (``make test``: 127.0 cycles a job in the large build and 116.1 in the small one, and 0.931 and 0.236 bits a clock against 0.7 and 0.18)
    * - K4
      - A K = 6,144 job failed by SLVERR becomes a skipped whole-array block
        that waits at the head slot for a long block to end, holding every
@@ -370,7 +371,7 @@ that is open is also a known issue in the README.
      - minor
      - A skipped block takes no group and is reported at once, in order.
      - ``pack_skip``, decoder bench ``pack_skip`` and ``db_pack_skip``
-     - @K4@
+     - covered, passes in both builds (``make test``)
    * - K5
      - K = 1,544, then K = 6,144, then K = 128: the K = 128 block fits a free
        group but waits in order, and PERF_IDLE_MAX read about 2,690 cycles
@@ -380,7 +381,7 @@ that is open is also a known issue in the README.
        ready and a free group of its size exists. Drain waits have their own
        counter, PERF_DRAIN_WAIT.
      - ``pack_reconfig`` in both builds
-     - @K5@
+     - covered, passes in both builds (``make test``: largest idle-ready gap 2 cycles against 64)
    * - K6
      - N = 752 at G = 4 needs 188 words a bank in every bank of its region,
        so the pool holds two such blocks and each group waits for rate
@@ -391,7 +392,7 @@ that is open is also a known issue in the README.
      - ``ctx`` bench case ``group_rule`` over every legal K and N of both
        builds against the model's rule, and the model's self-test of the
        examples
-     - @K6@
+     - covered, passes in both builds (``make test``: ``ctx`` cases ``large_group_rule`` and ``small_group_rule``, and ``model``)
    * - K7
      - FENCE_SET 5 is acknowledged, then FENCE_SET 4, 6, 7 arrives while the
        block on engines 4 to 7 runs. Reading "keeps its engines" as the
@@ -403,7 +404,7 @@ that is open is also a known issue in the README.
      - ``pack_fence_keep``, decoder bench ``pack_fence_keep`` and
        ``db_pack_fence_keep`` with a check that no engine starts work after
        its acknowledge
-     - @K7@
+     - covered, passes in both builds (``make test``)
    * - K8
      - FENCE_SET 1 applies to the block in group 0 at its half-iteration
        boundary while the block in group 1 still runs on its old mask, and
@@ -414,4 +415,43 @@ that is open is also a known issue in the README.
        its own mask and shift.
      - decoder bench ``pack_fence_groups``, ``db_pack_fence_groups`` and
        ``pack_windows``, and the lane network proofs ``lane_net_*``
-     - @K8@
+     - covered, passes in both builds (``make test``: the decoder bench cases). The ``lane_net_*`` proofs pass in ``make formal`` on this tree
+   * - L1
+     - In the small build the mixed sequence (``pack_mixed``) stopped making
+       progress after its 55th submission. For 1.5 million cycles no queue's
+       submission ring took a descriptor, although the large build runs the
+       same seed in 67,485 cycles.
+     - serious
+     - The design was idle, with every ring drained (SQ_HEAD equal to
+       SQ_TAIL, CQ_TAIL equal to CQ_HEAD) and no flush in progress. Every
+       queue had been flushed with nothing left pending, and the testbench
+       clears its own record of a flush only when a later submission or
+       stop settles it, which the sequence never issued to a flushing
+       queue. The sequence now settles each flush before it asks whether a
+       queue takes descriptors. No RTL change was needed.
+     - ``pack_mixed`` in both builds, the directed test ``flush_all_resume``, and
+       further seeds of the mixed sequence in the CI list
+     - covered, passes in both builds (``make test``: ``flush_all_resume``, ``pack_mixed`` and ``pack_mixed_2`` to ``pack_mixed_6``, and ``pack_mixed_long`` of ``make -C dv/tb long``)
+   * - L2
+     - The wait for ring room in the mixed sequence had no cycle bound, so
+       the case above showed as a run that never ended instead of a failure.
+     - minor
+     - Every wait loop of the testbench ends in the cycle watchdog and names
+       the state it waited for. The iteration control checker asserts that
+       a committed block reports within a bound taken from its size,
+       iterations and the memory's worst latency, and that a ready head
+       slot with a free group of its size commits within a few cycles.
+     - the testbench's watchdog in every wait loop, and the bound response
+       assertions of the iteration control checker in every top-level and
+       decoder bench test
+     - covered, passes in both builds (``make test``, with the bound assertions on in every top-level and decoder bench test)
+   * - L3
+     - The known-failures list named the twelve ``pack_*`` top-level tests of
+       both builds and the two ``*_results_any_order`` context unit tests,
+       and all fourteen passed, so a regression in any of them would not
+       have failed CI.
+     - minor
+     - The stale lines are removed, and the suite summary now fails when a
+       listed test passes, naming it.
+     - ``make test`` (its summary)
+     - covered (``make test``: the summary was run on logs with planted passing and missing entries and failed for each)
