@@ -1,0 +1,13 @@
+# One gather lane network of the boundary store, as the store instantiates it
+export DESIGN_NAME = mct_lane_net
+
+include $(dir $(DESIGN_CONFIG))../block.mk
+
+# The same module serves both kinds, so the work folder and constraints are this unit's own
+export DESIGN_NICKNAME = mct_bnd_store_gather
+export SDC_FILE = $(MCT_ROOT)/syn/pnr/mct_bnd_store_gather/constraint.sdc
+
+# Segments follow pack_segments in mct_pkg, and a value is the eight 10-bit state metrics
+MCT_SEGMENTS := $(shell echo $$(( $(MCT_NUM_SISO) >= 16 ? 4 : 2 )))
+export VERILOG_TOP_PARAMS = N $(MCT_NUM_SISO) Segments $(MCT_SEGMENTS) GroupLogW 2 Width 80 \
+  Scatter 0
