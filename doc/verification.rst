@@ -1439,65 +1439,45 @@ change needs a removed ``build/coverage/<build>/sim``.
 Results
 ~~~~~~~
 
-The first run of each build over the CI list, then 54 tests, was made after
-every other branch had been merged, and every test passed. The two builds ran
-side by side on this machine while it was shared with other jobs (load
-average near 18 on eight cores). The large build took 5.7 minutes to build
-and its tests 3.5, and the small build took 4.1 minutes to build and its
-tests 2.2. The table below comes from the release 1.0 run, over the CI list
-of 84 tests, described after it.
-
-A run of both builds on this tree, after the duo-binary logic of the context
-unit, address unit, SISO engine, rate recovery and encoder was added, gave
-94.1 % of lines (1260/1339) and 95.1 % of branches (1960/2060) in the large
-build and 94.0 % (1259/1339) and 95.1 % (1959/2060) in the small one, with
-all 149 checks passed. The new lines are mostly the mode's paths, which the
-CI list did not reach, because the context unit held the mode back at the top
-in that tree and the mode's own tests are outside CI.
-The per-unit table was not regenerated for that run.
-
-With the mode wired at the top and its 16 tests in the CI list (100 tests),
-a run of both builds gave 95.8 % of lines (1288/1344) and 97.9 % of branches
-(2028/2072) in the large build and 95.8 % (1287/1344) and 97.8 % (2027/2072)
-in the small one, with all 191 checks passed. With ``COVERAGE_JOBS=3``
-beside other jobs, the large build took 10.9 minutes (3.8 of them to build)
-and the small one 5.9 minutes (2.2 to build).
-
-On the current tree, after the engines' registered code select and its
-assertion, a fresh clone held to two cores gave 95.8 % of lines (1289/1345)
-and 97.9 % of branches (2030/2074) in the large build, in 9.6 minutes, and
-95.8 % (1288/1345) and 97.8 % (2029/2074) in the small one, in 5.7 minutes,
-with all 191 checks passed in each.
+The figures below were measured by ``make coverage BUILD=large`` and ``make
+coverage BUILD=small`` on the tree with packed blocks, with
+``COVERAGE_JOBS=2`` while the machine was shared with other jobs. All 113
+tests of the CI list passed in both builds. The large build reached 95.5 %
+(1485/1555) of lines and 97.4 % (2367/2430) of branches, and the small build
+95.7 % (1434/1499) of lines and 97.6 % (2267/2322) of branches. The table
+gives each unit under the instance name the report prints. The large build
+counts more decoder points than the small one, because its lane networks have
+more stages and group sizes.
 
 =======================  ===================  ===================  ===================  ===================
 unit                     large line           large branch         small line           small branch
 =======================  ===================  ===================  ===================  ===================
-``mct_regs_queues``      98.7 % (149/151)     99.4 % (173/174)     98.7 % (149/151)     99.4 % (173/174)
-``mct_desc_ctx``         97.7 % (167/171)     99.4 % (314/316)     97.1 % (166/171)     99.7 % (315/316)
-``mct_axi_dma``          90.0 % (63/70)       100 % (200/200)      90.0 % (63/70)       100 % (200/200)
-``mct_rate_recovery``    98.1 % (206/210)     99.1 % (331/334)     98.1 % (206/210)     99.1 % (331/334)
-``mct_cb_buffer``        100 % (6/6)          100 % (18/18)        100 % (6/6)          100 % (18/18)
-``mct_decoder``          97.4 % (305/313)     97.9 % (460/470)     97.8 % (306/313)     97.9 % (460/470)
-``mct_encoder``          94.9 % (188/198)     95.8 % (293/306)     94.9 % (188/198)     95.8 % (293/306)
-``mct_reset_sync``       100 % (1/1)          100 % (2/2)          100 % (1/1)          100 % (2/2)
-package functions        100 % (5/5)          75.0 % (3/4)         100 % (5/5)          75.0 % (3/4)
-total                    96.9 % (1090/1125)   98.4 % (1794/1824)   96.9 % (1090/1125)   98.4 % (1795/1824)
+``mct_pkg``              38.5 % (5/13)        50.0 % (3/6)         38.5 % (5/13)        50.0 % (3/6)
+``u_axi_dma``            90.0 % (63/70)       100.0 % (200/200)    90.0 % (63/70)       100.0 % (200/200)
+``u_cb_buffer``          100.0 % (6/6)        100.0 % (18/18)      100.0 % (6/6)        100.0 % (18/18)
+``u_decoder``            94.5 % (533/564)     96.0 % (831/866)     94.9 % (482/508)     96.4 % (731/758)
+``u_desc_ctx``           97.7 % (210/215)     99.7 % (361/362)     97.7 % (210/215)     99.7 % (361/362)
+``u_encoder``            95.4 % (248/260)     95.3 % (347/364)     95.4 % (248/260)     95.3 % (347/364)
+``u_rate_recovery``      98.2 % (267/272)     98.8 % (423/428)     98.2 % (267/272)     98.8 % (423/428)
+``u_regs_queues``        98.7 % (152/154)     98.9 % (182/184)     98.7 % (152/154)     98.9 % (182/184)
+``u_reset_sync``         100.0 % (1/1)        100.0 % (2/2)        100.0 % (1/1)        100.0 % (2/2)
+total                    95.5 % (1485/1555)   97.4 % (2367/2430)   95.7 % (1434/1499)   97.6 % (2267/2322)
 =======================  ===================  ===================  ===================  ===================
 
-Both builds were run again on a fresh clone after the last RTL change (the LLR
-beat count of rate recovery) and the last tests added (the register map, ring,
-interrupt, queue and large-E tests), and the table gives that run (464 s for
-the large build and 263 s for the small one, the tests three at a time). All
-146 cover point checks passed in each. The new tests raised the branch figures
-of the register file, the context unit and, in the small build, the encoder
-over the run before, which had passed all 146 as well. Four encoder lines are
-never reached. They are the body of ``reach_masks`` in ``mct_enc_select``, a
-function that only runs during elaboration, and they lowered the line figure
-from 97.2 % when bit selection moved to its generated row table. Both builds
-count the same lines and branches, because the instances of a generate loop
-share their points. Most lines never reached are the flush branch of
-``mct_fifo`` in instances whose flush input is tied low. Block coverage says
-nothing about toggles or expressions, which were not measured.
+The report made 209 checks in each build, and 208 passed in each. The one
+failure in both builds is ``abort_encode_output``, which no test of the CI
+list hit, so both targets failed on it. The points the plan lets stay at
+zero did so: ``decode_g2`` in the large build, and ``fence_four_engines``,
+``decode_p5`` to ``decode_p16``, ``running_blocks_3``, ``running_blocks_4``,
+``decode_g8`` and ``decode_g16`` in the small one.
+
+Before packing, the release 1.0 tree reached 96.9 % of lines and 98.4 % of
+branches in both builds over 84 tests. Four encoder lines are never reached.
+They are the body of ``reach_masks`` in ``mct_enc_select``, a function that
+only runs during elaboration. Most other lines never reached outside the
+decoder are the flush branch of ``mct_fifo`` in instances whose flush input is
+tied low. Block coverage says nothing about toggles or expressions, which
+were not measured.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1550,6 +1530,20 @@ The points mean the following:
 * The fence points count cycles with a block on the array and 1, 4 or all
   but one engine fenced. The ``decode_p*`` and ``decode_k*`` points count
   blocks committed to the array.
+* The packing points of the iteration checker count cycles with exactly one
+  to four blocks on the array (``running_blocks_*``), with two or more
+  (``two_blocks_at_once``) and with every context busy, and blocks committed
+  with each group size G (``decode_g*``). ``report_beside_running_block`` is
+  a skipped block reported while another block runs,
+  ``release_after_later_block`` a block that retires while an earlier one
+  still holds the oldest region, and ``whole_array_waits`` a whole-array head
+  slot waiting for packed blocks to end. ``fence_kept_by_block`` is a block
+  that keeps its mask because the applied one would fence its whole group,
+  ``fence_in_packed_group`` a change of a running packed block's mask inside
+  its group, ``abort_packed_block`` an abort that reaches a running packed
+  block, and ``whole_array_after_packed`` a whole-array block committed next
+  after a packed one. ``packed_blocks_read`` of the decoder checker is a
+  cycle in which two blocks read the banks.
 * ``flush_paused`` is a flush written to a paused queue, ``flush_slot_wait``
   a flush with descriptors left and no free completion slot,
   ``flush_ring_move`` a ring base or size write during a flush, and
@@ -1786,7 +1780,9 @@ duo_binary_early_stop            iteration checker       db_decode_stop         
 duo_binary_read_swap             decoder checker         db_abort, db_decode_rates,          db_abort, db_decode_rates,
                                                          db_decode_sizes and 10 more         db_decode_sizes and 10 more
 duo_binary_write_swap            decoder checker         db_abort, db_decode_rates,          db_abort, db_decode_rates,
-                                                         db_decode_sizes and 10 more         db_decode_sizes and 10 more
+                                                         db_decode_sizes and 19 more         db_decode_sizes and 19 more
+packed_blocks_read               decoder checker         cpl_error_queues, db_abort,         db_decode_rates, db_decode_sizes,
+                                                         db_decode_rates and 38 more         db_flush and 28 more
 duo_binary_wrap_alpha            boundary store checker  db_abort, db_decode_rates,          db_abort, db_decode_rates,
                                                          db_decode_sizes and 10 more         db_decode_sizes and 10 more
 duo_binary_wrap_beta             boundary store checker  db_abort, db_decode_rates,          db_abort, db_decode_rates,
@@ -1849,6 +1845,43 @@ decode_k6104                     iteration checker       decode_sizes, fence_dec
 decode_k6144                     iteration checker       abort_harq_partial,                 abort_harq_partial,
                                                          abort_retiring, abort_stages and    abort_retiring, abort_stages and
                                                          24 more                             23 more
+running_blocks_1                 iteration checker       abort_harq_partial,                 abort_harq_partial,
+                                                         abort_harq_wait, abort_paused and   abort_harq_wait, abort_paused and
+                                                         102 more                            102 more
+running_blocks_2                 iteration checker       address_top, cpl_error_queues,      address_top, cpl_error_queues,
+                                                         db_abort and 45 more                db_decode_rates and 43 more
+running_blocks_3                 iteration checker       cpl_error_queues, db_decode_rates,  none, because the small build runs
+                                                         db_decode_sizes and 26 more         at most two blocks at once
+running_blocks_4                 iteration checker       db_decode_rates, db_decode_sizes,   none, because the small build runs
+                                                         db_flush and 6 more                 at most two blocks at once
+two_blocks_at_once               iteration checker       address_top, cpl_error_queues,      address_top, cpl_error_queues,
+                                                         db_abort and 45 more                db_decode_rates and 43 more
+every_context_busy               iteration checker       db_decode_rates, db_decode_sizes,   address_top, cpl_error_queues,
+                                                         db_flush and 6 more                 db_decode_rates and 43 more
+decode_g2                        iteration checker       none, because the smallest group    abort_stages, address_top,
+                                                         of the large build has four         axi_interleave and 68 more
+                                                         engines
+decode_g4                        iteration checker       abort_stages, address_top,          abort_harq_partial,
+                                                         axi_interleave and 68 more          abort_harq_wait, abort_paused and
+                                                                                             81 more
+decode_g8                        iteration checker       decode_lanes, encode_tables,        none, because the small build has
+                                                         pack_mixed and 9 more               four engines
+decode_g16                       iteration checker       abort_harq_partial,                 none, because the small build has
+                                                         abort_harq_wait, abort_paused and   four engines
+                                                         80 more
+report_beside_running_block      iteration checker       abort_stages, db_abort,             abort_stages, db_abort,
+                                                         db_dma_errors and 17 more           db_dma_errors and 16 more
+release_after_later_block        iteration checker       db_abort, db_decode_rates,          db_decode_rates, db_decode_sizes,
+                                                         db_decode_sizes and 23 more         db_flush and 17 more
+whole_array_waits                iteration checker       abort_harq_partial, abort_paused,   abort_harq_partial, abort_paused,
+                                                         abort_stages and 53 more            abort_stages and 60 more
+fence_kept_by_block              iteration checker       pack_fence_keep                     pack_fence_keep, pack_mixed_4
+fence_in_packed_group            iteration checker       pack_fence_keep, pack_fence_rank    pack_fence_keep, pack_fence_rank,
+                                                                                             pack_mixed_4
+abort_packed_block               iteration checker       pack_mixed_2, pack_mixed_3,         pack_mixed, pack_mixed_2,
+                                                         pack_mixed_4 and 2 more             pack_mixed_3 and 3 more
+whole_array_after_packed         iteration checker       abort_stages, axi_interleave,       abort_stages, axi_interleave,
+                                                         cpl_write_error and 35 more         cpl_write_error and 33 more
 abort_encode_input               encoder checker         encode_abort                        encode_abort
 abort_encode_trellis             encoder checker         encode_abort                        encode_abort
 abort_encode_copy                encoder checker         encode_abort_stages                 encode_abort_stages
