@@ -186,14 +186,14 @@ OpenROAD-flow-scripts with its ASAP7 platform and `FLOW_HOME` set to its
 ## Test status
 
 A run of `.ci/run` on a fresh clone of this tree with an empty HOME, on eight
-cores while two layouts, a gate-level build and the whole mutant table used
-the same cores, passed in 15.4 minutes: `make lint`, `make test` with 1,075
-passed, 0 failed and no known failing test, `make elab` on both builds, and
-`make mutants` over rows M01 to M37 and M72 to M92 of the table. Of those 58
-rows, 46 were killed, 4 are rejected by slang (not built), 1 is waived with
-an eqy proof of equivalence (M05), 5 are listed survivors with their proofs
-named (M20, M36, M77, M78, M90) and 2 have their line gone (M15, M19). After
-that run only documents changed.
+cores while two coverage runs and three layouts used the same cores, passed
+in 29.0 minutes: `make lint`, `make test` with 1,235 passed, 0 failed and no
+listed test passing, `make elab` on both builds, and `make mutants` over
+rows M01 to M37 and M72 to M111 of the table. Of those 77 rows, 56 were
+killed, 5 are rejected by slang (not built), 1 is waived with an eqy proof
+of equivalence (M05), 9 are listed survivors (M20, M36, M77, M78, M90, M95,
+M97, M102 and M104, all but M97 with their proofs named) and 6 have their
+line gone. After that run only documents and layout configurations changed.
 
 ## Measured results
 
@@ -228,9 +228,9 @@ that run only documents changed.
 | iteration control, cells before placement | 118,905 cells, 15,547 µm² (105,923 and 13,733 before packing) | 109,991 cells, 14,210 µm² (104,415 and 13,482 before packing) | none | `make synth BUILD=large`, `BUILD=small` |
 | boundary store, cells before placement | 165,692 cells, 20,285 µm², 32 macros (131,521 and 16,788 before packing) | 31,619 cells, 5,756 µm², 8 macros (23,922 and 4,901 before packing) | none |
 | decoder, cells before placement | 1,598,474 cells, 208,345 µm², 176 macros, +1,375.9 ps inside it (1,441,236 and 190,707 before packing) | 497,545 cells, 75,019 µm², 76 macros, +1,378.6 ps (438,779 and 68,536 before packing) | none | `make synth BUILD=large`, `BUILD=small` |
-| QPP address unit layout (16 lanes), after detailed routing, with the ARP mode | 33,625 cells, 3,845 µm², 45.3 % utilization, setup +404.3 ps and TNS 0 (WC), hold +45.6 ps (BC), 0 DRC, 25.6 mW (WC), 30 hold buffers. With the code and ARP seed ports timed after routing, hold is +35.3 ps (see the known issues) | 4 lanes, before the ARP mode: 12,188 cells, 1,395 µm², 45.4 %, setup +465.0 ps, hold +20.6 ps, 0 DRC, 7.79 mW, 1 hold buffer | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_qpp_agu`, `BUILD=small` |
+| QPP address unit layout, after detailed routing, at the lane count of one decoder segment (every segment has its own read, parity and write units with packing) | 4 lanes: 15,303 cells, 1,726 µm², 45.8 % utilization, setup +349.2 ps and TNS 0 (WC), hold +24.2 ps (BC), 0 DRC, 7.76 mW (WC), 83 hold buffers, no unconstrained port or endpoint. The 16-lane layout before packing gave +404.3 ps and +45.6 ps | 2 lanes: 11,756 cells, 1,323 µm², 46.5 %, setup +402.4 ps, hold +28.3 ps, 0 DRC, 4.87 mW, 114 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_qpp_agu`, `BUILD=small` |
 | encoder setup stage layout, after detailed routing | 4,492 cells, 511 µm², 49.9 % utilization, setup +1,600.5 ps and TNS 0 (WC), hold +17.8 ps (BC), 0 DRC, 1.64 mW (WC), 1 hold buffer | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_setup` |
-| QPP address unit, routed netlist through the QPP unit bench, ARP cases included | 12 passed (6 of them ARP), 0 failed, reset check from X passes | not run | bit-exact | `make gls BLOCK=mct_qpp_agu` |
+| QPP address unit, routed netlist through the QPP unit bench | 4-lane netlist of the packed RTL: 13 of 13 case groups pass and the reset check from X passes, run by the steps of `make gls` by hand with the bench at 4 lanes, because the target builds the bench at 16 (before packing, 12 passed with the 16-lane netlist) | 2-lane netlist: 13 of 13 and the reset check pass, by the same hand run | bit-exact | `make gls BLOCK=mct_qpp_agu` (steps run by hand, see the known issues) |
 | SISO engine layout, after detailed routing | with the duo-binary datapath and 5 macros: 57,693 cells, 7,477 µm², 47.0 % utilization, setup +582.9 ps and TNS 0 (WC), hold +24.6 ps (BC), 0 DRC, 44.8 mW (WC), 3,419 hold buffers (50,453 cells, +693.5 ps and +8.0 ps before the mode) | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_siso` |
 | DMA master layout (22 macros), after detailed routing, second attempt | 46,813 cells, 9,809 µm², 38.7 % utilization, setup +1,079.9 ps and TNS 0 (WC), hold −15.4 ps (BC, missed), 0 DRC, 51.1 mW (WC), 5,024 hold buffers. The third attempt (BC budget 180 ps) stopped in CTS at the hold buffer limit, 8,359 buffers with −94.6 ps left | third attempt, 12 macros, BC budget 180 ps and a 20 ps hold margin: 33,169 cells, 6,398 µm², 39.0 %, setup +1,214.3 ps, hold +30.8 ps, 0 DRC, 29.8 mW, 4,055 hold buffers. The first attempt (6 macros) missed hold by 24.0 ps, the second (without the margin) by 3.6 ps | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_axi_dma`, `BUILD=small` |
 | register file table unit layout (`mct_regs_tables`), after detailed routing | 5,034 cells, 551 µm², 50.4 % utilization, setup +631.9 ps and TNS 0 (WC), hold +23.3 ps (BC), 0 DRC, 0.40 mW (WC), 43 hold buffers | 4,834 cells, 531 µm², 49.6 %, setup +591.8 ps, hold +21.9 ps, 0 DRC, 0.42 mW, 18 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_tables`, `BUILD=small` |
@@ -247,7 +247,7 @@ that run only documents changed.
 | encoder selection stage layout, after detailed routing, second attempt | 46,105 cells, 4,726 µm², 38.9 % utilization, setup +230.2 ps and TNS 0 (WC), hold +39.4 ps (BC), 0 DRC, 30.7 mW (WC), 928 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_select` |
 | synthesized netlist, top-level `decode_harq` and `encode` with each unit in turn as netlist, and the reset check from X on the whole netlist | not run | each of the eight units (reset synchronizer, code block buffer, DMA master, register file, context unit, rate recovery, encoder and decoder) passed both tests with the RTL cycle counts of the time (15,364 and 5,814), bit-exact against the model, before packing. The reset check passed (520 checks). With packing only the decoder's netlist was run again: both tests pass at the packed RTL's cycle counts (15,449 and 5,814). | bit-exact, control outputs known after reset | `make gls-top` |
 | SISO engine, routed netlist through the SISO unit bench | with the duo-binary datapath, 168 passed (96 of them duo-binary), 0 failed, reset check from X passes | same module | bit-exact | `make gls BLOCK=mct_siso` |
-| line and branch coverage over the CI list, duo-binary tests included | 95.8 % lines, 97.9 % branches, all 191 checks passed | 95.8 %, 97.8 %, 191 passed | 90 % | `make coverage BUILD=large`, `BUILD=small` |
+| line and branch coverage over the CI list, duo-binary and packing tests included | 95.5 % lines, 97.4 % branches, 208 of 209 checks passed (`abort_encode_output` not hit) | 95.7 %, 97.6 %, 208 of 209 (the same point) | 90 %, every cover point of the plan | `make coverage BUILD=large`, `BUILD=small` |
 
 The idle time with the next block not yet loaded comes from short blocks in
 the mixed sequence, which decode faster than rate recovery can load the next
@@ -268,8 +268,42 @@ suites, a missed target, a check not run or a weakness found so far. No CI
 test fails. Every row of the design review record is closed with its
 covering test or run.
 
-- Coverage (`make coverage`) runs the CI list of the top-level testbench;
-  the decoder bench's duo-binary cases are unit tests outside it.
+- `make coverage` fails in both builds on one cover point of the plan,
+  `abort_encode_output` (an abort while an encode job's output is written
+  after its selection ended), which no CI test hits any more. Before this
+  release's testbench changes it was hit. Which test hit it then, and why
+  it is missed now, has not been traced. Line and branch figures are above
+  the target.
+- Coverage (`make coverage`) runs the CI list of the top-level testbench,
+  and the decoder bench's duo-binary and packed cases are unit tests outside
+  it.
+- Mutant M97 (the extrinsic banks also read when only the a-priori flag
+  asks, reads whose data no engine takes) survives with neither a killing
+  test nor a proof. A proof needs the read side of the whole decoder core.
+  M95, M102 and M104 are proved equivalent but not waived, because both
+  waivers are used, and M95's and M104's miters rest on stated readings of
+  how the design uses those units that no proof covers.
+- The iteration control proofs are safety properties over a harness that
+  cuts the sequencers, the decision reader and the CRC unit to free outputs
+  and assumes the context unit's offer rule. Progress rests on the bound
+  assertions of the iteration control checker, which are checked in
+  simulation only, with a memory latency bound (400 cycles) taken from the
+  testbench's memory model. The fence masks of running blocks and the fence
+  acknowledges are not in any proof.
+- Of the units that packing changed, only the QPP address unit has been
+  laid out again, at the lane count of a segment (4 lanes large, 2 small).
+  `make gls BLOCK=mct_qpp_agu` still builds the QPP bench and the reset
+  check at 16 lanes, and the reset check leaves the new `cfg_lane_base`
+  port unconnected, so the 4- and 2-lane netlists were run through the same
+  steps by hand. Layout configurations and SDCs are written for the
+  iteration control units (`mct_iter_seq`, `mct_iter_block`,
+  `mct_iter_post`), the extrinsic memory, the boundary store (whole in the
+  small build, at the small build's S plus its two lane networks in the
+  large one) and six of rate recovery's units, but none has been run. The
+  hard-decision store of iteration control (88,485 cells, a flop store with
+  32 one-bit write ports) and rate recovery's `mct_rr_walk_banks` and
+  `mct_rr_deint` are over 40,000 cells each and have no cut yet. The
+  context unit and the performance counters also changed with packing.
 - Rate recovery stores the mode's LLR stream only after the previous job's
   deinterleave, so behind the 100-cycle memory with stalls a job of
   N = 2,400 at rate 1/3 takes 938 cycles in the large build and 2,226 in the
@@ -439,13 +473,12 @@ covering test or run.
   input buffer in one. The wrapper takes the macros to return
   the old word when one address is read and written in the same cycle, which
   no check proves.
-- `.ci/run` on a fresh clone with an empty HOME, held to two cores of this
-  machine with `taskset` (so `nproc` gave 2), passed in 33.7 minutes with
-  1,075 tests and 58 mutant rows, while layouts and gate-level builds ran on
-  the other six cores. That tree was this one before the mutant runner
-  deleted the builds of judged rows. That is inside the 90-minute budget but over the
-  requirements' aim of half an hour. On eight cores beside other jobs it
-  took 15.4 minutes.
+- `.ci/run` has not been timed on two cores since packing. Before packing,
+  held to two cores with `taskset`, it passed in 33.7 minutes with 1,075
+  tests and 58 mutant rows. It now runs 1,235 tests and 77 mutant rows, and
+  took 29.0 minutes on eight cores beside coverage runs and layouts (15.4
+  before packing). Its two-core time, against the requirements' aim of half
+  an hour and the 90-minute budget, has not been measured.
 - `make formal`, `make coverage`, `make mutants-long`, `make accuracy`,
   `make synth`, `make pnr`, `make gls` and `make gls-top` are not part of CI
   because of their run time. On a heavily loaded machine a proof of `make formal` can hit its
