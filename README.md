@@ -270,10 +270,13 @@ covering test or run.
 
 - `make coverage` fails in both builds on one cover point of the plan,
   `abort_encode_output` (an abort while an encode job's output is written
-  after its selection ended), which no CI test hits any more. Before this
-  release's testbench changes it was hit. Which test hit it then, and why
-  it is missed now, has not been traced. Line and branch figures are above
-  the target.
+  after its selection ended), which no CI test hits any more. The plan
+  names `encode_abort` for it, but a monitor on the checker showed that its
+  abort at the 1,000-byte point lands in the selection stage, on this tree
+  and on the tree before the testbench's flush-settling change alike,
+  because the output is written while selection runs. Some other test hit
+  the point in the last passing coverage run, and which one was not traced.
+  Line and branch figures are above the target.
 - Coverage (`make coverage`) runs the CI list of the top-level testbench,
   and the decoder bench's duo-binary and packed cases are unit tests outside
   it.
