@@ -1,9 +1,11 @@
 #!/usr/bin/env bash
 # Gate-level run of one block through its unit bench in Verilator and a reset check in Icarus
 set -euo pipefail
-block=${1:?usage: gls.sh siso|qpp netlist output-directory}
-netlist=${2:?usage: gls.sh siso|qpp netlist output-directory}
-out=$(mkdir -p "${3:?usage: gls.sh siso|qpp netlist output-directory}" && cd "$3" && pwd)
+usage="usage: gls.sh siso|qpp|<unit of mct_axi_dma or mct_desc_ctx> netlist output-directory"
+block=${1:?$usage}
+netlist=${2:?$usage}
+out=$(mkdir -p "${3:?$usage}" && cd "$3" && pwd)
+build=${GLS_BUILD:-large}
 root=$(cd "$(dirname "$0")/.." && pwd)
 flow=${FLOW_HOME:?set FLOW_HOME to the flow directory of OpenROAD-flow-scripts}
 cells=$flow/platforms/asap7/verilog/stdcell
@@ -13,7 +15,15 @@ export TMPDIR=/tmp
 case $block in
   siso | mct_siso) block=siso top=mct_siso ;;
   qpp | mct_qpp_agu) block=qpp top=mct_qpp_agu ;;
-  *) echo "unknown block '$block', use siso or qpp" >&2; exit 1 ;;
+  mct_dma_read | mct_dma_write) top=$block block=dma ;;
+  mct_desc_ctx_fetch | mct_desc_ctx_check | mct_desc_ctx_setup | mct_desc_ctx_jobs | \
+    mct_desc_ctx_enc | mct_desc_ctx_retire) top=$block block=ctx ;;
+  *) echo "unknown block '$block', use siso, qpp or a unit of the DMA or context unit" >&2; exit 1 ;;
+esac
+case $build in
+  large) width=256 ;;
+  small) width=128 ;;
+  *) echo "GLS_BUILD must be large or small" >&2; exit 1 ;;
 esac
 
 if [ ! -f "$netlist" ]; then
@@ -46,23 +56,55 @@ if ! yosys -q -l "$out/flatten.log" -p "$read_libs
   exit 1
 fi
 
+# A unit of the DMA master or the context unit runs in its block's bench, with the other
+# units as RTL. Parameters that the block passes to the netlist are dropped.
 bench_status=0
-make -C "$root/dv/unit/$block" gls NETLIST="$out/${top}_flat.v" GLS_OUT="$out/verilator" \
-  > "$out/bench.log" 2>&1 || bench_status=1
+unit_sources="$out/${top}_flat.v $root/dv/gls/mct_macro_models.sv"
+case $block in
+  dma)
+    rtl=$(make -s -C "$root/dv/unit/dma" -p -n clean 2>/dev/null | sed -n 's/^DMA_RTL := //p')
+    make -C "$root/dv/unit/dma" run BUILD="$out/verilator" WIDTHS=$width \
+      DMA_RTL="$(tr ' ' '\n' <<< "$rtl" | grep -v "/$top.sv$" | paste -sd' ') $unit_sources" \
+      > "$out/bench.log" 2>&1 || bench_status=1
+    ;;
+  ctx)
+    rtl=$(make -s -C "$root/dv/unit/ctx" -p -n clean 2>/dev/null | sed -n 's/^CTX_RTL := //p')
+    sources="$(tr ' ' '\n' <<< "$rtl" | grep -v "/$top.sv$" | paste -sd' ') $unit_sources"
+    { make -C "$root/dv/unit/ctx" BUILD="$out/verilator" CTX_RTL="$sources" \
+        "$out/verilator/$build/Vmct_desc_ctx" &&
+      "$out/verilator/$build/Vmct_desc_ctx" +verilator+rand+reset+2; } \
+      > "$out/bench.log" 2>&1 || bench_status=1
+    ;;
+  *)
+    make -C "$root/dv/unit/$block" gls NETLIST="$out/${top}_flat.v" GLS_OUT="$out/verilator" \
+      > "$out/bench.log" 2>&1 || bench_status=1
+    ;;
+esac
 grep -E '^(PASS|FAIL) ' "$out/bench.log" || true
 
-# Icarus keeps X, with the platform's own cell models
+# Icarus keeps X, with the platform's own cell models. A unit of the DMA master or the
+# context unit has a reset check only where dv/gls holds a bench for it.
+case $block in
+  siso | qpp) reset_name=$block ;;
+  *) reset_name=${top#mct_} ;;
+esac
+reset_bench=$root/dv/gls/tb_${reset_name}_reset.sv
 reset_status=0
-iverilog -g2012 -o "$out/reset.vvp" -s "tb_${block}_reset" "$cells"/*RVT*.v "$cells/empty.v" \
-  "$root/dv/gls/mct_macro_models.sv" "$netlist" "$root/dv/gls/tb_${block}_reset.sv" \
-  > "$out/iverilog.log" 2>&1 || reset_status=1
-if grep -qi "port.*expects" "$out/iverilog.log"; then
-  grep -i "port.*expects" "$out/iverilog.log" | head -5
-  reset_status=1
-fi
-if [ $reset_status -eq 0 ]; then
-  vvp -n "$out/reset.vvp" > "$out/reset.log" 2>&1 || reset_status=1
-  grep -E '^(PASS|FAIL) ' "$out/reset.log" || true
+if [ ! -f "$reset_bench" ] && [ "$reset_name" != "$block" ]; then
+  echo "no reset check for $top, there is no reset bench for it"
+  reset_status=skipped
+else
+  iverilog -g2012 -o "$out/reset.vvp" -s "tb_${reset_name}_reset" "$cells"/*RVT*.v \
+    "$cells/empty.v" "$root/dv/gls/mct_macro_models.sv" "$netlist" "$reset_bench" \
+    > "$out/iverilog.log" 2>&1 || reset_status=1
+  if grep -qi "port.*expects" "$out/iverilog.log"; then
+    grep -i "port.*expects" "$out/iverilog.log" | head -5
+    reset_status=1
+  fi
+  if [ $reset_status -eq 0 ]; then
+    vvp -n "$out/reset.vvp" > "$out/reset.log" 2>&1 || reset_status=1
+    grep -E '^(PASS|FAIL) ' "$out/reset.log" || true
+  fi
 fi
 
 # A step that ended without its own FAIL line still counts as a failure
@@ -74,7 +116,8 @@ if [ $bench_status -ne 0 ] || ! grep -q '^PASS ' "$out/bench.log"; then
     failed=$((failed + 1))
   fi
 fi
-if [ $reset_status -ne 0 ] || ! grep -q '^PASS ' "$out/reset.log" 2>/dev/null; then
+if [ "$reset_status" != skipped ] &&
+  { [ "$reset_status" != 0 ] || ! grep -q '^PASS ' "$out/reset.log" 2>/dev/null; }; then
   if ! grep -q '^FAIL ' "$out/reset.log" 2>/dev/null; then
     echo "FAIL gls.$block.reset: no test result, see $out/iverilog.log and $out/reset.log"
     failed=$((failed + 1))

@@ -37,7 +37,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
-export NUM_CORES = 4
+export NUM_CORES ?= 4
 
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
