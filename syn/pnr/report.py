@@ -56,6 +56,23 @@ def hold_buffers(logs):
     return total
 
 
+def run_cost(logs):
+    # Every step log of the flow ends in its elapsed time ([h:]min:sec) and peak memory
+    minutes, peak = 0.0, 0
+    steps = sorted(logs.glob("[0-9]_*.log"))
+    if not steps:
+        fail(f"no step logs in {logs}")
+    for step in steps:
+        text = step.read_text()
+        elapsed = re.findall(r"Elapsed time: ([0-9:.]+)\[h:\]min:sec", text)
+        memory = re.findall(r"Peak memory: (\d+)KB", text)
+        for value in elapsed:
+            fields = [float(f) for f in value.split(":")]
+            minutes += sum(f * 60 ** (len(fields) - 2 - i) for i, f in enumerate(fields))
+        peak = max([peak] + [int(m) for m in memory])
+    return minutes, peak / 1024 / 1024
+
+
 def block_row(build_dir, block):
     work = build_dir / block
     logs = work / "logs" / "asap7" / block / "base"
@@ -74,8 +91,11 @@ def block_row(build_dir, block):
             fail(f"expected one {name} line in {work / 'timing.log'}, found {len(found)}")
         timing[name] = float(found[0])
 
+    minutes, peak = run_cost(logs)
     return {
         "block": block,
+        "minutes": minutes,
+        "peak": peak,
         "cells": int(metric(finish, "finish__design__instance__count", finish_path)),
         "area": float(metric(finish, "finish__design__instance__area", finish_path)),
         "util": 100 * float(metric(finish, "finish__design__instance__utilization", finish_path)),
@@ -102,14 +122,14 @@ def main():
     rows = [block_row(build_dir, block) for block in blocks]
     header = (f"{'block':<18}{'cells':>9}{'area um2':>11}{'util %':>8}{'macros':>8}"
               f"{'WC WNS ps':>11}{'WC TNS ps':>11}{'BC hold ps':>12}{'DRC':>6}{'WC mW':>9}"
-              f"{'hold bufs':>11}")
+              f"{'hold bufs':>11}{'minutes':>9}{'peak GB':>9}")
     lines = [f"Layout of the {build} build, 3,125 ps clock, after detailed routing", header]
     for row in rows:
         lines.append(
             f"{row['block']:<18}{row['cells']:>9,}{row['area']:>11,.0f}{row['util']:>8.1f}"
             f"{row['macros']:>8}{row['setup_ws']:>11.1f}{row['setup_tns']:>11.1f}"
             f"{row['hold_ws']:>12.1f}{row['drc']:>6}{row['power']:>9.2f}"
-            f"{row['hold_buffers']:>11,}")
+            f"{row['hold_buffers']:>11,}{row['minutes']:>9.0f}{row['peak']:>9.1f}")
 
     # Units that stay out of layout, with their cells from whole-design synthesis
     skipped = [line.split(None, 3) for line in read(HERE / "not_laid_out.txt").splitlines()
