@@ -73,7 +73,14 @@ case $block in
     ;;
   ctx)
     rtl=$(make -s -C "$root/dv/unit/ctx" -p -n clean 2>/dev/null | sed -n 's/^CTX_RTL := //p')
-    sources="$(tr ' ' '\n' <<< "$rtl" | grep -v "/$top.sv$" | paste -sd' ') $unit_sources"
+    # The block checker reads a few flops inside the job tables and the retire unit by
+    # name, so it is left out when one of those units is the netlist
+    drop="/$top.sv$"
+    if grep -q "u_${top#mct_desc_ctx_}\." "$root/rtl/sva/mct_desc_ctx_checker.sv"; then
+      drop+="\|/mct_desc_ctx_checker.sv$"
+      echo "the block checker is left out, it reads flops inside $top"
+    fi
+    sources="$(tr ' ' '\n' <<< "$rtl" | grep -v "$drop" | paste -sd' ') $unit_sources"
     { make -C "$root/dv/unit/ctx" BUILD="$out/verilator" CTX_RTL="$sources" \
         "$out/verilator/$build/Vmct_desc_ctx" &&
       "$out/verilator/$build/Vmct_desc_ctx" +verilator+rand+reset+2; } \
