@@ -2076,13 +2076,16 @@ under about 60,000 cells in a flattened Yosys generic synthesis of the module
 alone (``read_slang``, ``synth -flatten`` and ``stat``), with the parameters
 it gets in the build. ``syn/pnr/blocks.txt`` lists the blocks of each build
 in the order they run. For the large build these are the SISO engine, the QPP
-address unit as the decoder instantiates it, the AXI DMA master, and then the
+address unit as the decoder instantiates it, the read and write engines of the
+AXI DMA master, and then the
 encoder stages in pipeline order: job setup, trellis, staging RAM, bit
 selection and output writes. The register file and queue manager, the
 context unit and the encoder's input stage were on that list too. They came
 off it because the layout flow's own synthesis put them over the limit, the
 register file only after a detailed route that passed 20 GB (see Not laid
-out). A module without parameters is the same in both builds, so we lay
+out). Both are now laid out by their units, and so is the large DMA master,
+whose whole-block layout came to 46,813 cells, past the specification's
+40,000-cell line for one layout. A module without parameters is the same in both builds, so we lay
 it out once, in the large build. This holds for the SISO engine and for the
 setup, trellis and staging stages, so the small build lists the QPP unit, the
 DMA master, the register file and queue manager, the context unit and only
@@ -2407,6 +2410,112 @@ machine's disk filled up, beside the mutant table's builds. The run in the
 table took 57 minutes, with a detailed route of 44 minutes that peaked at
 6.3 GB.
 
+The large DMA master missed hold at BC after two attempts as one block, and
+at 46,813 cells it is past the 40,000-cell line, so it is now laid out as the
+two engines below ``mct_axi_dma``. The read engine (``mct_dma_read``) holds the
+splitters, burst lists and read buffers of the four read clients, and the
+write engine (``mct_dma_write``) the write splitters, the two burst order
+lists and the AW and W slices. Only the idle flop and the constant burst
+attributes stay in ``mct_axi_dma``. The read engine keeps the master's flow
+settings, 35 % utilization for its macros and the master's own clock
+insertion figures (355 ps at WC, and 260 ps at BC in the large build or
+180 ps with a 20 ps hold margin in the small one), because its read buffer
+macros are what makes the master's tree deep. The write engine has no macros
+and a tree like that of a mid-sized block, so it keeps the shared figures and
+utilization. With the master's figures each of its few hundred W channel
+outputs would be padded for hold. Every port has the budget of the same port
+in the master's SDC. The two ``idle`` outputs meet the client requests in an
+AND in front of the master's idle flop, so they get the budget of a few gates.
+
+=====================  ======  ========  ======  ======  =========  ==========  =====  =====  =======
+engine (large)         cells   area      util.   macros  WC WNS     BC hold     DRC    WC     hold
+                               (µm²)     (%)             (ps)       (ps)               (mW)   buffers
+=====================  ======  ========  ======  ======  =========  ==========  =====  =====  =======
+``mct_dma_write``      10,392  1,250     51.5    0       +1,252.8   +19.9       0      3.35   6
+=====================  ======  ========  ======  ======  =========  ==========  =====  =====  =======
+
+The write engine meets every target on its first attempt, and its timing step
+found no port without a delay. It took 48 minutes of flow steps with a largest
+process of 3.2 GB, 32 minutes of it in the detailed route. Its worst hold
+path at BC is ``dma_clients_wr_rsp_valid[2]``, an output driven straight from
+a flop.
+
+The read engine came out of the flow's synthesis at 26,277 cells on a die of
+151 µm on a side, and CTS inserted 2,086 hold buffers for 872 endpoints. Its
+detailed route did not finish. The machine's kernel killed it twice when the
+memory of the whole machine ran out beside other jobs: at 20 % of its first
+pass, at 9.5 GB, and in its second pass, with 4,681 violations left and
+12.8 GB in use. Its memory rose about 4 GB for each tenth of the first pass.
+The read engine therefore has no routed figure, and the whole-block layout
+above stays the large build's best result for the DMA master. The small
+build's engines were not laid out, and its whole-block layout, which meets
+every target, stays its result.
+
+The context unit came to 71,973 cells as one block, so it is laid out as its
+six units: head prefetch (``mct_desc_ctx_fetch``), validation (``_check``),
+job setup (``_setup``), the decode job table with its shadow contexts
+(``_jobs``), the encode job table (``_enc``) and completion order and retire
+(``_retire``). The top module's own logic stays out, that is, the head
+descriptor registers of each queue and the accept select that reads them by
+the granted queue. The block has no flow settings of its own, so the units
+use the shared ones. A port that meets the register file, the DMA master or a
+job handshake has the budget of the block's SDC, and a port between two
+units has the budget of the logic behind it in the other unit. For example,
+``fetched_desc`` is the prefetch's assembly register and gets the flop budget
+in the validation unit's SDC, while ``cpl_read_slot`` and ``cpl_taken`` come
+out of the retire unit's arbitration over the queues and get 40 % of the
+period in the job tables. The record that a job table reads back for the
+retire unit is a slot select driven by the retire unit's own pick, so that
+path has logic on both sides, like the paths between blocks described under
+Port budgets.
+
+The flow's synthesis gave the counts below. The decode job table alone is
+past the 40,000-cell line in both builds. It has no unit below it and no
+parameter that shrinks it, because its slot count is a package constant, so
+it is laid out whole. The validation unit has no parameters and is laid out
+in the large build only.
+
+==========================  ======  ======
+unit                        large   small
+==========================  ======  ======
+``mct_desc_ctx_fetch``      4,156   2,928
+``mct_desc_ctx_check``      5,902   same
+``mct_desc_ctx_setup``      6,579   5,489
+``mct_desc_ctx_jobs``       47,474  47,688
+``mct_desc_ctx_enc``        5,040   5,020
+``mct_desc_ctx_retire``     10,505  5,418
+==========================  ======  ======
+
+=======================  ======  ========  ======  =========  ==========  =====  =====  =======  =======
+unit (large)             cells   area      util.   WC WNS     BC hold     DRC    WC     hold     minutes
+                                 (µm²)     (%)     (ps)       (ps)               (mW)   buffers
+=======================  ======  ========  ======  =========  ==========  =====  =====  =======  =======
+``mct_desc_ctx_check``   6,850   789       49.1    +1,362.7   +22.0       0      2.82   2        28
+``mct_desc_ctx_setup``   7,132   948       47.7    +1,616.4   +19.5       0      0.64   2        24
+``mct_desc_ctx_enc``     6,203   940       50.1    +293.3     +18.3       0      2.21   1        14
+``mct_desc_ctx_fetch``   5,634   683       53.4    +339.6     +18.5       0      1.95   3        26
+``mct_desc_ctx_retire``  11,639  1,537     48.1    +178.4     +38.3       0      3.53   136      23
+=======================  ======  ========  ======  =========  ==========  =====  =====  =======  =======
+
+Each unit in the table meets every target on its first attempt, and each
+timing step found no port without a delay. The minutes are the sum of the
+flow's steps, beside other layouts and builds, and the largest process was
+2.0 to 5.7 GB. The encode job table's worst setup path runs from
+``cpl_read_slot`` to ``cpl_read[8]``. Both ports meet logic of the retire
+unit, so the two budgets leave the unit's own slot select 625 ps, of which the
+routed path takes 332 ps.
+
+The retire unit's detailed route ran with three threads (``NUM_CORES=3``
+given to make), the others with two. Its worst setup path, from
+``decode_ready[3]`` to ``decode_taken``, also has logic of the job tables on
+both ends.
+
+The decode job table has no layout. Its placement, CTS and global routing
+ran, with one hold buffer. Its detailed route was held back while the read
+engine's route had the machine's memory, and it was stopped at its start
+after that, because a unit of 47,474 cells could not be routed in the time
+that was left. The small build's context units were not laid out.
+
 The runs shared the eight cores with each other, with the mutant and coverage
 runs and with the first runs of the QPP unit and setup stage that measured the
 insertion delay. The SISO engine took about 1 hour 40 minutes from synthesis
@@ -2422,7 +2531,9 @@ whole-design synthesis described above (``make synth``), taken before the
 encoder was added. The encoder's matrices stage is counted in Yosys generic
 gates after flattening, and the context unit, the register file and queue
 manager and the encoder's input stage in ASAP7 cells from the layout flow's
-own synthesis of the block.
+own synthesis of the block. The small context unit's count is the sum of
+its units after that synthesis. The small build's context units have
+configurations, but none of them has been laid out.
 
 =============================  ===========  ===========  =========================================
 unit                           build        cells        reason
@@ -2432,12 +2543,15 @@ code block buffer              large        1,407,005    over 60,000 cells (flop
 boundary store                 large        508,640      over 60,000 cells (flop RAM banks)
 extrinsic memory               large        277,344      over 60,000 cells (flop RAM banks)
 iteration control              large        135,028      over 60,000 cells
-context unit                   large        71,973       over 60,000 cells
+context unit                   large        71,973       over 60,000 cells, laid out by units
+decode job table               large        47,474       route stopped, no time left
+DMA read engine                large        26,277       route killed twice, out of memory
 register file, queue manager   large        61,667       over 60,000 cells, route passed 20 GB
 encoder input stage            large        90,447       over 60,000 cells
 encoder matrices stage         both         83,018       over 60,000 cells (flop matrices)
 rate recovery                  small        977,304      over 60,000 cells (flop RAM banks)
 iteration control              small        128,665      over 60,000 cells
+context unit                   small        72,445       over 60,000 cells, units not laid out
 =============================  ===========  ===========  =========================================
 
 Gate-level test
@@ -2465,17 +2579,24 @@ platform's own cell models (the ``*RVT*.v`` files and ``empty.v``), starting
 from unknown state. A small testbench per block in ``dv/gls`` checks that the
 control outputs are known (not X) from reset on:
 
-=====  ==============================================================================
-block  checks
-=====  ==============================================================================
-siso   ``out_valid``, ``out_last``, ``out_beta_valid``, ``out_alpha_valid`` and
-       ``idle`` in every cycle through reset, eight idle cycles and one window of
-       20 steps, every data output while its valid is asserted, then 20 output
-       steps, one beta and one alpha, and ``idle`` at the end
-qpp    ``state``, ``row_even`` and ``sub_even`` (reset flops) through reset, all
-       outputs after ``cmd_init`` and through eight forward and eight backward
-       commands, and the step field at 16 and back at 0
-=====  ==============================================================================
+==========  ==============================================================================
+block       checks
+==========  ==============================================================================
+siso        ``out_valid``, ``out_last``, ``out_beta_valid``, ``out_alpha_valid`` and
+            ``idle`` in every cycle through reset, eight idle cycles and one window of
+            20 steps, every data output while its valid is asserted, then 20 output
+            steps, one beta and one alpha, and ``idle`` at the end
+qpp         ``state``, ``row_even`` and ``sub_even`` (reset flops) through reset, all
+            outputs after ``cmd_init`` and through eight forward and eight backward
+            commands, and the step field at 16 and back at 0
+dma_read    the request readies, read valids, ``idle``, ``m_axi_arvalid`` and
+            ``m_axi_rready`` in every cycle through reset, eight idle cycles and one
+            one-beat read of client 1, the AR fields and the beat it hands back, and
+            ``idle`` before and after it
+dma_write   the request and beat readies, response valids, ``idle``, ``m_axi_awvalid``,
+            ``m_axi_wvalid`` and ``m_axi_bready`` in the same way, with one one-beat
+            write of client 2, its AW and W fields and its response
+==========  ==============================================================================
 
 The QPP unit has no valid or idle output, and its odd-step registers are not
 reset, so ``row_odd`` and ``sub_odd`` are checked only once ``cmd_init`` has
@@ -2539,6 +2660,42 @@ extrinsic halves, and it runs with the LTE code.
 On this machine, shared with other builds, one ``make gls`` took 6 to 11
 minutes for either block. Most of it is the Verilator build, and the QPP
 bench itself runs for about 7 minutes.
+
+Units of the DMA master and the context unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gls BLOCK=<unit>`` also takes a unit of the DMA master or of the context
+unit, from the layout of the build that ``BUILD`` names. The unit's netlist is
+flattened in the same way and replaces its RTL in the block's own bench
+(``dv/unit/dma`` or ``dv/unit/ctx``), while the other units stay RTL, and the
+bench runs only that build's bus width and parameters. Two bound checkers are
+left out where they cannot work. The DMA checker samples the AXI outputs at
+the first clock edge in reset, before any reset edge has cleared the cell
+flops, so a netlist fails it from the models' start values alone. The bench
+itself checks the same outputs after every clock in reset. The context
+unit's checker reads flops inside the job tables and the retire unit by
+name, so it is left out when one of those three is the netlist. The DMA
+engines have reset checks in ``dv/gls`` (see the table above). The context
+units have none, and the target prints that it has no reset check for them.
+
+====================================================  ====================  ===========
+netlist                                               unit bench            reset check
+====================================================  ====================  ===========
+``mct_dma_write``, ``make pnr`` synthesis             6 passed, 0 failed    passed
+``mct_dma_read``, ``make pnr`` synthesis              not run               passed
+``mct_desc_ctx_fetch``, ``make pnr`` synthesis        28 passed, 0 failed   none
+``mct_dma_write``, routed ``6_final.v``               6 passed, 0 failed    passed
+``mct_desc_ctx_check``, routed ``6_final.v``          28 passed, 0 failed   none
+``mct_desc_ctx_setup``, routed ``6_final.v``          28 passed, 0 failed   none
+``mct_desc_ctx_enc``, routed ``6_final.v``            28 passed, 0 failed   none
+``mct_desc_ctx_fetch``, routed ``6_final.v``          28 passed, 0 failed   none
+``mct_desc_ctx_retire``, routed ``6_final.v``         28 passed, 0 failed   none
+====================================================  ====================  ===========
+
+All of these are large-build netlists. The synthesis rows were run by hand
+with ``NETLIST=`` on the netlist of the flow's synthesis step while the
+layouts ran. The read engine's reset check there was run in Icarus alone,
+without the bench.
 
 Whole small build
 ~~~~~~~~~~~~~~~~~
@@ -2669,5 +2826,6 @@ Not run yet
 
 Of the small build only the QPP unit, the DMA master, the output stage and
 the eight units of the register file have been laid out, and the blocks of the large build listed under Not laid out stay out of
-layout. Placement, routing and a clock tree have not been run on the whole
+layout. The large build's DMA read engine and decode job table have
+configurations but no finished layout. Placement, routing and a clock tree have not been run on the whole
 design.
