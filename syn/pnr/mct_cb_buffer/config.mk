@@ -11,3 +11,26 @@ export VERILOG_TOP_PARAMS = NumSiso $(MCT_NUM_SISO)
 
 # The macros take most of the core and need channels between them
 export CORE_UTILIZATION = 35
+
+# The macro placer packs the banks with halos touching, so every cell sits
+# outside the array and the clock leaves reach the macros over long wires
+# (280 ps of skew at BC). We place them in pairs with channels for the cells.
+export MACRO_PLACEMENT_TCL = $(MCT_ROOT)/syn/pnr/mct_cb_buffer/macro_placement.tcl
+
+# Smaller register clusters take the skew from 231 to 169 ps at BC
+export CTS_CLUSTER_DIAMETER = 25
+export CTS_CLUSTER_SIZE = 10
+
+# The clock spans 96 macro pins of 25 fF and the flops beside them over the
+# whole die, so our own tree is far deeper than the shared figures. Ports are
+# budgeted against its smallest latencies after CTS (small build, placement
+# parasitics, syn/pnr/insertion.tcl), as for the DMA master.
+export MCT_CLOCK_INSERTION_WC = 385
+export MCT_CLOCK_INSERTION_BC = 270
+
+# Even so the inputs reach sinks that the tree clocks up to 170 ps later at BC
+# and 220 ps later at WC, and the hold repair of the small build took 7,601
+# buffers, over the resizer's default limit of 20 % of the instances
+export MCT_MAX_BUFFER_PERCENT = 60
+export PRE_CTS_TCL = $(MCT_ROOT)/syn/pnr/mct_cb_buffer/repair_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(MCT_ROOT)/syn/pnr/mct_cb_buffer/repair_buffers.tcl
