@@ -29,8 +29,8 @@ export MCT_CLOCK_INSERTION_WC = 385
 export MCT_CLOCK_INSERTION_BC = 270
 
 # Even so the inputs reach sinks that the tree clocks up to 170 ps later at BC
-# and 220 ps later at WC, and the hold repair of the small build took 7,601
-# buffers, over the resizer's default limit of 20 % of the instances
+# and 220 ps later at WC, and the hold repair of the small build in CTS took
+# 7,725 buffers, over the resizer's default limit of 20 % of the instances
 export MCT_MAX_BUFFER_PERCENT = 60
 export PRE_CTS_TCL = $(MCT_ROOT)/syn/pnr/mct_cb_buffer/repair_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(MCT_ROOT)/syn/pnr/mct_cb_buffer/repair_buffers.tcl
