@@ -23,8 +23,9 @@ export CTS_CLUSTER_SIZE = 10
 
 # The clock spans 96 macro pins of 25 fF and the flops beside them over the
 # whole die, so our own tree is far deeper than the shared figures. Ports are
-# budgeted against its smallest latencies after CTS (small build, placement
-# parasitics, syn/pnr/insertion.tcl), as for the DMA master.
+# budgeted against its smallest latencies in a CTS trial of the small build
+# (389.2 ps at WC and 271.6 ps at BC, placement parasitics, rounded down), as
+# for the DMA master. The large build has not been measured and uses the same.
 export MCT_CLOCK_INSERTION_WC = 385
 export MCT_CLOCK_INSERTION_BC = 270
 
