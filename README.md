@@ -109,7 +109,7 @@ OpenROAD-flow-scripts with its ASAP7 platform and `FLOW_HOME` set to its
 |---|---|---|
 | `make -C dv/tb long BUILD=large` (or `small`) | longer top-level tests | 8 minutes for the large build, 80 s for the small one, after `make test` has built the testbench |
 | `make -C dv/tb db BUILD=small` (or `large`) | the duo-binary tests of the CI list alone | a part of the CI list's time (1.5 minutes for the small build's whole list and 4.4 for the large one, after `make test` has built the testbench) |
-| `make mutants-long` | every row of the mutant table, with the eqy proofs of the two waivers and the miters of the listed survivors | 38.7 minutes for all 92 rows with `MUTANT_JOBS=3` on a fresh clone beside CI and layouts, miters included, half an hour of it the M36 miter's time-out |
+| `make mutants-long` | every row of the mutant table, with the eqy proofs of the two waivers and the miters of the listed survivors | not run whole on this table of 111 rows. Before packing, 38.7 minutes for all 92 rows then in it with `MUTANT_JOBS=3` on a fresh clone beside CI and layouts, miters included, half an hour of it the M36 miter's time-out |
 | `make formal JOBS=4` | SymbiYosys proofs of `formal/` and the same properties in Verilator | 10.2 minutes with `JOBS=3` beside other builds, all 70 passed (37 proofs and 33 Verilator runs), the packed iteration control proofs included |
 | `make coverage BUILD=large` (or `small`) | line, branch and named cover point coverage over the CI list | 9.6 minutes for the large build and 5.7 for the small one on a fresh clone held to two cores (8 and 4 on more cores beside a layout) |
 | `make accuracy` | frame error rates of the C++ models and the FER 1e-2 crossings of the LTE and duo-binary blocks, one thread a core (`ACCURACY_ARGS="--threads N"` limits it, `--code lte` or `--code db` runs one block) | 20 minutes for the LTE block with `--threads 4` on a fresh clone, beside a detailed route, and 29 minutes for the duo-binary block with `--threads 3` beside other jobs |
