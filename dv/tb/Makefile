@@ -50,7 +50,8 @@ CI_TESTS := registers regs_header reg_tables reg_doorbell reg_ring_move reg_fenc
   reset_traffic fence_decode axi_interleave irq throughput reconfig encode \
   abort_stages abort_harq_partial abort_retiring queue_retire flush_one_slot flush_writes ring_move_busy ring_move_flush \
   decode_harq_m128 qstat qstat_clear_race memory_lifetime stress_1 stress_2 stress_3 \
-  encode_dma encode_loopback encode_mixed encode_abort encode_abort_stages encode_cycles encode_tables \
+  encode_dma encode_loopback encode_mixed encode_abort encode_abort_stages encode_abort_output \
+  encode_cycles encode_tables \
   reg_strobes reg_unmapped reg_pprot reset_registers ring_sizes ring_clear_split address_high \
   validation_order rate_k0_wrap irq_coalesce irq_coalesce_wide irq_after_b cpl_error_queues \
   qstat_snapshot queue_status queue_weights queue_retire_kinds pause_frozen perf_counters flush_cmd \

@@ -20,6 +20,8 @@ constexpr int kNoiselessLlr = 20;
 constexpr double kDefaultEbN0 = 1.5;
 constexpr uint32_t kEncodeBit = 1u << 24;
 constexpr uint32_t kDecodeFlags = 0xFFu << 16;
+constexpr uint64_t kSweepIdleLimit = 2000000;
+constexpr unsigned kLateBurstLimit = 3;
 
 uint64_t number(const std::string& text) {
   char* end = nullptr;
@@ -173,10 +175,15 @@ void EncodeSupport::before_stop(unsigned q, unsigned head_before) {
   size_t index = 0;
   for (const PendingJob& job : state.pending) {
     auto found = records_.find(job.serial);
-    if (found != records_.end()) encode_in_queue_ = true;
-    if (index++ >= accepted || found == records_.end() || job.kind != Expect::kModel) continue;
+    bool before = index++ < accepted;
+    if (found == records_.end()) continue;
+    encode_in_queue_ = true;
     const std::vector<uint8_t>& written = found->second.written;
-    if (std::all_of(written.begin(), written.end(), [](uint8_t byte) { return byte != 0; })) {
+    bool complete = std::all_of(written.begin(), written.end(), [](uint8_t byte) { return byte != 0; });
+    found->second.accepted_at_stop = before;
+    found->second.complete_at_stop = before && complete;
+    if (!before || job.kind != Expect::kModel) continue;
+    if (complete) {
       planned_[job.serial] = Stop::kNormal;
     } else if (abort_tags_.erase(job.job.tag)) {
       planned_[job.serial] = Stop::kAborted;
@@ -208,6 +215,7 @@ void EncodeSupport::after_stop(unsigned q, bool flush, bool refused) {
 // Output bytes committed by their B response
 
 void EncodeSupport::on_write(uint64_t address, const std::vector<uint64_t>& strobes, int resp) {
+  if (log_writes_) write_log_.push_back(Burst{address, strobes.size() * kBusBytes});
   if (resp != kOkay) return;
   for (auto& [serial, record] : records_) {
     if (record.done) continue;
@@ -461,6 +469,138 @@ void EncodeSupport::every_n(const Args& args) {
   }
 }
 
+// enc abort_sweep q=Q k=K f1=A f2=B e=E rv=R step=S fine_step=F fine_span=W
+//   min_aborted=N min_output=N min_tail=N
+void EncodeSupport::abort_sweep(const Args& args, TestOutcome& outcome) {
+  unsigned q = static_cast<unsigned>(get(args, "q", 0));
+  unsigned tag = static_cast<unsigned>(get(args, "tag", 1000));
+  uint64_t step = std::max<uint64_t>(1, get(args, "step", 200));
+  uint64_t fine_step = std::max<uint64_t>(1, get(args, "fine_step", 20));
+  uint64_t fine_span = get(args, "fine_span", 1000);
+  std::string job_line = "submit q=" + std::to_string(q) + " op=enc k=" + std::to_string(get(args, "k", 6144)) +
+                         " f1=" + std::to_string(get(args, "f1", 263)) + " f2=" + std::to_string(get(args, "f2", 480)) +
+                         " e=" + std::to_string(get(args, "e", 18444)) + " rv=" + std::to_string(get(args, "rv", 0));
+  std::string next_line = "submit q=" + std::to_string(q) + " op=enc k=1024 f1=31 f2=64 e=3200";
+
+  // Reference run for the job's length from doorbell to record
+  env_.wait_idle(kSweepIdleLimit);
+  run_line_(job_line + " tag=" + std::to_string(tag));
+  EncodeRecord* reference = find_tag(tag++);
+  uint64_t doorbell = cycle_count;
+  wait_done({reference});
+  if (reference->status != mct::kStatusOk) {
+    checks.fail("abort sweep: the job without an abort completed " + status_name(reference->status));
+    return;
+  }
+  uint64_t length = reference->done_cycle - doorbell;
+
+  // Coarse steps over the whole run, fine ones around its end, and a few past it
+  std::vector<uint64_t> offsets;
+  uint64_t fine_from = length > fine_span ? length - fine_span : 0;
+  for (uint64_t offset = 0; offset < fine_from; offset += step) offsets.push_back(offset);
+  for (uint64_t offset = fine_from; offset <= length + fine_span / 4; offset += fine_step) offsets.push_back(offset);
+
+  SweepTally tally;
+  for (uint64_t offset : offsets) sweep_case(job_line, next_line, q, tag, offset, tally);
+
+  char text[300];
+  std::snprintf(text, sizeof text,
+                "abort sweep %s: %u aborts over %llu cycles, ABORTED %u before the output and %u in it, "
+                "OK %u with every output burst sent and a response owed, %u otherwise",
+                env_.build.name, tally.cases, static_cast<unsigned long long>(length), tally.aborted_early,
+                tally.aborted_output, tally.ok_tail, tally.ok_other);
+  std::printf("  %s\n", text);
+  outcome.notes.push_back(text);
+  if (tally.aborted_early + tally.aborted_output < get(args, "min_aborted", 1)) {
+    checks.fail(std::string("abort sweep: too few ABORTED records, ") + text);
+  }
+  if (tally.aborted_output < get(args, "min_output", 0)) {
+    checks.fail(std::string("abort sweep: too few aborts in the output writes, ") + text);
+  }
+  if (tally.ok_tail < get(args, "min_tail", 0)) {
+    checks.fail(std::string("abort sweep: too few aborts after the last output burst, ") + text);
+  }
+}
+
+// One job aborted OFFSET cycles after its doorbell, and one rung behind the abort
+void EncodeSupport::sweep_case(const std::string& job_line, const std::string& next_line, unsigned q,
+                               unsigned& tag, uint64_t offset, SweepTally& tally) {
+  // Every earlier write must have its response, so the log lines up with the memory's burst count
+  env_.wait_idle(kSweepIdleLimit);
+  if (!env_.wait_until([&] { return env_.memory.idle(); }, env_.watchdog_limit)) {
+    throw TestAbort("abort sweep: memory not idle after every record was in; " + env_.describe_busy());
+  }
+  write_log_.clear();
+  log_writes_ = true;
+  uint64_t bursts_before = env_.memory.write_bursts;
+
+  unsigned job_tag = tag++;
+  run_line_(job_line + " tag=" + std::to_string(job_tag));
+  EncodeRecord* job = find_tag(job_tag);
+  uint64_t doorbell = cycle_count;
+  while (cycle_count - doorbell < offset && !job->done) {
+    env_.wait_cycles(1);
+    if (cycle_count % 16 == 0) env_.service();
+  }
+  bool done_before = job->done;
+  run_line_("queue " + std::to_string(q) + " abort");
+  size_t bursts_sent = env_.memory.write_bursts - bursts_before;
+
+  unsigned next_tag = tag++;
+  run_line_(next_line + " rv=" + std::to_string(tally.cases % 4) + " tag=" + std::to_string(next_tag));
+  EncodeRecord* next = find_tag(next_tag);
+  wait_done({job, next});
+  env_.wait_idle(kSweepIdleLimit);
+  log_writes_ = false;
+  run_line_("check_idle");
+  tally.cases++;
+
+  // Output bursts of the job that were still to be sent when the abort was written. The memory sends
+  // every B response of ID 0 in burst order, so the log holds the bursts in the order they were sent.
+  uint64_t low = job->job.out_addr;
+  uint64_t high = low + job->written.size();
+  unsigned output_bursts = 0;
+  unsigned later = 0;
+  for (size_t i = 0; i < write_log_.size(); i++) {
+    const Burst& burst = write_log_[i];
+    if (burst.address >= high || burst.address + burst.bytes <= low) continue;
+    output_bursts++;
+    if (i >= bursts_sent) later++;
+  }
+  size_t written = static_cast<size_t>(std::count(job->written.begin(), job->written.end(), 1));
+  bool complete = written == job->written.size();
+
+  char text[300];
+  std::snprintf(text, sizeof text,
+                "abort %llu cycles after the doorbell of tag %u: %s, %u output bursts, %u of them sent after the "
+                "abort, %zu of %zu bytes written",
+                static_cast<unsigned long long>(offset), job_tag, status_name(job->status).c_str(), output_bursts,
+                later, written, job->written.size());
+  if (checks.verbose) std::printf("  %s\n", text);
+
+  if (next->status != mct::kStatusOk) {
+    checks.fail("abort sweep: job tag " + std::to_string(next_tag) + " rung after the abort completed " +
+                status_name(next->status));
+  }
+  if (job->status == mct::kStatusAborted) {
+    if (complete) checks.fail(std::string("abort sweep: ABORTED with its output completely written, ") + text);
+    (written ? tally.aborted_output : tally.aborted_early)++;
+    return;
+  }
+  if (job->status != mct::kStatusOk) {
+    checks.fail(std::string("abort sweep: ") + text);
+    return;
+  }
+
+  // A job stops at the next burst boundary of its output. The burst in flight and one more issued while
+  // the abort travels to the encoder may still go, so three or more later bursts mean it never stopped.
+  if (job->accepted_at_stop && later >= kLateBurstLimit) {
+    checks.fail(std::string("abort sweep: completed OK although the abort came before its last bursts, ") + text);
+  }
+  bool tail = job->accepted_at_stop && !done_before && later == 0 && !job->complete_at_stop;
+  (tail ? tally.ok_tail : tally.ok_other)++;
+}
+
 void EncodeSupport::command(const std::vector<std::string>& words, const Args& args, TestOutcome& outcome) {
   std::string action = words.size() > 1 ? words[1] : "";
   if (action == "perf") {
@@ -482,6 +622,8 @@ void EncodeSupport::command(const std::vector<std::string>& words, const Args& a
     wait_output(*record, static_cast<size_t>(get(args, "bytes", record->written.size())));
   } else if (action == "every_k") {
     every_k(args);
+  } else if (action == "abort_sweep") {
+    abort_sweep(args, outcome);
   } else {
     throw TestAbort("unknown enc action '" + action + "'");
   }

@@ -45,6 +45,23 @@ class EncodeSupport {
     unsigned status = 0;
     uint64_t submit_cycle = 0;
     uint64_t done_cycle = 0;
+    bool accepted_at_stop = false;  // SQ_HEAD read before the last abort or flush showed it accepted
+    bool complete_at_stop = false;  // every output byte had its B response by then
+  };
+
+  // One write burst as its B response committed it
+  struct Burst {
+    uint64_t address = 0;
+    uint64_t bytes = 0;
+  };
+
+  // Where the aborts of a sweep landed
+  struct SweepTally {
+    unsigned cases = 0;
+    unsigned aborted_early = 0;   // ABORTED before any output byte was written
+    unsigned aborted_output = 0;  // ABORTED with part of the output written
+    unsigned ok_tail = 0;         // OK, every output burst sent and some B response still owed
+    unsigned ok_other = 0;        // OK in the race at the last bursts, or done before the abort
   };
 
   struct LoopBack {
@@ -72,6 +89,9 @@ class EncodeSupport {
   void cycles(const Args& args, TestOutcome& outcome);
   void every_k(const Args& args);
   void every_n(const Args& args);
+  void abort_sweep(const Args& args, TestOutcome& outcome);
+  void sweep_case(const std::string& job_line, const std::string& next_line, unsigned q, unsigned& tag,
+                  uint64_t offset, SweepTally& tally);
 
   Env& env_;
   LineRunner run_line_;
@@ -83,6 +103,8 @@ class EncodeSupport {
   LoopBack pending_loop_back_;
   bool have_loop_back_ = false;
   bool encode_in_queue_ = false;
+  bool log_writes_ = false;
+  std::vector<Burst> write_log_;
 };
 
 }  // namespace tb
