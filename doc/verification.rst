@@ -276,6 +276,21 @@ starts its second from Sc = 4. The case checks output positions 2, 3, 96 to
 99 and 192 to 195 against 1, 0, 1, 0, 1, 1, 1, 1, 0, 0 besides the whole
 output against the model.
 
+The decoder bench lists its cases with their blocks in its own document.
+These cases check a counter or a reset rather than decoded data:
+
+====================  ====================================================  ==================================================
+case                  large build                                           small build
+====================  ====================================================  ==================================================
+reset_mid_block       a K = 512 block reset at every delay from 0 to 63     the same
+                      cycles after its commit, each reset followed by a
+                      K = 40 block checked against the model
+pack_block_count      K = 488, 6,144 (skipped), 128, 2,048 (aborted         K = 112, 6,144 (skipped), 64, 2,048 (aborted
+                      before its offer) and 96, with ``perf_block``         before its offer) and 40, with the same three
+                      pulsing exactly once for each of the three blocks     pulses
+                      decoded to the end
+====================  ====================================================  ==================================================
+
 Top-level tests
 ---------------
 
@@ -374,6 +389,9 @@ encode_abort          abort and flush of a queue of encode jobs at several stage
                       with other queues running
 encode_abort_stages   abort of one encode job in bit selection and of the next waiting
                       to copy into the matrices
+encode_abort_output   aborts of one K = 6,144 encode job swept from its doorbell to past
+                      its end, behind long write responses and behind a slow write
+                      channel, each followed by a job rung after the abort (see below)
 encode_cycles         encoder cycles per job for K = 6,144 and E = 18,444 behind the
                       100-cycle memory, printed
 encode_tables         encode jobs under identity and reversed column permutations, one
@@ -460,6 +478,63 @@ LLR beats add up to 2^20 bytes (E from 1,048,545 in the large build and from
 read, because the rounded byte count wrapped to 0 in E's 20 bits, and the job
 never completed. The sum now takes one bit more, and both tests pass in both
 builds (``decode_large_e`` decodes its two jobs in about 670,000 cycles).
+
+The encoder writes a job's output while bit selection runs, so an abort that
+arrives after selection has finished the job and before its last write
+response has only a short window. ``encode_abort_output`` aims at it with a
+sweep. It runs one K = 6,144, E = 40,000 job without an abort to find its
+length, then rings the same job again for each abort offset and aborts the
+queue that many cycles after the doorbell. The offsets step by 400 cycles
+over the run and by 40 cycles (50 in the second sweep) over its last 900
+cycles and 225 cycles past its end. After each abort a K = 1,024 job is rung
+into the same queue, and ``check_idle`` reads the queue's registers back once
+both have completed. The first sweep runs behind a memory of 300 cycles of
+mean latency, so that the write responses hold the job well after its last
+burst. The second runs behind 100 cycles with 85 % stalls, where the write
+channel is slower than selection and output beats are still queued when
+selection ends.
+
+Every write carries ID 0 and the memory returns B responses in order, so the
+testbench knows which output bursts the memory had taken whole when the abort
+was written. On top of the scoreboard's abort rules, each case fails as
+follows:
+
+=========================================  ===================================================
+job                                        fails when
+=========================================  ===================================================
+swept job, ABORTED                         every byte of its output was written
+swept job, OK, accepted before the abort   three or more of its output bursts were sent after
+                                           the abort
+job rung after the abort                   it is not OK with the model's output
+=========================================  ===================================================
+
+The burst in flight and one more issued while the abort reaches the encoder
+may still go, so two later bursts are allowed. Each sweep also fails with
+fewer than four ABORTED jobs. The first fails with fewer than three jobs that
+completed OK with every output burst sent before the abort and a response
+still owed, which is the window of the ``abort_encode_output`` cover point,
+and the second with fewer than four ABORTED jobs that had written part of
+their output. A design that ignores the abort fails. With the sweep's Q_CMD
+write changed to 0 in a copy of the testbench, the small build's first
+failure came at 800 cycles (OK with all 20 output bursts sent after the
+abort), and the second sweep had no ABORTED job.
+
+``make -C dv/tb run TESTS=encode_abort_output`` gave these counts. The test
+took 218,610 cycles (32 s of CPU time) in the large build and 313,220 cycles
+(13 s) in the small one.
+
+=====  ======  ======  ============  ============  ========================  ========
+build  sweep   aborts  ABORTED, no   ABORTED with  OK, last burst sent and   other OK
+                       output        output        a response owed
+=====  ======  ======  ============  ============  ========================  ========
+large  first   35      3             10            12                        10
+large  second  27      3             15            2                         7
+small  first   37      4             6             6                         21
+small  second  31      3             17            2                         9
+=====  ======  ======  ============  ============  ========================  ========
+
+The other OK jobs were accepted after the abort, had completed or had every
+write response before it, or sent their last burst while it arrived.
 
 The memory model gives every buffer the lifetime of its job. The block may
 read a descriptor slot once it is rung, and the job's data buffers once that
