@@ -512,8 +512,8 @@ The burst in flight and one more issued while the abort reaches the encoder
 may still go, so two later bursts are allowed. Each sweep also fails with
 fewer than four ABORTED jobs. The first fails with fewer than three jobs that
 completed OK with every output burst sent before the abort and a response
-still owed, which is the window of the ``abort_encode_output`` cover point,
-and the second with fewer than four ABORTED jobs that had written part of
+still owed, the case aimed at the ``abort_encode_output`` cover point, and
+the second with fewer than four ABORTED jobs that had written part of
 their output. A design that ignores the abort fails. With the sweep's Q_CMD
 write changed to 0 in a copy of the testbench, the small build's first
 failure came at 800 cycles (OK with all 20 output bursts sent after the
@@ -1515,11 +1515,14 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage BUILD=large`` and ``make
-coverage BUILD=small`` on the tree with packed blocks, with
-``COVERAGE_JOBS=2`` while the machine was shared with other jobs. All 113
-tests of the CI list passed in both builds. The large build reached 95.5 %
-(1485/1555) of lines and 97.4 % (2367/2430) of branches, and the small build
-95.7 % (1434/1499) of lines and 97.6 % (2267/2322) of branches. The table
+coverage BUILD=small`` on the tree with packed blocks and
+``encode_abort_output``, with ``COVERAGE_JOBS=2`` while the machine was
+shared with other jobs. All 114 tests of the CI list passed in both builds.
+The large build took 7 minutes to build and 12 to run its tests, and the
+small one 6 and 10. The large build reached 95.5 % (1485/1555) of lines
+and 97.4 % (2367/2430) of branches, and the small build 95.7 % (1434/1499)
+of lines and 97.6 % (2267/2322) of branches, the same as before the new
+test. The table
 gives each unit under the instance name the report prints. The large build
 counts more decoder points than the small one, because its lane networks have
 more stages and group sizes.
@@ -1539,10 +1542,15 @@ unit                     large line           large branch         small line   
 total                    95.5 % (1485/1555)   97.4 % (2367/2430)   95.7 % (1434/1499)   97.6 % (2267/2322)
 =======================  ===================  ===================  ===================  ===================
 
-The report made 209 checks in each build, and 208 passed in each. The one
-failure in both builds is ``abort_encode_output``, which no test of the CI
-list hit, so both targets failed on it. The points the plan lets stay at
-zero did so: ``decode_g2`` in the large build, and ``fence_four_engines``,
+The report made 209 checks in each build, and all of them passed, so both
+targets pass. ``abort_encode_output`` counts an abort that reaches an encode
+job after bit selection has finished it and before its output writes have.
+The writes run while selection does, so this window is short, and the abort
+of ``encode_abort`` at the 1,000-byte point lands in selection.
+``encode_abort_output`` alone hits the point, 8 times in the large build and
+6 in the small one. That is fewer than its jobs that completed OK with every
+output burst sent and a response owed (14 and 8), so the testbench's count
+is no measure of the point. The points the plan lets stay at zero did so: ``decode_g2`` in the large build, and ``fence_four_engines``,
 ``decode_p5`` to ``decode_p16``, ``running_blocks_3``, ``running_blocks_4``,
 ``decode_g8`` and ``decode_g16`` in the small one.
 
@@ -1957,11 +1965,13 @@ abort_packed_block               iteration checker       pack_mixed_2, pack_mixe
                                                          pack_mixed_4 and 2 more             pack_mixed_3 and 3 more
 whole_array_after_packed         iteration checker       abort_stages, axi_interleave,       abort_stages, axi_interleave,
                                                          cpl_write_error and 35 more         cpl_write_error and 33 more
-abort_encode_input               encoder checker         encode_abort                        encode_abort
-abort_encode_trellis             encoder checker         encode_abort                        encode_abort
+abort_encode_input               encoder checker         abort_paused, db_abort,             abort_paused, db_abort,
+                                                         encode_abort and 1 more             encode_abort and 1 more
+abort_encode_trellis             encoder checker         encode_abort, encode_abort_output   encode_abort, encode_abort_output
 abort_encode_copy                encoder checker         encode_abort_stages                 encode_abort_stages
-abort_encode_select              encoder checker         encode_abort, encode_abort_stages   encode_abort_stages
-abort_encode_output              encoder checker         encode_abort                        encode_abort
+abort_encode_select              encoder checker         db_abort, encode_abort,             db_abort, encode_abort,
+                                                         encode_abort_output and 1 more      encode_abort_output and 1 more
+abort_encode_output              encoder checker         encode_abort_output                 encode_abort_output
 sq_tail_beyond_ring              register checker        reg_doorbell                        reg_doorbell
 sq_tail_past_head                register checker        reg_doorbell                        reg_doorbell
 cq_head_beyond_ring              register checker        reg_doorbell                        reg_doorbell
