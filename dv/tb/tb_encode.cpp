@@ -486,6 +486,7 @@ void EncodeSupport::abort_sweep(const Args& args, TestOutcome& outcome) {
   env_.wait_idle(kSweepIdleLimit);
   run_line_(job_line + " tag=" + std::to_string(tag));
   EncodeRecord* reference = find_tag(tag++);
+  if (!reference) throw TestAbort("enc abort_sweep: the job line gives no valid encode job");
   uint64_t doorbell = cycle_count;
   wait_done({reference});
   if (reference->status != mct::kStatusOk) {
@@ -537,6 +538,7 @@ void EncodeSupport::sweep_case(const std::string& job_line, const std::string& n
   unsigned job_tag = tag++;
   run_line_(job_line + " tag=" + std::to_string(job_tag));
   EncodeRecord* job = find_tag(job_tag);
+  if (!job) throw TestAbort("enc abort_sweep: no record of tag " + std::to_string(job_tag));
   uint64_t doorbell = cycle_count;
   while (cycle_count - doorbell < offset && !job->done) {
     env_.wait_cycles(1);
@@ -549,6 +551,7 @@ void EncodeSupport::sweep_case(const std::string& job_line, const std::string& n
   unsigned next_tag = tag++;
   run_line_(next_line + " rv=" + std::to_string(tally.cases % 4) + " tag=" + std::to_string(next_tag));
   EncodeRecord* next = find_tag(next_tag);
+  if (!next) throw TestAbort("enc abort_sweep: no record of tag " + std::to_string(next_tag));
   wait_done({job, next});
   env_.wait_idle(kSweepIdleLimit);
   log_writes_ = false;
