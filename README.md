@@ -111,7 +111,7 @@ OpenROAD-flow-scripts with its ASAP7 platform and `FLOW_HOME` set to its
 | `make -C dv/tb db BUILD=small` (or `large`) | the duo-binary tests of the CI list alone | a part of the CI list's time (1.5 minutes for the small build's whole list and 4.4 for the large one, after `make test` has built the testbench) |
 | `make mutants-long` | every row of the mutant table, with the eqy proofs of the two waivers and the miters of the listed survivors | not run whole on this table of 111 rows. Before packing, 38.7 minutes for all 92 rows then in it with `MUTANT_JOBS=3` on a fresh clone beside CI and layouts, miters included, half an hour of it the M36 miter's time-out |
 | `make formal JOBS=4` | SymbiYosys proofs of `formal/` and the same properties in Verilator | 10.2 minutes with `JOBS=3` beside other builds, all 70 passed (37 proofs and 33 Verilator runs), the packed iteration control proofs included |
-| `make coverage BUILD=large` (or `small`) | line, branch and named cover point coverage over the CI list | 9.6 minutes for the large build and 5.7 for the small one on a fresh clone held to two cores (8 and 4 on more cores beside a layout) |
+| `make coverage BUILD=large` (or `small`) | line, branch and named cover point coverage over the CI list | 9.6 minutes for the large build and 5.7 for the small one on a fresh clone held to two cores before the encoder abort sweep was added (19 and 16 minutes with it, build included, on a machine loaded with layouts) |
 | `make accuracy` | frame error rates of the C++ models and the FER 1e-2 crossings of the LTE and duo-binary blocks, one thread a core (`ACCURACY_ARGS="--threads N"` limits it, `--code lte` or `--code db` runs one block) | 20 minutes for the LTE block with `--threads 4` on a fresh clone, beside a detailed route, and 29 minutes for the duo-binary block with `--threads 3` beside other jobs |
 | `make synth BUILD=small` (or `large`) | whole-design synthesis, each distinct module mapped once, and timing unit by unit | 19 to 32 minutes for the large build with `SYNTH_JOBS=2` beside layouts, 7.4 minutes for the small build with `SYNTH_JOBS=3` beside two layouts (59 minutes with `SYNTH_JOBS=2` on a more heavily loaded machine, when the encoder's input stage alone took 29 minutes to map) |
 | `make pnr BUILD=large BLOCK=mct_qpp_agu` | layout of one block (or of several, named in `BLOCK`) with the stock OpenROAD flow; without `BLOCK` every block of the build | 10 to 30 minutes for the small encoder stages, 2 to 40 minutes for the small register file units and an hour for its ring unit, 50 minutes to 1 hour 30 minutes for the QPP unit, 1 hour 30 minutes for the encoder's selection stage and 1 hour 40 minutes for the SISO engine on a shared machine; one detailed route of the register file and queue manager needs over 20 GB |
@@ -250,7 +250,7 @@ line gone. After that run only documents and layout configurations changed.
 | encoder selection stage layout, after detailed routing, second attempt | 46,105 cells, 4,726 µm², 38.9 % utilization, setup +230.2 ps and TNS 0 (WC), hold +39.4 ps (BC), 0 DRC, 30.7 mW (WC), 928 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_select` |
 | synthesized netlist, top-level `decode_harq` and `encode` with each unit in turn as netlist, and the reset check from X on the whole netlist | not run | each of the eight units (reset synchronizer, code block buffer, DMA master, register file, context unit, rate recovery, encoder and decoder) passed both tests with the RTL cycle counts of the time (15,364 and 5,814), bit-exact against the model, before packing. The reset check passed (520 checks). With packing only the decoder's netlist was run again: both tests pass at the packed RTL's cycle counts (15,449 and 5,814). | bit-exact, control outputs known after reset | `make gls-top` |
 | SISO engine, routed netlist through the SISO unit bench | with the duo-binary datapath, 168 passed (96 of them duo-binary), 0 failed, reset check from X passes | same module | bit-exact | `make gls BLOCK=mct_siso` |
-| line and branch coverage over the CI list, duo-binary and packing tests included | 95.5 % lines, 97.4 % branches, 208 of 209 checks passed (`abort_encode_output` not hit) | 95.7 %, 97.6 %, 208 of 209 (the same point) | 90 %, every cover point of the plan | `make coverage BUILD=large`, `BUILD=small` |
+| line and branch coverage over the CI list, duo-binary and packing tests included | 95.5 % lines, 97.4 % branches, 209 of 209 checks passed | 95.7 %, 97.6 %, 209 of 209 | 90 %, every cover point of the plan | `make coverage BUILD=large`, `BUILD=small` |
 
 The idle time with the next block not yet loaded comes from short blocks in
 the mixed sequence, which decode faster than rate recovery can load the next
@@ -271,15 +271,6 @@ suites, a missed target, a check not run or a weakness found so far. No CI
 test fails. Every row of the design review record is closed with its
 covering test or run.
 
-- `make coverage` fails in both builds on one cover point of the plan,
-  `abort_encode_output` (an abort while an encode job's output is written
-  after its selection ended), which no CI test hits any more. The plan
-  names `encode_abort` for it, but a monitor on the checker showed that its
-  abort at the 1,000-byte point lands in the selection stage, on this tree
-  and on the tree before the testbench's flush-settling change alike,
-  because the output is written while selection runs. Some other test hit
-  the point in the last passing coverage run, and which one was not traced.
-  Line and branch figures are above the target.
 - Coverage (`make coverage`) runs the CI list of the top-level testbench,
   and the decoder bench's duo-binary and packed cases are unit tests outside
   it.
