@@ -201,7 +201,7 @@ line gone. After that run only documents and layout configurations changed.
 |---|---|---|---|---|
 | throughput, back-to-back K=6,144, HARQ combine, 6 iterations, 100-cycle memory with 25 % stalls | 2.334 bits/clock | 0.645 bits/clock | 2.2 / 0.6 | `make test` (top `throughput`) |
 | array idle per block boundary with the next block ready, mixed sequence | 1 cycle (largest, PERF_IDLE_MAX), 1.1 (mean) | 1 cycle (largest), 1.1 (mean) | at most 64 | `make test` (top `reconfig`) |
-| array idle per block boundary with the next block not yet loaded, same sequence | 227.5 cycles (mean) | 410.5 cycles (mean) | reported separately | `make test` (top `reconfig`) |
+| cycles per block boundary with a segment free and the next block not yet loaded (PERF_IDLE_NOT_READY), same sequence | 227.5 cycles (mean) | 410.5 cycles (mean) | reported separately | `make test` (top `reconfig`) |
 | array idle from an abort of the active block to the next block's first read | 7 to 10 cycles | 7 to 10 cycles | at most 64 | `make test` (`decoder_large`, `decoder_small`) |
 | decode throughput beside a queue of K=6,144 encode jobs, 6 iterations | 2.335 bits/clock (2.315 alone) | 0.645 (0.640 alone) | unaffected | `make test` (top `encode_mixed`) |
 | encoder, K=6,144, E=18,444, 100-cycle memory with 25 % stalls | 902 cycles a job back to back, 1,620 for one job | 991 and 1,846 | 8 information bits a cycle (768 cycles a job) | `make test` (top `encode_cycles`) |
@@ -256,7 +256,15 @@ The idle time with the next block not yet loaded comes from short blocks in
 the mixed sequence, which decode faster than rate recovery can load the next
 one behind a 100-cycle memory. The specification reports it separately from
 the reconfiguration figure. Before packing it was 184.6 and 344.7 cycles a
-boundary. Where the rise comes from has not been measured. The accuracy figures come from one run of
+boundary. With packing the counter counts every cycle with a free segment,
+not only cycles with the whole array idle, so the first K = 40 block's 644
+cycles on one group, while the K = 6,144 block behind it loads, now count.
+That is 58.5 cycles a boundary in both builds. Counted the old way (array
+empty) the packed RTL gives 168.9 and 351.9 cycles on the same seed, and a
+run with a zero-latency memory is 76 cycles quicker than before packing in
+both builds. One seed's mean moves by about 15 cycles a boundary (25 in the
+small build) with the memory seed, and about 220 of its cycles are the wait
+for the first block, which is not a boundary. The accuracy figures come from one run of
 `make accuracy` with at least 100 frame errors at every point that brackets
 a crossing, and the verification plan gives every point. The synthesis
 figures are before placement. Both builds were synthesized on this RTL,
