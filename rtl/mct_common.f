@@ -47,6 +47,7 @@ rtl/mct_qpp_agu.sv
 rtl/mct_ram_1p.sv
 rtl/mct_ram_1r1w.sv
 rtl/mct_rate_recovery.sv
+rtl/mct_regs_apb.sv
 rtl/mct_regs_cpl.sv
 rtl/mct_regs_flush.sv
 rtl/mct_regs_irq.sv

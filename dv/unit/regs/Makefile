@@ -8,7 +8,7 @@ BENCH := $(REPO)/dv/unit/regs
 BUILD := $(REPO)/build/regs
 
 REGS_RTL := $(addprefix $(RTL)/,mct_pkg.sv mct_fifo.sv mct_regs_wrr.sv mct_regs_cpl.sv \
-	mct_regs_irq.sv mct_regs_perf.sv mct_regs_flush.sv mct_regs_ring.sv mct_regs_stats.sv mct_regs_tables.sv mct_regs_queues.sv sva/mct_regs_queues_checker.sv \
+	mct_regs_irq.sv mct_regs_perf.sv mct_regs_flush.sv mct_regs_ring.sv mct_regs_stats.sv mct_regs_tables.sv mct_regs_apb.sv mct_regs_queues.sv sva/mct_regs_queues_checker.sv \
 	sva/mct_regs_stats_checker.sv)
 STATS_RTL := $(addprefix $(RTL)/,mct_pkg.sv mct_regs_stats.sv sva/mct_regs_stats_checker.sv)
 
