@@ -85,7 +85,7 @@ GLS_MODULE_qpp := mct_qpp_agu
 GLS_MODULE_mct_siso := mct_siso
 GLS_MODULE_mct_qpp_agu := mct_qpp_agu
 GLS_UNITS := mct_dma_read mct_dma_write mct_desc_ctx_fetch mct_desc_ctx_check \
-	mct_desc_ctx_setup mct_desc_ctx_jobs mct_desc_ctx_enc mct_desc_ctx_retire
+	mct_desc_ctx_setup mct_desc_ctx_jobs mct_desc_ctx_enc mct_desc_ctx_retire mct_regs_apb
 GLS_MODULE := $(or $(GLS_MODULE_$(BLOCK)),$(filter $(BLOCK),$(GLS_UNITS)))
 GLS_NETLIST := build/pnr/$(BUILD)/$(GLS_MODULE)/results/asap7/$(GLS_MODULE)/base/6_final.v
 

@@ -1634,6 +1634,15 @@ the layout figures of these stages are older than the mode.
 Register file
 -------------
 
+``mct_regs_queues`` only wires the register file's units together.
+``mct_regs_apb`` holds the APB decode, the read multiplexer, the registered
+response, the global status, error and interrupt registers and the
+eligibility flops, while the tables, counters, rings, commands, arbiter,
+statistics, completion writes and coalescing each have their own unit
+(``mct_regs_tables``, ``mct_regs_perf``, ``mct_regs_ring``,
+``mct_regs_flush``, ``mct_regs_wrr``, ``mct_regs_stats``, ``mct_regs_cpl``
+and ``mct_regs_irq``).
+
 The per-queue statistics (QSTAT registers of the interface specification)
 live in ``mct_regs_stats``. Every queue has its own live counters and its own
 snapshot, both in flops, but the adders are shared by all queues, because at

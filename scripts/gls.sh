@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Gate-level run of one block through its unit bench in Verilator and a reset check in Icarus
 set -euo pipefail
-usage="usage: gls.sh siso|qpp|<unit of mct_axi_dma or mct_desc_ctx> netlist output-directory"
+usage="usage: gls.sh siso|qpp|<unit of mct_axi_dma, mct_desc_ctx or mct_regs_queues> netlist output-directory"
 block=${1:?$usage}
 netlist=${2:?$usage}
 out=$(mkdir -p "${3:?$usage}" && cd "$3" && pwd)
@@ -16,13 +16,14 @@ case $block in
   siso | mct_siso) block=siso top=mct_siso ;;
   qpp | mct_qpp_agu) block=qpp top=mct_qpp_agu ;;
   mct_dma_read | mct_dma_write) top=$block block=dma ;;
+  mct_regs_apb) top=$block block=regs ;;
   mct_desc_ctx_fetch | mct_desc_ctx_check | mct_desc_ctx_setup | mct_desc_ctx_jobs | \
     mct_desc_ctx_enc | mct_desc_ctx_retire) top=$block block=ctx ;;
-  *) echo "unknown block '$block', use siso, qpp or a unit of the DMA or context unit" >&2; exit 1 ;;
+  *) echo "unknown block '$block', use siso, qpp or a unit of the DMA, context unit or register file" >&2; exit 1 ;;
 esac
 case $build in
-  large) width=256 ;;
-  small) width=128 ;;
+  large) width=256 queues=8 ;;
+  small) width=128 queues=4 ;;
   *) echo "GLS_BUILD must be large or small" >&2; exit 1 ;;
 esac
 
@@ -56,8 +57,8 @@ if ! yosys -q -l "$out/flatten.log" -p "$read_libs
   exit 1
 fi
 
-# A unit of the DMA master or the context unit runs in its block's bench, with the other
-# units as RTL. Parameters that the block passes to the netlist are dropped.
+# A unit of the DMA master, the context unit or the register file runs in its block's bench,
+# with the other units as RTL. Parameters that the block passes to the netlist are dropped.
 bench_status=0
 printf '`verilator_config\nlint_off -rule PINNOTFOUND\n' > "$out/netlist.vlt"
 unit_sources="$out/netlist.vlt $out/${top}_flat.v $root/dv/gls/mct_macro_models.sv"
@@ -86,6 +87,17 @@ case $block in
       "$out/verilator/$build/Vmct_desc_ctx" +verilator+rand+reset+2; } \
       > "$out/bench.log" 2>&1 || bench_status=1
     ;;
+  regs)
+    rtl=$(make -s -C "$root/dv/unit/regs" -p -n clean 2>/dev/null | sed -n 's/^REGS_RTL := //p')
+    # The queue checker is left out, as the DMA checker is, because its reset check
+    # samples pready at the first clock edge, before the reset has cleared the cell flops
+    drop="/$top.sv$\|/mct_regs_queues_checker.sv$"
+    sources="$(tr ' ' '\n' <<< "$rtl" | grep -v "$drop" | paste -sd' ') $unit_sources"
+    { make -C "$root/dv/unit/regs" BUILD="$out/verilator" REGS_RTL="$sources" \
+        "$out/verilator/$build/Vmct_regs_queues" &&
+      "$out/verilator/$build/Vmct_regs_queues"; } \
+      > "$out/bench.log" 2>&1 || bench_status=1
+    ;;
   *)
     make -C "$root/dv/unit/$block" gls NETLIST="$out/${top}_flat.v" GLS_OUT="$out/verilator" \
       > "$out/bench.log" 2>&1 || bench_status=1
@@ -93,8 +105,8 @@ case $block in
 esac
 grep -E '^(PASS|FAIL) ' "$out/bench.log" || true
 
-# Icarus keeps X, with the platform's own cell models. A unit of the DMA master or the
-# context unit has a reset check only where dv/gls holds a bench for it.
+# Icarus keeps X, with the platform's own cell models. A unit of the DMA master, the context
+# unit or the register file has a reset check only where dv/gls holds a bench for it.
 case $block in
   siso | qpp) reset_name=$block ;;
   *) reset_name=${top#mct_} ;;
@@ -108,6 +120,8 @@ else
   width_param=()
   if [ "$block" = dma ]; then
     width_param=(-P "tb_${reset_name}_reset.AxiDataW=$width")
+  elif [ "$block" = regs ]; then
+    width_param=(-P "tb_${reset_name}_reset.NumQueues=$queues")
   fi
   iverilog -g2012 "${width_param[@]}" -o "$out/reset.vvp" -s "tb_${reset_name}_reset" \
     "$cells"/*RVT*.v "$cells/empty.v" "$root/dv/gls/mct_macro_models.sv" "$netlist" \
