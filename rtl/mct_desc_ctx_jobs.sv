@@ -5,11 +5,14 @@
 // shadow slots and the decoder. Per-slot flags tell the completion side when
 // a job's record is final, which can be early for an aborted job, and a slot
 // is freed once its record is taken and no unit still works on the job.
+// Slots can be set below JobSlots (a power of two, at least 2) to lay the
+// table out at a reduced size, and the slot ports keep their full width.
 module mct_desc_ctx_jobs
   import mct_pkg::*;
   import mct_desc_ctx_pkg::*;
 #(
-    parameter int unsigned NumQueues = 8
+    parameter int unsigned NumQueues = 8,
+    parameter int unsigned Slots     = JobSlots
 ) (
     input logic clk,
     input logic rst_n,
@@ -64,7 +67,8 @@ module mct_desc_ctx_jobs
     input  logic                 cpl_taken
 );
 
-  localparam int unsigned PtrW = JobSlotW + 1;
+  localparam int unsigned SlotW = $clog2(Slots);
+  localparam int unsigned PtrW = SlotW + 1;
   localparam int unsigned ShadowSlots = 2;
 
   typedef logic [PtrW-1:0] job_ptr_t;
@@ -75,30 +79,45 @@ module mct_desc_ctx_jobs
   job_ptr_t hand_ptr_q;
   job_ptr_t free_ptr_q;
 
-  logic [JobSlotW-1:0] setup_slot;
-  logic [JobSlotW-1:0] hand_slot;
-  logic [JobSlotW-1:0] free_slot;
+  logic [SlotW-1:0] accept_index;
+  logic [SlotW-1:0] setup_slot;
+  logic [SlotW-1:0] hand_slot;
+  logic [SlotW-1:0] free_slot;
 
-  assign accept_slot = accept_ptr_q[JobSlotW-1:0];
-  assign setup_slot  = setup_ptr_q[JobSlotW-1:0];
-  assign hand_slot   = hand_ptr_q[JobSlotW-1:0];
-  assign free_slot   = free_ptr_q[JobSlotW-1:0];
+  assign accept_index = accept_ptr_q[SlotW-1:0];
+  assign accept_slot  = JobSlotW'(accept_index);
+  assign setup_slot   = setup_ptr_q[SlotW-1:0];
+  assign hand_slot    = hand_ptr_q[SlotW-1:0];
+  assign free_slot    = free_ptr_q[SlotW-1:0];
+
+  // Slot numbers coming back from other units
+  logic [SlotW-1:0] taken_slot;
+  logic [SlotW-1:0] rr_done_slot;
+  logic [SlotW-1:0] commit_slot;
+  logic [SlotW-1:0] result_slot;
+  logic [SlotW-1:0] read_slot;
+
+  assign taken_slot   = SlotW'(ctx_rr_job.slot);
+  assign rr_done_slot = SlotW'(rr_ctx_done.slot);
+  assign commit_slot  = SlotW'(ctx_dec_cfg.slot);
+  assign result_slot  = SlotW'(dec_ctx_result.slot);
+  assign read_slot    = SlotW'(cpl_read_slot);
 
   job_ptr_t job_count;
   assign job_count  = accept_ptr_q - free_ptr_q;
-  assign jobs_room  = (job_count < PtrW'(JobSlots));
+  assign jobs_room  = (job_count < PtrW'(Slots));
   assign jobs_empty = (job_count == '0);
 
   // Table
-  ctx_desc_t                               job_desc_q    [JobSlots];
-  logic            [    QueueIdW-1:0]      job_queue_q   [JobSlots];
-  logic            [   RingSlotW-1:0]      job_sq_index_q[JobSlots];
-  logic            [        CrcW-1:0]      job_poly_q    [JobSlots];
-  logic            [SubblockCols-1:0][4:0] job_colperm_q [JobSlots];
-  ctx_setup_t                              job_setup_q   [JobSlots];
-  logic            [     CbAddrW-1:0]      job_cb_base_q [JobSlots];
-  ctx_rr_report_t                          job_rr_q      [JobSlots];
-  ctx_dec_report_t                         job_dec_q     [JobSlots];
+  ctx_desc_t                               job_desc_q    [Slots];
+  logic            [    QueueIdW-1:0]      job_queue_q   [Slots];
+  logic            [   RingSlotW-1:0]      job_sq_index_q[Slots];
+  logic            [        CrcW-1:0]      job_poly_q    [Slots];
+  logic            [SubblockCols-1:0][4:0] job_colperm_q [Slots];
+  ctx_setup_t                              job_setup_q   [Slots];
+  logic            [     CbAddrW-1:0]      job_cb_base_q [Slots];
+  ctx_rr_report_t                          job_rr_q      [Slots];
+  ctx_dec_report_t                         job_dec_q     [Slots];
 
   logic            [        CrcW-1:0]      accept_poly;
 
@@ -112,11 +131,11 @@ module mct_desc_ctx_jobs
 
   always_ff @(posedge clk) begin
     if (accept_valid) begin
-      job_desc_q[accept_slot] <= accept_desc;
-      job_queue_q[accept_slot] <= accept_queue;
-      job_sq_index_q[accept_slot] <= accept_sq_index;
-      job_poly_q[accept_slot] <= accept_poly;
-      job_colperm_q[accept_slot] <= regs_ctx_colperm;
+      job_desc_q[accept_index] <= accept_desc;
+      job_queue_q[accept_index] <= accept_queue;
+      job_sq_index_q[accept_index] <= accept_sq_index;
+      job_poly_q[accept_index] <= accept_poly;
+      job_colperm_q[accept_index] <= regs_ctx_colperm;
     end
   end
 
@@ -125,16 +144,16 @@ module mct_desc_ctx_jobs
 
   assign queue_abort = QueueMax'(regs_ctx_abort);
 
-  logic [JobSlots-1:0] busy_q;
-  logic [JobSlots-1:0] abort_q;
-  logic [JobSlots-1:0] sent_q;
-  logic [JobSlots-1:0] taken_q;
-  logic [JobSlots-1:0] rr_done_q;
-  logic [JobSlots-1:0] commit_q;
-  logic [JobSlots-1:0] result_q;
-  logic [JobSlots-1:0] early_q;
-  logic [JobSlots-1:0] early_rr_q;
-  logic [JobSlots-1:0] written_q;
+  logic [Slots-1:0] busy_q;
+  logic [Slots-1:0] abort_q;
+  logic [Slots-1:0] sent_q;
+  logic [Slots-1:0] taken_q;
+  logic [Slots-1:0] rr_done_q;
+  logic [Slots-1:0] commit_q;
+  logic [Slots-1:0] result_q;
+  logic [Slots-1:0] early_q;
+  logic [Slots-1:0] early_rr_q;
+  logic [Slots-1:0] written_q;
 
   // Setup, skipped for a job aborted before it starts
   logic setup_busy_q;
@@ -216,7 +235,7 @@ module mct_desc_ctx_jobs
       ctx_rr_job.y_period <= job_desc_q[hand_slot].y_period;
       ctx_rr_job.w_period <= job_desc_q[hand_slot].w_period;
       ctx_rr_job.y_kept <= job_desc_q[hand_slot].db.y_kept;
-      ctx_rr_job.slot <= hand_slot;
+      ctx_rr_job.slot <= JobSlotW'(hand_slot);
       ctx_rr_job.k <= job_desc_q[hand_slot].k;
       ctx_rr_job.filler <= job_desc_q[hand_slot].filler;
       ctx_rr_job.e <= job_desc_q[hand_slot].e;
@@ -239,7 +258,7 @@ module mct_desc_ctx_jobs
   // Rate recovery reports
   always_ff @(posedge clk) begin
     if (rr_ctx_done_valid) begin
-      job_rr_q[rr_ctx_done.slot] <= '{
+      job_rr_q[rr_done_slot] <= '{
           aborted: rr_ctx_done.aborted,
           dma_error: rr_ctx_done.dma_error,
           dma_reason: rr_ctx_done.dma_reason,
@@ -249,30 +268,30 @@ module mct_desc_ctx_jobs
   end
 
   // Jobs that went to rate recovery, in order, waiting for a shadow slot
-  logic     [JobSlotW-1:0] sent_head;
-  logic                    sent_empty;
+  logic     [SlotW-1:0] sent_head;
+  logic                 sent_empty;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                    sent_full;
-  logic     [  JobSlotW:0] sent_count;
+  logic                 sent_full;
+  logic     [  SlotW:0] sent_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Shadow slots, the first one offered to the decoder
-  dec_cfg_t                shadow_q       [ShadowSlots];
-  logic     [         1:0] shadow_count_q;
-  logic                    shadow_load;
-  dec_cfg_t                shadow_next;
+  dec_cfg_t             shadow_q       [ShadowSlots];
+  logic     [      1:0] shadow_count_q;
+  logic                 shadow_load;
+  dec_cfg_t             shadow_next;
 
   assign shadow_load = !sent_empty && rr_done_q[sent_head] && (shadow_count_q < 2'(ShadowSlots));
 
   mct_fifo #(
-      .Depth(JobSlots),
-      .Width(JobSlotW)
+      .Depth(Slots),
+      .Width(SlotW)
   ) u_sent (
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
       .push     (rr_take),
-      .push_data(ctx_rr_job.slot),
+      .push_data(taken_slot),
       .pop      (shadow_load),
       .head_data(sent_head),
       .empty    (sent_empty),
@@ -285,7 +304,7 @@ module mct_desc_ctx_jobs
     shadow_next.arp = job_setup_q[sent_head].arp;
     shadow_next.skip = job_rr_q[sent_head].dma_error || job_rr_q[sent_head].aborted ||
         abort_q[sent_head];
-    shadow_next.slot = sent_head;
+    shadow_next.slot = JobSlotW'(sent_head);
     shadow_next.k = job_desc_q[sent_head].k;
     shadow_next.p = job_setup_q[sent_head].p;
     shadow_next.group_log = job_setup_q[sent_head].group_log;
@@ -348,7 +367,7 @@ module mct_desc_ctx_jobs
   // Decoder results
   always_ff @(posedge clk) begin
     if (dec_ctx_result_valid) begin
-      job_dec_q[dec_ctx_result.slot] <= '{
+      job_dec_q[result_slot] <= '{
           aborted: dec_ctx_result.aborted,
           iterations: dec_ctx_result.iterations,
           crc_checked: dec_ctx_result.crc_checked,
@@ -381,7 +400,7 @@ module mct_desc_ctx_jobs
       early_rr_q <= '0;
       written_q  <= '0;
     end else begin
-      for (int slot = 0; slot < JobSlots; slot++) begin
+      for (int slot = 0; slot < Slots; slot++) begin
         logic early_now;
         early_now = abort_q[slot] && !commit_q[slot] && (!taken_q[slot] || rr_done_q[slot]);
         if (busy_q[slot] && !written_q[slot] && queue_abort[job_queue_q[slot]]) begin
@@ -397,19 +416,19 @@ module mct_desc_ctx_jobs
         sent_q[hand_slot] <= 1'b1;
       end
       if (rr_take) begin
-        taken_q[ctx_rr_job.slot] <= 1'b1;
+        taken_q[taken_slot] <= 1'b1;
       end
       if (rr_ctx_done_valid) begin
-        rr_done_q[rr_ctx_done.slot] <= 1'b1;
+        rr_done_q[rr_done_slot] <= 1'b1;
       end
       if (dec_ctx_commit) begin
-        commit_q[ctx_dec_cfg.slot] <= 1'b1;
+        commit_q[commit_slot] <= 1'b1;
       end
       if (dec_ctx_result_valid) begin
-        result_q[dec_ctx_result.slot] <= 1'b1;
+        result_q[result_slot] <= 1'b1;
       end
       if (cpl_taken) begin
-        written_q[cpl_read_slot] <= 1'b1;
+        written_q[read_slot] <= 1'b1;
       end
 
       if (free_take) begin
@@ -419,16 +438,16 @@ module mct_desc_ctx_jobs
 
       // A new job clears every flag of its slot
       if (accept_valid) begin
-        busy_q[accept_slot]     <= 1'b1;
-        abort_q[accept_slot]    <= queue_abort[accept_queue];
-        sent_q[accept_slot]     <= 1'b0;
-        taken_q[accept_slot]    <= 1'b0;
-        rr_done_q[accept_slot]  <= 1'b0;
-        commit_q[accept_slot]   <= 1'b0;
-        result_q[accept_slot]   <= 1'b0;
-        early_q[accept_slot]    <= 1'b0;
-        early_rr_q[accept_slot] <= 1'b0;
-        written_q[accept_slot]  <= 1'b0;
+        busy_q[accept_index]     <= 1'b1;
+        abort_q[accept_index]    <= queue_abort[accept_queue];
+        sent_q[accept_index]     <= 1'b0;
+        taken_q[accept_index]    <= 1'b0;
+        rr_done_q[accept_index]  <= 1'b0;
+        commit_q[accept_index]   <= 1'b0;
+        result_q[accept_index]   <= 1'b0;
+        early_q[accept_index]    <= 1'b0;
+        early_rr_q[accept_index] <= 1'b0;
+        written_q[accept_index]  <= 1'b0;
       end
     end
   end
@@ -447,30 +466,34 @@ module mct_desc_ctx_jobs
     end
   end
 
-  assign ctx_rr_abort  = abort_q;
-  assign ctx_dec_abort = abort_q;
+  assign ctx_rr_abort  = JobSlots'(abort_q);
+  assign ctx_dec_abort = JobSlots'(abort_q);
 
-  for (genvar slot = 0; slot < JobSlots; slot++) begin : g_ready
-    assign cpl_ready[slot] = busy_q[slot] && !written_q[slot] && (early_q[slot] || result_q[slot]);
+  logic [Slots-1:0] slot_ready;
+
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_ready
+    assign slot_ready[slot] = busy_q[slot] && !written_q[slot] && (early_q[slot] || result_q[slot]);
   end
+
+  assign cpl_ready = JobSlots'(slot_ready);
 
   // Completion record of one slot
   ctx_dec_report_t decode_report;
 
-  assign decode_report = job_dec_q[cpl_read_slot];
+  assign decode_report = job_dec_q[read_slot];
 
   always_comb begin
     logic rate_known;
     logic early;
     logic decoded;
-    early = early_q[cpl_read_slot];
+    early = early_q[read_slot];
     // A job aborted before rate recovery took it moved no data, whatever rate recovery says
-    rate_known = rr_done_q[cpl_read_slot] && (!early || early_rr_q[cpl_read_slot]);
+    rate_known = rr_done_q[read_slot] && (!early || early_rr_q[read_slot]);
     cpl_read = '0;
     decoded = 1'b0;
-    if (rate_known && job_rr_q[cpl_read_slot].dma_error) begin
+    if (rate_known && job_rr_q[read_slot].dma_error) begin
       cpl_read.status = CPL_DMA_ERROR;
-      cpl_read.reason = job_rr_q[cpl_read_slot].dma_reason;
+      cpl_read.reason = job_rr_q[read_slot].dma_reason;
     end else if (early) begin
       cpl_read.status = CPL_ABORTED;
     end else if (decode_report.dma_error) begin
@@ -488,14 +511,14 @@ module mct_desc_ctx_jobs
       cpl_read.iterations = decode_report.iterations;
       cpl_read.crc_pass = decode_report.crc_pass;
       cpl_read.crc_checked = decode_report.crc_checked;
-      cpl_read.early_stop = decode_report.iterations < job_desc_q[cpl_read_slot].it_max;
+      cpl_read.early_stop = decode_report.iterations < job_desc_q[read_slot].it_max;
     end
-    cpl_read.harq_partial = rate_known && job_rr_q[cpl_read_slot].harq_partial;
-    cpl_read.tag = job_desc_q[cpl_read_slot].tag;
-    cpl_read.sq_index = 16'(job_sq_index_q[cpl_read_slot]);
-    cpl_read.k = job_desc_q[cpl_read_slot].k;
+    cpl_read.harq_partial = rate_known && job_rr_q[read_slot].harq_partial;
+    cpl_read.tag = job_desc_q[read_slot].tag;
+    cpl_read.sq_index = 16'(job_sq_index_q[read_slot]);
+    cpl_read.k = job_desc_q[read_slot].k;
   end
 
-  assign cpl_read_code = job_desc_q[cpl_read_slot].code;
+  assign cpl_read_code = job_desc_q[read_slot].code;
 
 endmodule
