@@ -21,8 +21,8 @@ case $block in
   *) echo "unknown block '$block', use siso, qpp or a unit of the DMA or context unit" >&2; exit 1 ;;
 esac
 case $build in
-  large) width=256 ;;
-  small) width=128 ;;
+  large) width=256 queues=8 ;;
+  small) width=128 queues=4 ;;
   *) echo "GLS_BUILD must be large or small" >&2; exit 1 ;;
 esac
 
@@ -108,6 +108,8 @@ else
   width_param=()
   if [ "$block" = dma ]; then
     width_param=(-P "tb_${reset_name}_reset.AxiDataW=$width")
+  elif [ "$block" = ctx ]; then
+    width_param=(-P "tb_${reset_name}_reset.NumQueues=$queues")
   fi
   iverilog -g2012 "${width_param[@]}" -o "$out/reset.vvp" -s "tb_${reset_name}_reset" \
     "$cells"/*RVT*.v "$cells/empty.v" "$root/dv/gls/mct_macro_models.sv" "$netlist" \

@@ -2,6 +2,8 @@
 `timescale 1ns / 10ps
 module tb_desc_ctx_jobs_reset;
 
+  parameter int NumQueues = 8;
+
   // Port widths of the flattened structs. Icarus cannot read the packages, and a
   // stale width shows up as a port size warning, which fails the run.
   localparam int DescW = 390;
@@ -18,7 +20,7 @@ module tb_desc_ctx_jobs_reset;
   logic [2:0] accept_queue = '0;
   logic [11:0] accept_sq_index = '0;
   logic [DescW-1:0] accept_desc = '0;
-  logic [7:0] regs_ctx_abort = '0;
+  logic [NumQueues-1:0] regs_ctx_abort = '0;
   logic [23:0] crc_poly1 = '0;
   logic [23:0] crc_poly2 = '0;
   logic [159:0] colperm = '0;
