@@ -120,7 +120,7 @@ else
   width_param=()
   if [ "$block" = dma ]; then
     width_param=(-P "tb_${reset_name}_reset.AxiDataW=$width")
-  elif [ "$block" = regs ]; then
+  elif [ "$block" = regs ] || [ "$block" = ctx ]; then
     width_param=(-P "tb_${reset_name}_reset.NumQueues=$queues")
   fi
   iverilog -g2012 "${width_param[@]}" -o "$out/reset.vvp" -s "tb_${reset_name}_reset" \
