@@ -235,11 +235,11 @@ line gone. After that run only documents and layout configurations changed.
 | DMA master layout (22 macros), after detailed routing, second attempt | 46,813 cells, 9,809 µm², 38.7 % utilization, setup +1,079.9 ps and TNS 0 (WC), hold −15.4 ps (BC, missed), 0 DRC, 51.1 mW (WC), 5,024 hold buffers. The third attempt (BC budget 180 ps) stopped in CTS at the hold buffer limit, 8,359 buffers with −94.6 ps left | third attempt, 12 macros, BC budget 180 ps and a 20 ps hold margin: 33,169 cells, 6,398 µm², 39.0 %, setup +1,214.3 ps, hold +30.8 ps, 0 DRC, 29.8 mW, 4,055 hold buffers. The first attempt (6 macros) missed hold by 24.0 ps, the second (without the margin) by 3.6 ps | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_axi_dma`, `BUILD=small` |
 | DMA write engine layout (`mct_dma_write`), after detailed routing | 10,392 cells, 1,250 µm², 51.5 % utilization, setup +1,252.8 ps and TNS 0 (WC), hold +19.9 ps (BC), 0 DRC, 3.35 mW (WC), 6 hold buffers; its netlist passes the DMA bench (6 of 6) and the reset check | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_dma_write`, `make gls BLOCK=mct_dma_write` |
 | DMA read engine layout (`mct_dma_read`, 22 macros), after detailed routing, first attempt | 33,478 cells, 8,318 µm², 37.5 % utilization, setup +1,153.3 ps and TNS 0 (WC), hold −18.0 ps (BC, missed on 43 AXI address outputs), 0 DRC, 47.1 mW (WC), 2,086 hold buffers, 65 minutes, 12.7 GB; its netlist passes the DMA bench (6 of 6) and the reset check. Its port budgets were the whole DMA master's clock insertion figures (355 and 260 ps), but its own routed tree is 242 to 328 ps at WC and 153 to 199 ps at BC. The second attempt's configuration (240 and 150 ps, 20 ps hold margin) is committed and was not run. Retimed by hand in OpenSTA on the first attempt's routed database with that SDC, it gives +1,038.3 ps and +12.7 ps, which is not a layout figure | not run (the whole DMA master meets every target) | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_dma_read`, `make gls BLOCK=mct_dma_read` |
-| context unit layouts by unit, after detailed routing | `mct_desc_ctx_check` 6,850 cells, +1,362.7 ps, +22.0 ps. `mct_desc_ctx_setup` 7,132 cells, +1,616.4 ps, +19.5 ps. `mct_desc_ctx_enc` 6,203 cells, +293.3 ps, +18.3 ps. `mct_desc_ctx_fetch` 5,634 cells, +339.6 ps, +18.5 ps. `mct_desc_ctx_retire` 11,639 cells, +178.4 ps, +38.3 ps. Setup at WC with TNS 0, hold at BC, 0 DRC each, and each netlist passes the context bench (28 of 28) with the other units in RTL. `mct_desc_ctx_jobs` (47,474 cells) has no layout | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=<unit>`, `make gls BLOCK=<unit>` |
+| context unit layouts by unit, after detailed routing | `mct_desc_ctx_check` 6,850 cells, +1,362.7 ps, +22.0 ps. `mct_desc_ctx_setup` 7,132 cells, +1,616.4 ps, +19.5 ps. `mct_desc_ctx_enc` 6,203 cells, +293.3 ps, +18.3 ps. `mct_desc_ctx_fetch` 5,634 cells, +339.6 ps, +18.5 ps. `mct_desc_ctx_retire` 11,639 cells, +178.4 ps, +38.3 ps. `mct_desc_ctx_jobs` at 2 of its 8 job slots: 19,100 cells, 2,587 µm², +158.5 ps, +40.2 ps, 1,903 hold buffers. Setup at WC with TNS 0, hold at BC, 0 DRC each, and each netlist passes the context bench (28 of 28) with the other units in RTL, except the job table's, which passes 27 of 28 because `abort_waiting` needs more than 2 slots (the RTL at 2 slots fails it the same way), and its reset check passes | `mct_desc_ctx_check` is the same module. `mct_desc_ctx_setup` 6,171 cells, +1,564.3 ps, +21.9 ps. `mct_desc_ctx_enc` 6,174 cells, +309.9 ps, +18.6 ps. `mct_desc_ctx_fetch` 4,046 cells, +372.7 ps, +14.1 ps. `mct_desc_ctx_retire` 6,296 cells, +250.9 ps, +23.8 ps. `mct_desc_ctx_jobs` at 2 slots: 19,048 cells, +182.6 ps, +41.2 ps. Every netlist passes the context bench (28 of 28; the job table 27 of 28 as in the large build) | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=<unit>`, `BUILD=small`, `make gls BLOCK=<unit>`, `BUILD=small` |
 | code block buffer layout (register file macros), after detailed routing, second attempt | not run | 48 macros: 30,751 cells (7,725 of them hold buffers), 15,710 µm², 37.8 % utilization, setup +612.8 ps and TNS 0 (WC), hold −12.7 ps (BC, missed), 0 DRC, 91.0 mW (WC). The first attempt stopped in CTS at the hold buffer limit with −368.5 ps. Its netlist passes `decode_harq` and `encode` at the RTL cycle counts | slack ≥ 0, no DRC | `make pnr BUILD=small BLOCK=mct_cb_buffer`, `make gls-top` with the buffer's netlist |
 | register file APB and glue logic layout (`mct_regs_apb`: decode, read multiplexer, response, status, error, interrupt and eligibility flops), after detailed routing | 1,829 cells, 174 µm², 67.4 % utilization, setup +294.1 ps and TNS 0 (WC), hold +14.0 ps (BC), 0 DRC, 0.07 mW (WC), 100 hold buffers; its netlist passes the register bench (27 of 27) and the reset check | 1,667 cells, 156 µm², 67.4 %, setup +251.2 ps, hold +17.9 ps, 0 DRC, 0.06 mW, 87 hold buffers, register bench 27 of 27 and reset check | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_apb`, `BUILD=small`, `make gls BLOCK=mct_regs_apb` |
 | register file table unit layout (`mct_regs_tables`), after detailed routing | 5,034 cells, 551 µm², 50.4 % utilization, setup +631.9 ps and TNS 0 (WC), hold +23.3 ps (BC), 0 DRC, 0.40 mW (WC), 43 hold buffers | 4,834 cells, 531 µm², 49.6 %, setup +591.8 ps, hold +21.9 ps, 0 DRC, 0.42 mW, 18 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_tables`, `BUILD=small` |
-| register file performance counters layout (`mct_regs_perf`), after detailed routing | 1,896 cells, 219 µm², 53.2 % utilization, setup +1,373.6 ps and TNS 0 (WC), hold +22.9 ps (BC), 0 DRC, 0.13 mW (WC), 2 hold buffers | 1,896 cells, 219 µm², 53.2 %, setup +1,373.6 ps, hold +22.9 ps, 0 DRC, 0.13 mW, 2 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_perf`, `BUILD=small` |
+| register file performance counters layout (`mct_regs_perf`), after detailed routing, with the packing counters | 2,402 cells, 278 µm², 52.5 % utilization, setup +1,293.5 ps and TNS 0 (WC), hold +12.5 ps (BC), 0 DRC, 0.14 mW (WC), 1 hold buffer | 2,449 cells, 284 µm², 52.2 %, setup +1,284.8 ps, hold +10.6 ps, 0 DRC, 0.13 mW, 0 hold buffers. Its netlist passes the register bench (27 of 27) and the statistics bench (4 of 4) in each build, run by hand, because `make gls` has no path for the register units other than `mct_regs_apb` | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_perf`, `BUILD=small` |
 | queue arbiter layout (`mct_regs_wrr`), after detailed routing, second attempt | 363 cells, 33 µm², 53.1 % utilization, setup +1,248.7 ps and TNS 0 (WC), hold +13.0 ps (BC), 0 DRC, 0.06 mW (WC), 2 hold buffers. The first attempt, without a hold margin, missed hold by 1.0 ps | 219 cells, 20 µm², 56.8 %, setup +1,410.2 ps, hold +12.6 ps, 0 DRC, 0.03 mW, 3 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_wrr`, `BUILD=small` |
 | queue flush unit layout (`mct_regs_flush`), after detailed routing, second attempt | 975 cells, 95 µm², 69.0 % utilization, setup +455.3 ps and TNS 0 (WC), hold +14.2 ps (BC), 0 DRC, 0.04 mW (WC), 18 hold buffers. The first attempt, without a hold margin, missed hold by 6.1 ps | 511 cells, 48 µm², 71.1 %, setup +453.9 ps, hold +12.8 ps, 0 DRC, 0.02 mW, 31 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_flush`, `BUILD=small` |
 | queue ring unit layout (`mct_regs_ring`), after detailed routing, second attempt | 24,777 cells, 2,825 µm², 49.4 % utilization, setup +13.7 ps and TNS 0 (WC), hold +37.5 ps (BC), 0 DRC, 2.91 mW (WC), 9 hold buffers. The first attempt, without a setup margin, missed setup by 1.8 ps | 12,647 cells, 1,434 µm², 49.1 %, setup +91.5 ps, hold +23.5 ps, 0 DRC, 1.35 mW, 3 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_ring`, `BUILD=small` |
