@@ -67,6 +67,7 @@ rtl/mct_rr_job_seq.sv
 rtl/mct_rr_llr_align.sv
 rtl/mct_rr_req_gen.sv
 rtl/mct_rr_walk.sv
+rtl/mct_rr_walk_array.sv
 rtl/mct_rr_walk_banks.sv
 rtl/mct_siso.sv
 rtl/mct_siso_array.sv

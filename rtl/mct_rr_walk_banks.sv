@@ -1,9 +1,9 @@
 // Bank side of the rate recovery walk.
 //
-// Issued groups arrive in lane order with their LLR and initial values. We map
-// the lanes onto the banks of the three arrays, read the buffer where a later
-// pass adds to it, and write the saturated sums back one stage later. HARQ-out
-// beats are rebuilt from the same lanes and queued for the writer.
+// Issued groups arrive in lane order with their LLR and initial values. Each of
+// the three arrays maps the lanes onto its banks, reads the buffer where a later
+// pass adds to it, and writes the saturated sums back one stage later. HARQ-out
+// beats are rebuilt here from the same lanes and queued for the writer.
 module mct_rr_walk_banks
   import mct_pkg::*;
   import mct_rr_pkg::*;
@@ -43,7 +43,6 @@ module mct_rr_walk_banks
 );
 
   localparam int unsigned Lanes = AxiDataW / 8;
-  localparam int unsigned LaneW = $clog2(Lanes);
   localparam int unsigned Banks = SubblockCols;
   localparam int unsigned Arrays = 3;
   localparam logic signed [SoftW:0] SoftHigh = (SoftW + 1)'(SoftMax);
@@ -59,15 +58,7 @@ module mct_rr_walk_banks
   walk_tag_t s6_tag_q;
   logic [Lanes-1:0] s6_group_q;
   logic [Lanes-1:0][SoftW-1:0] s6_lane_q;
-  logic [Arrays-1:0][Banks-1:0] s6_wr_q;
-  logic [Arrays-1:0][Banks-1:0] s6_consume_q;
-  logic [Arrays-1:0][Banks-1:0][BufAddrW-1:0] s6_addr_q;
-  logic [Arrays-1:0][Banks-1:0][SoftW-1:0] s6_llr_q;
-  logic [Arrays-1:0][Banks-1:0][SoftW-1:0] s6_init_q;
   logic s7_valid_q;
-  logic [Arrays-1:0][Banks-1:0] s7_wr_q;
-  logic [Arrays-1:0][Banks-1:0][BufAddrW-1:0] s7_addr_q;
-  logic [Arrays-1:0][Banks-1:0][SoftW-1:0] s7_data_q;
 
   // HARQ-out assembly
   logic [Lanes-1:0][SoftW-1:0] hout_beat_q;
@@ -102,58 +93,40 @@ module mct_rr_walk_banks
     end
   end
 
-  // Stage 5, lanes to banks, buffer read
+  // Arrays v0, v1 and v2
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bank hits are read by the bound checker only
   logic [Arrays-1:0][Banks-1:0] bank_wr;
   logic [Arrays-1:0][Banks-1:0] bank_rd;
-  logic [Arrays-1:0][Banks-1:0] bank_consume;
-  logic [Arrays-1:0][Banks-1:0][BufAddrW-1:0] bank_addr;
-  logic [Arrays-1:0][Banks-1:0][SoftW-1:0] bank_llr;
-  logic [Arrays-1:0][Banks-1:0][SoftW-1:0] bank_init;
-  logic [4:0] s5_a_low;
-  logic [BufAddrW-1:0] s5_a_high;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign s5_a_low  = s5_tag_q.a_base[4:0];
-  assign s5_a_high = BufAddrW'(s5_tag_q.a_base >> 5);
-
-  always_comb begin
-    for (int array = 0; array < Arrays; array++) begin
-      for (int bank = 0; bank < Banks; bank++) begin
-        logic [4:0] entry;
-        logic [LaneW-1:0] lane;
-        logic hit;
-        entry = 5'(bank) - s5_a_low;
-        if (array == 0) begin
-          hit  = !s5_tag_q.region && (32'(entry) < Lanes);
-          lane = LaneW'(entry);
-        end else begin
-          hit  = s5_tag_q.region && (32'(entry) < Lanes / 2);
-          lane = LaneW'({entry, 1'b0} + 6'(array - 1));
-        end
-        hit = hit && s5_group_q[lane];
-        bank_addr[array][bank] = s5_a_high + BufAddrW'(5'(bank) < s5_a_low);
-        bank_llr[array][bank] = s5_llr_q[lane];
-        bank_init[array][bank] = s5_init_q[lane];
-        bank_consume[array][bank] = hit && s5_consume_q[lane];
-        case (s5_tag_q.mode)
-          MODE_FIRST: begin
-            bank_wr[array][bank] = hit;
-            bank_rd[array][bank] = 1'b0;
-          end
-          MODE_MORE: begin
-            bank_wr[array][bank] = hit && s5_consume_q[lane];
-            bank_rd[array][bank] = hit && s5_consume_q[lane];
-          end
-          default: begin
-            bank_wr[array][bank] = 1'b0;
-            bank_rd[array][bank] = hit;
-          end
-        endcase
-      end
-    end
+  for (genvar array = 0; array < Arrays; array++) begin : g_array
+    mct_rr_walk_array #(
+        .AxiDataW(AxiDataW),
+        .BufAddrW(BufAddrW),
+        .Array   (array)
+    ) u_array (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .kill       (kill),
+        .s5_valid   (s5_valid_q),
+        .s5_tag     (s5_tag_q),
+        .s5_group   (s5_group_q),
+        .s5_consume (s5_consume_q),
+        .s5_llr     (s5_llr_q),
+        .s5_init    (s5_init_q),
+        .s6_valid   (s6_valid_q),
+        .s6_first   (s6_tag_q.mode == MODE_FIRST),
+        .bank_wr    (bank_wr[array]),
+        .bank_rd    (bank_rd[array]),
+        .buf_rd_en  (buf_rd_en[array]),
+        .buf_rd_addr(buf_rd_addr[array]),
+        .buf_rd_data(buf_rd_data[array]),
+        .buf_wr_en  (buf_wr_en[array]),
+        .buf_wr_addr(buf_wr_addr[array]),
+        .buf_wr_data(buf_wr_data[array])
+    );
   end
-
-  assign buf_rd_en   = s5_valid_q ? bank_rd : '0;
-  assign buf_rd_addr = bank_addr;
 
   // First-pass values in lane order, for HARQ-out
   logic [Lanes-1:0][SoftW-1:0] lane_new;
@@ -179,67 +152,20 @@ module mct_rr_walk_banks
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s6_valid_q <= 1'b0;
+      s7_valid_q <= 1'b0;
     end else begin
       s6_valid_q <= s5_valid_q && !kill;
+      s7_valid_q <= s6_valid_q && !kill;
     end
   end
 
   always_ff @(posedge clk) begin
     if (s5_valid_q) begin
-      s6_tag_q <= s5_tag_q;
+      s6_tag_q   <= s5_tag_q;
       s6_group_q <= s5_group_q;
-      s6_lane_q <= lane_new;
-      s6_wr_q <= bank_wr;
-      s6_consume_q <= bank_consume;
-      s6_addr_q <= bank_addr;
-      s6_llr_q <= bank_llr;
-      s6_init_q <= bank_init;
+      s6_lane_q  <= lane_new;
     end
   end
-
-  // Stage 6, saturating add on the read data
-  logic [Arrays-1:0][Banks-1:0][SoftW-1:0] bank_new;
-
-  always_comb begin
-    for (int array = 0; array < Arrays; array++) begin
-      for (int bank = 0; bank < Banks; bank++) begin
-        logic signed [SoftW-1:0] base;
-        logic signed [  SoftW:0] sum;
-        base = (s6_tag_q.mode == MODE_FIRST) ? s6_init_q[array][bank] : buf_rd_data[array][bank];
-        sum  = (SoftW + 1)'(base) + (SoftW + 1)'($signed(s6_llr_q[array][bank]));
-        if (!s6_consume_q[array][bank]) begin
-          bank_new[array][bank] = base;
-        end else if (sum > SoftHigh) begin
-          bank_new[array][bank] = SoftW'(SoftHigh);
-        end else if (sum < SoftLow) begin
-          bank_new[array][bank] = SoftW'(SoftLow);
-        end else begin
-          bank_new[array][bank] = sum[SoftW-1:0];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s7_valid_q <= 1'b0;
-      s7_wr_q    <= '0;
-    end else begin
-      s7_valid_q <= s6_valid_q && !kill;
-      s7_wr_q    <= (s6_valid_q && !kill) ? s6_wr_q : '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s6_valid_q) begin
-      s7_addr_q <= s6_addr_q;
-      s7_data_q <= bank_new;
-    end
-  end
-
-  assign buf_wr_en   = s7_wr_q;
-  assign buf_wr_addr = s7_addr_q;
-  assign buf_wr_data = s7_data_q;
 
   // HARQ-out: banks back to lanes, beats into the FIFO
   logic [4:0] s6_a_low;
