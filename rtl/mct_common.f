@@ -61,6 +61,7 @@ rtl/mct_rr_buffer.sv
 rtl/mct_rr_db_fill.sv
 rtl/mct_rr_db_rows.sv
 rtl/mct_rr_deint.sv
+rtl/mct_rr_deint_stream.sv
 rtl/mct_rr_fetch.sv
 rtl/mct_rr_hout_write.sv
 rtl/mct_rr_job_seq.sv

@@ -1,13 +1,13 @@
 // Deinterleave pass: rate-recovery buffer rows into the code block buffer.
 //
 // We read one interleaver row of all 32 columns of the three arrays per cycle,
-// undo the column permutation and saturate to channel width. A writer then cuts
-// each row into chunks of up to 2G consecutive steps that stay inside one
-// sub-block, so every half of every stream writes distinct banks of a group, and
-// repeats each chunk in all S/G groups. It also takes the four tail columns of
-// the last row. A duo-binary job reads rows of 16 couples instead, through the
-// same writer and without tails. An abort stops both at once and the pass is
-// over without a done pulse.
+// and each stream unit undoes the column permutation, saturates to channel width
+// and queues the row. A writer then cuts each row into chunks of up to 2G
+// consecutive steps that stay inside one sub-block, so every half of every stream
+// writes distinct banks of a group, and repeats each chunk in all S/G groups. It
+// also takes the four tail columns of the last row. A duo-binary job reads rows of
+// 16 couples instead, through the same writer and without tails. An abort stops
+// both at once and the pass is over without a done pulse.
 module mct_rr_deint
   import mct_pkg::*;
 #(
@@ -58,26 +58,7 @@ module mct_rr_deint
   localparam int unsigned Cols = SubblockCols;
   localparam int unsigned Streams = 3;
   localparam int unsigned Chunk = 2 * NumSiso;
-  localparam int unsigned RowBits = Streams * Cols * ChW;
-  localparam logic signed [SoftW-1:0] ChHigh = SoftW'(ChMax);
-  localparam logic signed [SoftW-1:0] ChLow = -SoftW'(ChMax);
-  localparam logic [ChW-1:0] FillerValue = ChW'(ChMax);
-  localparam int unsigned TailCol = Cols - 4;
   localparam int unsigned PortW = CbAddrW + 1;
-
-  typedef logic [Streams-1:0][Cols-1:0][ChW-1:0] row_t;
-
-  function automatic logic [ChW-1:0] sat_ch(input logic [SoftW-1:0] value);
-    logic signed [SoftW-1:0] v;
-    v = $signed(value);
-    if (v > ChHigh) begin
-      return ChW'(ChMax);
-    end else if (v < ChLow) begin
-      return ChW'(-ChMax);
-    end else begin
-      return v[ChW-1:0];
-    end
-  endfunction
 
   // Row reader
   logic reading_q;
@@ -85,20 +66,12 @@ module mct_rr_deint
   logic [Cols-1:0][BufAddrW-1:0] word_q;
   logic [Cols-1:0][4:0] sel_q;
   logic data_valid_q;
-  logic [SoftW-1:0] carry_q;
   logic read_fire;
   logic [1:0] row_count;
   logic row_pop;
-  row_t row_in;
-  logic [Streams-1:0][Cols-1:0][SoftW-1:0] lte_row;
   logic [Streams-1:0][Cols-1:0][SoftW-1:0] db_row;
   logic [Streams-1:0][Cols-1:0][BufAddrW-1:0] db_rd_addr;
-  row_t row_head;
   logic row_empty;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The row FIFO is sized by its count, so its full flag is not needed
-  logic row_full;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign read_fire = reading_q && ((2'(row_count) + 2'(data_valid_q) - 2'(row_pop)) < 2'd2);
   assign reading   = reading_q;
@@ -146,19 +119,6 @@ module mct_rr_deint
     end
   end
 
-  // Column permutation; v2 holds y2 one column on, so column 0 comes from the previous row
-  always_comb begin
-    for (int col = 0; col < Cols; col++) begin
-      lte_row[0][col] = buf_rd_data[0][sel_q[col]];
-      lte_row[1][col] = buf_rd_data[1][sel_q[col]];
-      if (col == 0) begin
-        lte_row[2][col] = carry_q;
-      end else begin
-        lte_row[2][col] = buf_rd_data[2][sel_q[col-1]];
-      end
-    end
-  end
-
   mct_rr_db_rows #(
       .BufAddrW(BufAddrW)
   ) u_db_rows (
@@ -173,36 +133,6 @@ module mct_rr_deint
       .rd_addr    (db_rd_addr),
       .rd_data    (buf_rd_data),
       .row        (db_row)
-  );
-
-  always_comb begin
-    for (int stream = 0; stream < Streams; stream++) begin
-      for (int col = 0; col < Cols; col++) begin
-        row_in[stream][col] = sat_ch(cfg_db ? db_row[stream][col] : lte_row[stream][col]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (data_valid_q) begin
-      carry_q <= buf_rd_data[2][sel_q[Cols-1]];
-    end
-  end
-
-  mct_fifo #(
-      .Depth(2),
-      .Width(RowBits)
-  ) u_row_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (start),
-      .push     (data_valid_q),
-      .push_data(row_in),
-      .pop      (row_pop),
-      .head_data(row_head),
-      .empty    (row_empty),
-      .full     (row_full),
-      .count    (row_count)
   );
 
   // Chunk writer
@@ -221,7 +151,7 @@ module mct_rr_deint
   logic [KW-1:0] group_steps;
   logic [SisoW:0] row_low_sum;
   logic [SisoW-1:0] rotate;
-  logic [Streams-1:0][Chunk-1:0][ChW-1:0] chunk_values;
+  logic [Chunk-1:0] filler;
 
   // A chunk holds one row of the group in each half
   assign group_steps = (KW'(cfg_group_mask) + KW'(1)) << 1;
@@ -248,15 +178,8 @@ module mct_rr_deint
   assign row_low_sum = (SisoW + 1)'(row_low_q) + (SisoW + 1)'(half_length);
 
   always_comb begin
-    for (int stream = 0; stream < Streams; stream++) begin
-      for (int index = 0; index < Chunk; index++) begin
-        logic [4:0] col;
-        col = col_q[4:0] + 5'(index);
-        chunk_values[stream][index] = row_head[stream][col];
-        if ((stream < 2) && ((step_q + KW'(index)) < cfg_filler)) begin
-          chunk_values[stream][index] = FillerValue;
-        end
-      end
+    for (int index = 0; index < Chunk; index++) begin
+      filler[index] = (step_q + KW'(index)) < cfg_filler;
     end
   end
 
@@ -337,12 +260,47 @@ module mct_rr_deint
               word = word_base_q + PortW'(cfg_p);
             end
             rr_cb_wr_addr[stream][half][bank] <= PortW'(cfg_cb_base) + word;
-            rr_cb_wr_data[stream][half][bank] <= chunk_values[stream][2*lane+half];
           end
         end
       end
     end
   end
+
+  // Streams v0, v1 and v2
+  logic [Streams-1:0][3:0][ChW-1:0] tail;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The three row queues move together, so stream 0 speaks for them
+  logic [Streams-1:0] stream_empty;
+  logic [Streams-1:0][1:0] stream_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar stream = 0; stream < Streams; stream++) begin : g_stream
+    mct_rr_deint_stream #(
+        .NumSiso(NumSiso),
+        .Stream (stream)
+    ) u_stream (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .data_valid(data_valid_q),
+        .sel       (sel_q),
+        .rd_data   (buf_rd_data[stream]),
+        .db        (cfg_db),
+        .db_row    (db_row[stream]),
+        .start     (start),
+        .row_pop   (row_pop),
+        .row_empty (stream_empty[stream]),
+        .row_count (stream_count[stream]),
+        .chunk_fire(chunk_fire),
+        .col       (col_q[4:0]),
+        .filler    (filler),
+        .bank_lane (bank_lane),
+        .wr_data   (rr_cb_wr_data[stream]),
+        .tail      (tail[stream])
+    );
+  end
+
+  assign row_empty = stream_empty[0];
+  assign row_count = stream_count[0];
 
   // Tails sit in the last four columns of the last row
   logic last_write_q;
@@ -362,18 +320,18 @@ module mct_rr_deint
   always_ff @(posedge clk) begin
     if (chunk_fire && last_chunk) begin
       rr_cb_tail_wr_slot <= cfg_slot;
-      rr_cb_tail_wr_data.sys1[0] <= row_head[0][TailCol];
-      rr_cb_tail_wr_data.sys1[1] <= row_head[2][TailCol];
-      rr_cb_tail_wr_data.sys1[2] <= row_head[1][TailCol+1];
-      rr_cb_tail_wr_data.par1[0] <= row_head[1][TailCol];
-      rr_cb_tail_wr_data.par1[1] <= row_head[0][TailCol+1];
-      rr_cb_tail_wr_data.par1[2] <= row_head[2][TailCol+1];
-      rr_cb_tail_wr_data.sys2[0] <= row_head[0][TailCol+2];
-      rr_cb_tail_wr_data.sys2[1] <= row_head[2][TailCol+2];
-      rr_cb_tail_wr_data.sys2[2] <= row_head[1][TailCol+3];
-      rr_cb_tail_wr_data.par2[0] <= row_head[1][TailCol+2];
-      rr_cb_tail_wr_data.par2[1] <= row_head[0][TailCol+3];
-      rr_cb_tail_wr_data.par2[2] <= row_head[2][TailCol+3];
+      rr_cb_tail_wr_data.sys1[0] <= tail[0][0];
+      rr_cb_tail_wr_data.sys1[1] <= tail[2][0];
+      rr_cb_tail_wr_data.sys1[2] <= tail[1][1];
+      rr_cb_tail_wr_data.par1[0] <= tail[1][0];
+      rr_cb_tail_wr_data.par1[1] <= tail[0][1];
+      rr_cb_tail_wr_data.par1[2] <= tail[2][1];
+      rr_cb_tail_wr_data.sys2[0] <= tail[0][2];
+      rr_cb_tail_wr_data.sys2[1] <= tail[2][2];
+      rr_cb_tail_wr_data.sys2[2] <= tail[1][3];
+      rr_cb_tail_wr_data.par2[0] <= tail[1][2];
+      rr_cb_tail_wr_data.par2[1] <= tail[0][3];
+      rr_cb_tail_wr_data.par2[2] <= tail[2][3];
     end
   end
 

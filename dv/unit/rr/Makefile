@@ -10,8 +10,8 @@ MODEL := $(REPO)/dv/model
 
 RR_RTL := $(addprefix $(RTL)/,mct_pkg.sv mct_rr_pkg.sv mct_ram_1r1w.sv mct_fifo.sv \
 	mct_rr_req_gen.sv mct_rr_fetch.sv mct_rr_hout_write.sv mct_rr_job_seq.sv mct_rr_llr_align.sv \
-	mct_rr_walk_array.sv mct_rr_walk_banks.sv mct_rr_walk.sv mct_rr_db_rows.sv mct_rr_deint.sv \
-	mct_rr_db_fill.sv mct_rr_buffer.sv \
+	mct_rr_walk_array.sv mct_rr_walk_banks.sv mct_rr_walk.sv mct_rr_db_rows.sv mct_rr_deint_stream.sv \
+	mct_rr_deint.sv mct_rr_db_fill.sv mct_rr_buffer.sv \
 	mct_rate_recovery.sv \
 	sva/mct_rate_recovery_checker.sv)
 
