@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Gate-level run of one block through its unit bench in Verilator and a reset check in Icarus
 set -euo pipefail
-usage="usage: gls.sh siso|qpp|<unit of mct_axi_dma or mct_desc_ctx> netlist output-directory"
+usage="usage: gls.sh siso|qpp|<unit of mct_axi_dma, mct_desc_ctx or mct_rate_recovery> netlist output-directory"
 block=${1:?$usage}
 netlist=${2:?$usage}
 out=$(mkdir -p "${3:?$usage}" && cd "$3" && pwd)
@@ -18,7 +18,9 @@ case $block in
   mct_dma_read | mct_dma_write) top=$block block=dma ;;
   mct_desc_ctx_fetch | mct_desc_ctx_check | mct_desc_ctx_setup | mct_desc_ctx_jobs | \
     mct_desc_ctx_enc | mct_desc_ctx_retire) top=$block block=ctx ;;
-  *) echo "unknown block '$block', use siso, qpp or a unit of the DMA or context unit" >&2; exit 1 ;;
+  mct_rr_job_seq | mct_rr_fetch | mct_rr_hout_write | mct_rr_db_fill | mct_rr_llr_align | \
+    mct_rr_db_rows | mct_rr_walk_array | mct_rr_deint_stream) top=$block block=rr ;;
+  *) echo "unknown block '$block', use siso, qpp or a unit of the DMA, context unit or rate recovery" >&2; exit 1 ;;
 esac
 case $build in
   large) width=256 ;;
@@ -85,6 +87,34 @@ case $block in
         "$out/verilator/$build/Vmct_desc_ctx" &&
       "$out/verilator/$build/Vmct_desc_ctx" +verilator+rand+reset+2; } \
       > "$out/bench.log" 2>&1 || bench_status=1
+    ;;
+  rr)
+    # The fetch unit and the deinterleave stream are laid out at the small build's widths
+    if [ "$build" = large ] && grep -qw "$top" <<< "mct_rr_fetch mct_rr_deint_stream"; then
+      echo "FAIL gls.rr: $top is laid out at the small build's size, run it with GLS_BUILD=small" \
+        > "$out/bench.log"
+      bench_status=1
+    else
+      rtl=$(make -s -C "$root/dv/unit/rr" -p -n clean 2>/dev/null | sed -n 's/^RR_RTL := //p')
+      drop="/$top.sv$"
+      if grep -q "u_${top#mct_rr_}\." "$root/rtl/sva/mct_rate_recovery_checker.sv"; then
+        drop+="\|/mct_rate_recovery_checker.sv$"
+        echo "the rate recovery checker is left out, it reads signals inside $top"
+      fi
+      # An array or stream unit is laid out for one kind of its instances, and a wrapper in
+      # dv/gls gives the netlist to those and the RTL to the others
+      if [ -f "$root/dv/gls/${top}_pick.sv" ]; then
+        sed "s/^module $top\b/module ${top}_gate/" "$out/${top}_flat.v" > "$out/${top}_gate.v"
+        sed "s/^module $top\b/module ${top}_rtl/" "$root/rtl/$top.sv" > "$out/${top}_rtl.sv"
+        unit_sources="$out/netlist.vlt $out/${top}_gate.v $out/${top}_rtl.sv"
+        unit_sources+=" $root/dv/gls/${top}_pick.sv $root/dv/gls/mct_macro_models.sv"
+      fi
+      sources="$(tr ' ' '\n' <<< "$rtl" | grep -v "$drop" | paste -sd' ') $unit_sources"
+      { make -C "$root/dv/unit/rr" BUILD="$out/verilator" RR_RTL="$sources" \
+          "$out/verilator/$build/Vmct_rate_recovery" &&
+        "$out/verilator/$build/Vmct_rate_recovery" +verilator+rand+reset+2; } \
+        > "$out/bench.log" 2>&1 || bench_status=1
+    fi
     ;;
   *)
     make -C "$root/dv/unit/$block" gls NETLIST="$out/${top}_flat.v" GLS_OUT="$out/verilator" \
