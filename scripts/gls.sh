@@ -123,8 +123,8 @@ case $block in
 esac
 grep -E '^(PASS|FAIL) ' "$out/bench.log" || true
 
-# Icarus keeps X, with the platform's own cell models. A unit of the DMA master or the
-# context unit has a reset check only where dv/gls holds a bench for it.
+# Icarus keeps X, with the platform's own cell models. A unit of the DMA master, the
+# context unit or rate recovery has a reset check only where dv/gls holds a bench for it.
 case $block in
   siso | qpp) reset_name=$block ;;
   *) reset_name=${top#mct_} ;;
@@ -136,7 +136,7 @@ if [ ! -f "$reset_bench" ] && [ "$reset_name" != "$block" ]; then
   reset_status=skipped
 else
   width_param=()
-  if [ "$block" = dma ]; then
+  if [ "$block" = dma ] || [ "$block" = rr ]; then
     width_param=(-P "tb_${reset_name}_reset.AxiDataW=$width")
   fi
   iverilog -g2012 "${width_param[@]}" -o "$out/reset.vvp" -s "tb_${reset_name}_reset" \
