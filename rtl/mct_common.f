@@ -62,12 +62,14 @@ rtl/mct_rr_buffer.sv
 rtl/mct_rr_db_fill.sv
 rtl/mct_rr_db_rows.sv
 rtl/mct_rr_deint.sv
+rtl/mct_rr_deint_stream.sv
 rtl/mct_rr_fetch.sv
 rtl/mct_rr_hout_write.sv
 rtl/mct_rr_job_seq.sv
 rtl/mct_rr_llr_align.sv
 rtl/mct_rr_req_gen.sv
 rtl/mct_rr_walk.sv
+rtl/mct_rr_walk_array.sv
 rtl/mct_rr_walk_banks.sv
 rtl/mct_siso.sv
 rtl/mct_siso_array.sv
