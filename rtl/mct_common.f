@@ -36,6 +36,7 @@ rtl/mct_fifo.sv
 rtl/mct_iter_block.sv
 rtl/mct_iter_crc.sv
 rtl/mct_iter_ctrl.sv
+rtl/mct_iter_hd_plane.sv
 rtl/mct_iter_hd_store.sv
 rtl/mct_iter_post.sv
 rtl/mct_iter_reader.sv

@@ -31,26 +31,23 @@ module mct_iter_hd_store
     output logic [1:0][1:0][NumSiso-1:0][ColumnRows-1:0] rd_data
 );
 
-  typedef logic [1:0][NumSiso-1:0][ColumnRows-1:0] word_t;
-
-  word_t store_q[2][Words];
-
-  always_ff @(posedge clk) begin
-    for (int half = 0; half < 2; half++) begin
-      for (int bank = 0; bank < NumSiso; bank++) begin
-        if (wr_en[half][bank]) begin
-          store_q[wr_buffer[bank]][wr_word[half][bank]][half][bank][wr_index[half][bank]] <=
-              wr_bit[half][bank];
-        end
-      end
-    end
-  end
-
-  // Both buffers at one address
-  always_ff @(posedge clk) begin
-    if (rd_en) begin
-      rd_data[0] <= store_q[0][rd_word];
-      rd_data[1] <= store_q[1][rd_word];
+  // One plane per buffer and half, so each plane can be laid out on its own
+  for (genvar buffer = 0; buffer < 2; buffer++) begin : g_buffer
+    for (genvar half = 0; half < 2; half++) begin : g_half
+      mct_iter_hd_plane #(
+          .NumSiso(NumSiso),
+          .Buffer (1'(buffer))
+      ) u_plane (
+          .clk      (clk),
+          .wr_buffer(wr_buffer),
+          .wr_en    (wr_en[half]),
+          .wr_bit   (wr_bit[half]),
+          .wr_word  (wr_word[half]),
+          .wr_index (wr_index[half]),
+          .rd_en    (rd_en),
+          .rd_word  (rd_word),
+          .rd_data  (rd_data[buffer][half])
+      );
     end
   end
 

@@ -7,7 +7,8 @@ OUT ?= $(ROOT)/build/hd_store
 JOBS ?= 2
 
 SOURCES := $(ROOT)/rtl/mct_pkg.sv $(ROOT)/rtl/mct_iter_pkg.sv $(ROOT)/rtl/mct_fifo.sv \
-	$(ROOT)/rtl/mct_iter_hd_store.sv $(ROOT)/rtl/mct_iter_reader.sv tb_hd_store.sv
+	$(ROOT)/rtl/mct_iter_hd_plane.sv $(ROOT)/rtl/mct_iter_hd_store.sv $(ROOT)/rtl/mct_iter_reader.sv \
+	tb_hd_store.sv
 BENCHES := $(OUT)/s16/Vtb_hd_store $(OUT)/s4/Vtb_hd_store
 
 # Chunk words of the store, as in the microarchitecture's table of store sizes
