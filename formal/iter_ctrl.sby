@@ -22,12 +22,12 @@ release16: smtbmc yices
 report16: smtbmc yices
 
 [script]
-groups: read_slang -D FORMAL -D CHECK_GROUPS --top mct_fv_iter_ctrl mct_pkg.sv mct_iter_pkg.sv mct_fifo.sv mct_iter_seq.sv mct_iter_block.sv mct_iter_crc.sv mct_iter_reader.sv mct_iter_hd_store.sv mct_iter_post.sv mct_iter_ctrl.sv mct_fv_iter_ctrl.sv
-groups16: read_slang -D FORMAL -G NumSiso=16 -D CHECK_GROUPS --top mct_fv_iter_ctrl mct_pkg.sv mct_iter_pkg.sv mct_fifo.sv mct_iter_seq.sv mct_iter_block.sv mct_iter_crc.sv mct_iter_reader.sv mct_iter_hd_store.sv mct_iter_post.sv mct_iter_ctrl.sv mct_fv_iter_ctrl.sv
-release: read_slang -D FORMAL -D CHECK_RELEASE --top mct_fv_iter_ctrl mct_pkg.sv mct_iter_pkg.sv mct_fifo.sv mct_iter_seq.sv mct_iter_block.sv mct_iter_crc.sv mct_iter_reader.sv mct_iter_hd_store.sv mct_iter_post.sv mct_iter_ctrl.sv mct_fv_iter_ctrl.sv
-release16: read_slang -D FORMAL -G NumSiso=16 -D CHECK_RELEASE --top mct_fv_iter_ctrl mct_pkg.sv mct_iter_pkg.sv mct_fifo.sv mct_iter_seq.sv mct_iter_block.sv mct_iter_crc.sv mct_iter_reader.sv mct_iter_hd_store.sv mct_iter_post.sv mct_iter_ctrl.sv mct_fv_iter_ctrl.sv
-report: read_slang -D FORMAL -D CHECK_REPORT --top mct_fv_iter_ctrl mct_pkg.sv mct_iter_pkg.sv mct_fifo.sv mct_iter_seq.sv mct_iter_block.sv mct_iter_crc.sv mct_iter_reader.sv mct_iter_hd_store.sv mct_iter_post.sv mct_iter_ctrl.sv mct_fv_iter_ctrl.sv
-report16: read_slang -D FORMAL -G NumSiso=16 -D CHECK_REPORT --top mct_fv_iter_ctrl mct_pkg.sv mct_iter_pkg.sv mct_fifo.sv mct_iter_seq.sv mct_iter_block.sv mct_iter_crc.sv mct_iter_reader.sv mct_iter_hd_store.sv mct_iter_post.sv mct_iter_ctrl.sv mct_fv_iter_ctrl.sv
+groups: read_slang -D FORMAL -D CHECK_GROUPS --top mct_fv_iter_ctrl mct_pkg.sv mct_iter_pkg.sv mct_fifo.sv mct_iter_seq.sv mct_iter_block.sv mct_iter_crc.sv mct_iter_reader.sv mct_iter_hd_plane.sv mct_iter_hd_store.sv mct_iter_post.sv mct_iter_ctrl.sv mct_fv_iter_ctrl.sv
+groups16: read_slang -D FORMAL -G NumSiso=16 -D CHECK_GROUPS --top mct_fv_iter_ctrl mct_pkg.sv mct_iter_pkg.sv mct_fifo.sv mct_iter_seq.sv mct_iter_block.sv mct_iter_crc.sv mct_iter_reader.sv mct_iter_hd_plane.sv mct_iter_hd_store.sv mct_iter_post.sv mct_iter_ctrl.sv mct_fv_iter_ctrl.sv
+release: read_slang -D FORMAL -D CHECK_RELEASE --top mct_fv_iter_ctrl mct_pkg.sv mct_iter_pkg.sv mct_fifo.sv mct_iter_seq.sv mct_iter_block.sv mct_iter_crc.sv mct_iter_reader.sv mct_iter_hd_plane.sv mct_iter_hd_store.sv mct_iter_post.sv mct_iter_ctrl.sv mct_fv_iter_ctrl.sv
+release16: read_slang -D FORMAL -G NumSiso=16 -D CHECK_RELEASE --top mct_fv_iter_ctrl mct_pkg.sv mct_iter_pkg.sv mct_fifo.sv mct_iter_seq.sv mct_iter_block.sv mct_iter_crc.sv mct_iter_reader.sv mct_iter_hd_plane.sv mct_iter_hd_store.sv mct_iter_post.sv mct_iter_ctrl.sv mct_fv_iter_ctrl.sv
+report: read_slang -D FORMAL -D CHECK_REPORT --top mct_fv_iter_ctrl mct_pkg.sv mct_iter_pkg.sv mct_fifo.sv mct_iter_seq.sv mct_iter_block.sv mct_iter_crc.sv mct_iter_reader.sv mct_iter_hd_plane.sv mct_iter_hd_store.sv mct_iter_post.sv mct_iter_ctrl.sv mct_fv_iter_ctrl.sv
+report16: read_slang -D FORMAL -G NumSiso=16 -D CHECK_REPORT --top mct_fv_iter_ctrl mct_pkg.sv mct_iter_pkg.sv mct_fifo.sv mct_iter_seq.sv mct_iter_block.sv mct_iter_crc.sv mct_iter_reader.sv mct_iter_hd_plane.sv mct_iter_hd_store.sv mct_iter_post.sv mct_iter_ctrl.sv mct_fv_iter_ctrl.sv
 prep -top mct_fv_iter_ctrl
 cutpoint w:*.u_block.seq_busy w:*.u_block.seq_done
 cutpoint w:u_ctrl.u_post.reader_valid w:u_ctrl.u_post.reader_last w:u_ctrl.u_post.reader_changed w:u_ctrl.u_post.reader_busy
@@ -41,6 +41,7 @@ rtl/mct_iter_seq.sv
 rtl/mct_iter_block.sv
 rtl/mct_iter_crc.sv
 rtl/mct_iter_reader.sv
+rtl/mct_iter_hd_plane.sv
 rtl/mct_iter_hd_store.sv
 rtl/mct_iter_post.sv
 rtl/mct_iter_ctrl.sv
