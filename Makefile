@@ -77,22 +77,25 @@ mutants:
 mutants-long:
 	scripts/run_mutants.py dv/mutants/mutants.tsv $(OUT)/mutants $(MUTANT_UNITS)
 
-# Gate-level run of one laid-out block through its unit bench (BLOCK=mct_siso or mct_qpp_agu
-# of the large build, or a unit of the DMA master or the context unit of either build, as for
-# make pnr, or the bench names siso and qpp)
+# Gate-level run of one laid-out block through its unit bench (BLOCK=mct_siso of the large
+# build, mct_qpp_agu or a unit of the DMA master, the context unit or iteration control of
+# either build, as for make pnr, or the bench names siso and qpp). The QPP bench runs at the
+# lane count of one decoder segment of the build unless QPP_LANES gives the netlist's own.
 GLS_MODULE_siso := mct_siso
 GLS_MODULE_qpp := mct_qpp_agu
 GLS_MODULE_mct_siso := mct_siso
 GLS_MODULE_mct_qpp_agu := mct_qpp_agu
 GLS_UNITS := mct_dma_read mct_dma_write mct_desc_ctx_fetch mct_desc_ctx_check \
-	mct_desc_ctx_setup mct_desc_ctx_jobs mct_desc_ctx_enc mct_desc_ctx_retire
+	mct_desc_ctx_setup mct_desc_ctx_jobs mct_desc_ctx_enc mct_desc_ctx_retire \
+	mct_iter_seq mct_iter_block mct_iter_post mct_iter_hd_plane
 GLS_MODULE := $(or $(GLS_MODULE_$(BLOCK)),$(filter $(BLOCK),$(GLS_UNITS)))
 GLS_NETLIST := build/pnr/$(BUILD)/$(GLS_MODULE)/results/asap7/$(GLS_MODULE)/base/6_final.v
 
 .PHONY: gls
 gls:
 	@test -n "$(GLS_MODULE)" || { echo "set BLOCK to mct_siso, mct_qpp_agu or one of $(GLS_UNITS)"; exit 1; }
-	GLS_BUILD=$(BUILD) scripts/gls.sh $(GLS_MODULE) $(or $(NETLIST),$(GLS_NETLIST)) \
+	GLS_BUILD=$(BUILD) QPP_LANES=$(QPP_LANES) scripts/gls.sh $(GLS_MODULE) \
+		$(or $(NETLIST),$(GLS_NETLIST)) \
 		$(OUT)/gls/$(BUILD)/$(GLS_MODULE)
 
 # Top-level tests and the reset check on the synthesized netlist of make synth BUILD=small

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Gate-level run of one block through its unit bench in Verilator and a reset check in Icarus
 set -euo pipefail
-usage="usage: gls.sh siso|qpp|<unit of mct_axi_dma or mct_desc_ctx> netlist output-directory"
+usage="usage: gls.sh siso|qpp|<unit of mct_axi_dma, mct_desc_ctx or mct_iter_ctrl> netlist output-directory"
 block=${1:?$usage}
 netlist=${2:?$usage}
 out=$(mkdir -p "${3:?$usage}" && cd "$3" && pwd)
@@ -18,13 +18,21 @@ case $block in
   mct_dma_read | mct_dma_write) top=$block block=dma ;;
   mct_desc_ctx_fetch | mct_desc_ctx_check | mct_desc_ctx_setup | mct_desc_ctx_jobs | \
     mct_desc_ctx_enc | mct_desc_ctx_retire) top=$block block=ctx ;;
-  *) echo "unknown block '$block', use siso, qpp or a unit of the DMA or context unit" >&2; exit 1 ;;
+  mct_iter_seq | mct_iter_block | mct_iter_post) top=$block block=decoder ;;
+  mct_iter_hd_plane) top=$block block=hd_store ;;
+  *) echo "unknown block '$block', use siso, qpp or a unit of the DMA, context unit or iteration control" >&2
+    exit 1 ;;
 esac
 case $build in
   large) width=256 ;;
   small) width=128 ;;
   *) echo "GLS_BUILD must be large or small" >&2; exit 1 ;;
 esac
+
+# The QPP unit is laid out at the lane count of one decoder segment (the engine count over
+# pack_segments in mct_pkg), unless QPP_LANES names the netlist's own count
+num_siso=$(sed -n 's/^-GNumSiso=//p' "$root/rtl/mct_$build.f")
+qpp_lanes=${QPP_LANES:-$((num_siso / (num_siso >= 16 ? 4 : 2)))}
 
 if [ ! -f "$netlist" ]; then
   echo "FAIL gls.$block: no netlist at $netlist (lay the block out first with make pnr BUILD=large BLOCK=$top, which takes hours, or set NETLIST to a netlist of $top)"
@@ -86,6 +94,38 @@ case $block in
       "$out/verilator/$build/Vmct_desc_ctx" +verilator+rand+reset+2; } \
       > "$out/bench.log" 2>&1 || bench_status=1
     ;;
+  qpp)
+    echo "QPP bench at $qpp_lanes lanes"
+    make -C "$root/dv/unit/qpp" gls NETLIST="$out/${top}_flat.v" GLS_OUT="$out/verilator" \
+      GLS_LANES="$qpp_lanes" > "$out/bench.log" 2>&1 || bench_status=1
+    ;;
+  decoder | hd_store)
+    # A unit laid out at one value of a parameter that differs between its instances gets a
+    # wrapper in dv/gls, which takes the netlist under the name <unit>_netlist and may fall
+    # back to the RTL under the name <unit>_rtl
+    sources="$out/netlist.vlt $out/${top}_flat.v"
+    if [ -f "$root/dv/gls/${top}_gls.sv" ]; then
+      sed -i "s/^module $top\b/module ${top}_netlist/" "$out/${top}_flat.v"
+      sed "s/^module $top\b/module ${top}_rtl/" "$root/rtl/$top.sv" > "$out/${top}_rtl.sv"
+      sources+=" $root/dv/gls/${top}_gls.sv $out/${top}_rtl.sv"
+    fi
+    if [ "$block" = decoder ]; then
+      # Every packed case of the decoder bench, whole-array blocks up to K=6,144, the CRC
+      # and stability stops, fences and output write errors, unless GLS_CASES names others
+      cases=${GLS_CASES:-pack,k6144,crc,stability,fence,dmaerr}
+      rtl=$(make -s -C "$root/dv/unit/decoder" -p -n clean BUILD="$build" 2>/dev/null |
+        sed -n 's/^SOURCES := //p')
+      make -C "$root/dv/unit/decoder" run BUILD="$build" OUT="$out/verilator" \
+        SOURCES="$rtl $sources" CASES="$cases" > "$out/bench.log" 2>&1 || bench_status=1
+    else
+      rtl=$(make -s -C "$root/dv/unit/hd_store" -p -n clean 2>/dev/null | sed -n 's/^SOURCES := //p')
+      lanes=$num_siso
+      { make -C "$root/dv/unit/hd_store" "$out/verilator/s$lanes/Vtb_hd_store" \
+          OUT="$out/verilator" SOURCES="$(tr ' ' '\n' <<< "$rtl" | grep -v "/$top.sv$" |
+          paste -sd' ') $sources" && "$out/verilator/s$lanes/Vtb_hd_store"; } \
+        > "$out/bench.log" 2>&1 || bench_status=1
+    fi
+    ;;
   *)
     make -C "$root/dv/unit/$block" gls NETLIST="$out/${top}_flat.v" GLS_OUT="$out/verilator" \
       > "$out/bench.log" 2>&1 || bench_status=1
@@ -108,6 +148,12 @@ else
   width_param=()
   if [ "$block" = dma ]; then
     width_param=(-P "tb_${reset_name}_reset.AxiDataW=$width")
+  elif [ "$block" = qpp ]; then
+    width_param=(-P "tb_qpp_reset.Lanes=$qpp_lanes")
+  elif [ "$top" = mct_iter_block ]; then
+    width_param=(-P "tb_${reset_name}_reset.NumSiso=$num_siso")
+  elif [ "$top" = mct_iter_post ]; then
+    width_param=(-P "tb_${reset_name}_reset.NumSiso=$num_siso" -P "tb_${reset_name}_reset.AxiDataW=$width")
   fi
   iverilog -g2012 "${width_param[@]}" -o "$out/reset.vvp" -s "tb_${reset_name}_reset" \
     "$cells"/*RVT*.v "$cells/empty.v" "$root/dv/gls/mct_macro_models.sv" "$netlist" \

@@ -1,17 +1,20 @@
-// Reset and X check of a mct_qpp_agu netlist (16 lanes) in Icarus
+// Reset and X check of a mct_qpp_agu netlist in Icarus
 `timescale 1ns / 10ps
-module tb_qpp_reset;
+module tb_qpp_reset #(
+    parameter int Lanes = 16
+);
 
-  localparam int Lanes = 16;
+  // Seeds and state are sized for the largest block whatever the lane count
+  localparam int SisoMax = 16;
   localparam int SisoIdW = 4;
   localparam int KW = 13;
   localparam int RowW = 12;
   localparam int LaneCountW = 5;
-  localparam int SeedW = 2 * Lanes * SisoIdW + 2 * (SisoIdW + KW);
-  localparam int StateW = 3 * KW + SisoIdW + Lanes * SisoIdW;
+  localparam int SeedW = 2 * SisoMax * SisoIdW + 2 * (SisoIdW + KW);
+  localparam int StateW = 3 * KW + SisoIdW + SisoMax * SisoIdW;
   localparam int EncLanes = 8;
   localparam int DbNW = 12;
-  localparam int ArpSeedW = Lanes * SisoIdW + 4 * (SisoIdW + DbNW);
+  localparam int ArpSeedW = SisoMax * SisoIdW + 4 * (SisoIdW + DbNW);
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -20,6 +23,8 @@ module tb_qpp_reset;
   logic [KW-1:0] cfg_m = 13'd384;
   logic [SeedW-1:0] cfg_seed = '0;
   logic cfg_interleave = 1'b0;
+  // A unit narrower than the block serves its last lanes, as the last segment does
+  logic [SisoIdW-1:0] cfg_lane_base = SisoIdW'(SisoMax - Lanes);
   logic cfg_code = 1'b0;
   logic [ArpSeedW-1:0] cfg_arp = '0;
   logic cmd_init = 1'b0;
@@ -46,6 +51,7 @@ module tb_qpp_reset;
       .cfg_m         (cfg_m),
       .cfg_seed      (cfg_seed),
       .cfg_interleave(cfg_interleave),
+      .cfg_lane_base (cfg_lane_base),
       .cfg_code      (cfg_code),
       .cfg_arp       (cfg_arp),
       .cmd_init      (cmd_init),

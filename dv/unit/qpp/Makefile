@@ -38,17 +38,19 @@ run:
 	echo "$$(grep -c '^PASS ' $(OUT)/run.log) passed, $$(grep -c '^FAIL ' $(OUT)/run.log) failed"; \
 	exit $$status
 
-# Gate-level variant of the 16-lane bench. The netlist replaces the address unit and its
-# bound checker, and the networks stay RTL. The netlist is of the decoder configuration, so
-# the encoder-mode cases are left out.
+# Gate-level variant of the bench at the netlist's lane count (GLS_LANES). The netlist
+# replaces the address unit and its bound checker, and the networks stay RTL. The netlist is
+# of the decoder configuration, so the encoder-mode cases are left out.
 GLS_OUT ?= $(OUT)/gls
+GLS_LANES ?= 16
 GLS_SOURCES := $(filter-out %/mct_qpp_agu.sv %/mct_qpp_agu_checker.sv,$(SOURCES))
 
 gls:
 	@test -f "$(NETLIST)" || { echo "no netlist '$(NETLIST)', set NETLIST"; exit 1; }
 	mkdir -p $(GLS_OUT)
 	verilator --cc --exe --build $(VFLAGS) --top-module tb_qpp -CFLAGS "-O1 -std=c++17" \
-		-Wno-PINNOTFOUND -GLanes=16 -CFLAGS -DLANES=16 -GArpEncoder=0 -CFLAGS -DARP_ENCODER=0 \
+		-Wno-PINNOTFOUND -GLanes=$(GLS_LANES) -CFLAGS -DLANES=$(GLS_LANES) \
+		-GArpEncoder=0 -CFLAGS -DARP_ENCODER=0 \
 		--Mdir $(GLS_OUT) $(NETLIST) $(GLS_SOURCES) tb_qpp.cpp
 	$(GLS_OUT)/Vtb_qpp | tee $(GLS_OUT)/run.log
 
