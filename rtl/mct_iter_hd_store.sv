@@ -31,23 +31,27 @@ module mct_iter_hd_store
     output logic [1:0][1:0][NumSiso-1:0][ColumnRows-1:0] rd_data
 );
 
-  // One plane per buffer and half, so each plane can be laid out on its own
+  localparam int unsigned Banks = NumSiso / 2;
+
+  // One plane per buffer, half and half of the banks, so each plane can be laid out on its own
   for (genvar buffer = 0; buffer < 2; buffer++) begin : g_buffer
     for (genvar half = 0; half < 2; half++) begin : g_half
-      mct_iter_hd_plane #(
-          .NumSiso(NumSiso),
-          .Buffer (1'(buffer))
-      ) u_plane (
-          .clk      (clk),
-          .wr_buffer(wr_buffer),
-          .wr_en    (wr_en[half]),
-          .wr_bit   (wr_bit[half]),
-          .wr_word  (wr_word[half]),
-          .wr_index (wr_index[half]),
-          .rd_en    (rd_en),
-          .rd_word  (rd_word),
-          .rd_data  (rd_data[buffer][half])
-      );
+      for (genvar part = 0; part < 2; part++) begin : g_part
+        mct_iter_hd_plane #(
+            .NumSiso(NumSiso),
+            .Buffer (1'(buffer))
+        ) u_plane (
+            .clk      (clk),
+            .wr_buffer(wr_buffer[part*Banks+:Banks]),
+            .wr_en    (wr_en[half][part*Banks+:Banks]),
+            .wr_bit   (wr_bit[half][part*Banks+:Banks]),
+            .wr_word  (wr_word[half][part*Banks+:Banks]),
+            .wr_index (wr_index[half][part*Banks+:Banks]),
+            .rd_en    (rd_en),
+            .rd_word  (rd_word),
+            .rd_data  (rd_data[buffer][half][part*Banks+:Banks])
+        );
+      end
     end
   end
 

@@ -5,21 +5,22 @@ module mct_iter_hd_plane
 #(
     parameter  int unsigned NumSiso    = SisoMax,
     parameter  bit          Buffer     = 1'b0,
+    localparam int unsigned Banks      = NumSiso / 2,
     localparam int unsigned ColumnRows = ChunkRows / NumSiso,
     localparam int unsigned IndexW     = (ColumnRows > 1) ? $clog2(ColumnRows) : 1,
     localparam int unsigned WordW      = $clog2(hd_words(NumSiso))
 ) (
     input logic clk,
 
-    input logic [NumSiso-1:0] wr_buffer,
-    input logic [NumSiso-1:0] wr_en,
-    input logic [NumSiso-1:0] wr_bit,
-    input logic [NumSiso-1:0][WordW-1:0] wr_word,
-    input logic [NumSiso-1:0][IndexW-1:0] wr_index,
+    input logic [Banks-1:0] wr_buffer,
+    input logic [Banks-1:0] wr_en,
+    input logic [Banks-1:0] wr_bit,
+    input logic [Banks-1:0][WordW-1:0] wr_word,
+    input logic [Banks-1:0][IndexW-1:0] wr_index,
 
     input logic rd_en,
     input logic [WordW-1:0] rd_word,
-    output logic [NumSiso-1:0][ColumnRows-1:0] rd_data
+    output logic [Banks-1:0][ColumnRows-1:0] rd_data
 );
 
   // The layout is of the buffer 0 plane, so a buffer 1 plane sees its banks'
