@@ -498,7 +498,12 @@ n = w·P + b and sits in bank n mod S at word floor(n/S). The P windows with
 one index lie in P consecutive banks, so every lane of a pass still hits its
 own bank.
 The hard-decision store has one bit write port for each half and bank and a
-single read port, which returns the word of both buffers at one address.
+single read port, which returns the word of both buffers at one address. It
+is built from eight planes (``mct_iter_hd_plane``), one for each buffer, half
+and half of the banks. A plane holds every word of its buffer for the write
+ports of its banks, and a bank port writes there only while its bank writes
+that buffer. The store module itself only wires the planes, so each plane is
+a layout unit of about 10,700 cells.
 
 Because f1 is odd and f2 even, π(x) has the parity of x, so in interleaved
 order the even step of a radix-4 pair still reads the even half. Each half has
