@@ -35,3 +35,11 @@ export MCT_CLOCK_INSERTION_BC = 270
 export MCT_MAX_BUFFER_PERCENT = 60
 export PRE_CTS_TCL = $(MCT_ROOT)/syn/pnr/mct_cb_buffer/repair_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(MCT_ROOT)/syn/pnr/mct_cb_buffer/repair_buffers.tcl
+
+# Large build: twice the macros over a wider die. The small build missed hold
+# by 12.7 ps after routing with a 20 ps repair margin, so the margin is 40 ps. About 13,600 macro input pins
+# face the ports, one or two hold buffers each, over the 60 % limit.
+ifeq ($(BUILD),large)
+  export HOLD_SLACK_MARGIN = 40
+  export MCT_MAX_BUFFER_PERCENT = 150
+endif
