@@ -1,9 +1,14 @@
 #!/usr/bin/env bash
-# Top-level tests and a reset check from X on the synthesized netlist of the small build
+# Top-level tests and a reset check from X on a synthesized or routed netlist
 set -euo pipefail
 usage="usage: gls_top.sh netlist output-directory [test ...]"
 netlist=${1:?$usage}
-out=$(mkdir -p "${2:?$usage}" && cd "$2" && pwd)
+build=${GLS_BUILD:-small}
+case $build in
+  large | small) ;;
+  *) echo "GLS_BUILD must be large or small" >&2; exit 1 ;;
+esac
+out=$(mkdir -p "${2:?$usage}/$build" && cd "$2/$build" && pwd)
 shift 2
 tests=${*:-decode_harq encode}
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -14,6 +19,13 @@ jobs=${GLS_JOBS:-2}
 units=${GLS_UNITS:-mct_reset_sync mct_cb_buffer mct_axi_dma mct_regs_queues mct_desc_ctx
   mct_rate_recovery mct_encoder mct_decoder}
 reset_check=${GLS_RESET:-1}
+# The reset bench is written for the small build's ports, and the large build's whole
+# netlist is beyond what Icarus can hold here
+if [ "$build" = large ] && [ "$reset_check" != 0 ]; then
+  echo "FAIL gls_reset.top: the reset check runs on the small build only, set GLS_RESET=0"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 # Units whose netlist Yosys flattens with the same cell models before Verilator reads it.
 # Verilator's front end had not finished the encoder's 332,142 cell instances after 50
 # minutes, and takes about 8 minutes for the flat netlist.
@@ -21,7 +33,7 @@ flatten_units=${GLS_FLATTEN:-mct_encoder}
 export TMPDIR=/tmp
 
 if [ ! -f "$netlist" ]; then
-  echo "FAIL gls_top: no netlist at $netlist (run make synth BUILD=small first, which takes hours)"
+  echo "FAIL gls_top: no netlist at $netlist (run make synth BUILD=$build first, which takes hours)"
   echo "0 passed, 1 failed"
   exit 1
 fi
@@ -49,7 +61,7 @@ cmp -s "$out/cells.v.new" "$out/cells.v" || mv "$out/cells.v.new" "$out/cells.v"
 rm -f "$out/cells.v.new"
 verilator_models=("$out/cells.v" "$cells/empty.v" "$root/dv/gls/mct_macro_models.sv")
 rtl=$(sed -n 's/^\(rtl\/.*\.sv\)$/\1/p' "$root/rtl/mct_common.f")
-params=$(grep '^-G' "$root/rtl/mct_small.f" | paste -sd' ')
+params=$(grep '^-G' "$root/rtl/mct_$build.f" | paste -sd' ')
 checkers=$(sed -n 's/^\(rtl\/sva\/.*\.sv\)$/\1/p' "$root/rtl/mct_sva.f")
 
 # True when a file made from the unit's netlist is missing or older than its inputs
@@ -100,7 +112,7 @@ for unit in $units; do
   sources="$params $(grep -v -x "rtl/$unit.sv" <<< "$rtl" | paste -sd' ')"
   sources+=" $(grep -v -x "rtl/sva/${unit}_checker.sv" <<< "$checkers" | paste -sd' ')"
   sources+=" $netlist_sources"
-  make_args=(-C "$root/dv/tb" BUILD=small BUILD_DIR="$sim" VERILATOR_JOBS="$jobs"
+  make_args=(-C "$root/dv/tb" BUILD="$build" BUILD_DIR="$sim" VERILATOR_JOBS="$jobs"
     DUT_SOURCES="$sources" EXTRA_VERILATOR_FLAGS="-Wno-SPECIFYIGN -Wno-PINNOTFOUND")
   if stale "$sim/Vmct_top"; then
     rm -f "$sim/Vmct_top"
