@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Gate-level run of one block through its unit bench in Verilator and a reset check in Icarus
 set -euo pipefail
-usage="usage: gls.sh siso|qpp|<unit of mct_axi_dma or mct_desc_ctx> netlist output-directory"
+usage="usage: gls.sh siso|qpp|<unit of mct_axi_dma, mct_desc_ctx or mct_bnd_store> netlist output-directory"
 block=${1:?$usage}
 netlist=${2:?$usage}
 out=$(mkdir -p "${3:?$usage}" && cd "$3" && pwd)
@@ -18,8 +18,10 @@ case $block in
   mct_dma_read | mct_dma_write) top=$block block=dma ;;
   mct_desc_ctx_fetch | mct_desc_ctx_check | mct_desc_ctx_setup | mct_desc_ctx_jobs | \
     mct_desc_ctx_enc | mct_desc_ctx_retire) top=$block block=ctx ;;
-  *) echo "unknown block '$block', use siso, qpp or a unit of the DMA or context unit" >&2; exit 1 ;;
+  mct_bnd_store_gather | mct_bnd_store_scatter) layout=$block top=mct_lane_net block=lane ;;
+  *) echo "unknown block '$block', use siso, qpp or a unit of the DMA, context unit or boundary store" >&2; exit 1 ;;
 esac
+layout=${layout:-$top}
 case $build in
   large) width=256 ;;
   small) width=128 ;;
@@ -27,13 +29,44 @@ case $build in
 esac
 
 if [ ! -f "$netlist" ]; then
-  echo "FAIL gls.$block: no netlist at $netlist (lay the block out first with make pnr BUILD=large BLOCK=$top, which takes hours, or set NETLIST to a netlist of $top)"
+  echo "FAIL gls.$block: no netlist at $netlist (lay the block out first with make pnr BUILD=$build BLOCK=$layout, which takes hours, or set NETLIST to a netlist of $top)"
   echo "0 passed, 1 failed"
   exit 1
 fi
 netlist=$(cd "$(dirname "$netlist")" && pwd)/$(basename "$netlist")
 echo "gate-level run of $top from $netlist"
 rm -f "$out"/*.log
+
+# A lane network has no flops, so Icarus runs it with the platform's cell models against
+# the lane map, at the sizes its ports give
+if [ "$block" = lane ]; then
+  port_width() {
+    sed -n "s/^ *input \[\([0-9]*\):0\] $1;/\1/p" "$netlist" | head -1
+  }
+  lanes=$(( $(port_width fence_mask) + 1 ))
+  segments=$(( ($(port_width group_log) + 1) / 2 ))
+  bits=$(( ($(port_width in_data) + 1) / lanes ))
+  scatter=0
+  [ "$layout" = mct_bnd_store_scatter ] && scatter=1
+  bench_status=0
+  iverilog -g2012 -o "$out/bench.vvp" -s tb_lane_net -P tb_lane_net.N=$lanes \
+    -P tb_lane_net.Segments=$segments -P tb_lane_net.Width=$bits -P tb_lane_net.Scatter=$scatter \
+    "$cells"/*RVT*.v "$cells/empty.v" "$netlist" "$root/dv/gls/tb_lane_net.sv" \
+    > "$out/iverilog.log" 2>&1 || bench_status=1
+  if [ $bench_status -eq 0 ]; then
+    vvp -n "$out/bench.vvp" > "$out/bench.log" 2>&1 || bench_status=1
+  fi
+  grep -E '^(PASS|FAIL) ' "$out/bench.log" 2>/dev/null || true
+  echo "no reset check for $layout, the network has no flops"
+  if [ $bench_status -eq 0 ] && grep -q '^PASS ' "$out/bench.log"; then
+    echo "1 passed, 0 failed"
+    exit 0
+  fi
+  grep -q '^FAIL ' "$out/bench.log" 2>/dev/null ||
+    echo "FAIL gls.$layout: no test result, see $out/iverilog.log and $out/bench.log"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 
 # Verilator has no UDPs, so the cells take their functions from Liberty. Tap, filler
 # and decap cells carry no logic and are dropped.
