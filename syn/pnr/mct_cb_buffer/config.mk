@@ -25,7 +25,7 @@ export CTS_CLUSTER_SIZE = 10
 # whole die, so our own tree is far deeper than the shared figures. Ports are
 # budgeted against its smallest latencies in a CTS trial of the small build
 # (389.2 ps at WC and 271.6 ps at BC, placement parasitics, rounded down), as
-# for the DMA master. The large build has not been measured and uses the same.
+# for the DMA master. The large build has its own figures below.
 export MCT_CLOCK_INSERTION_WC = 385
 export MCT_CLOCK_INSERTION_BC = 270
 
@@ -36,10 +36,15 @@ export MCT_MAX_BUFFER_PERCENT = 60
 export PRE_CTS_TCL = $(MCT_ROOT)/syn/pnr/mct_cb_buffer/repair_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(MCT_ROOT)/syn/pnr/mct_cb_buffer/repair_buffers.tcl
 
-# Large build: twice the macros over a wider die. The small build missed hold
-# by 12.7 ps after routing with a 20 ps repair margin, so the margin is 40 ps. About 13,600 macro input pins
-# face the ports, one or two hold buffers each, over the 60 % limit.
+# The large build's tree is deeper. A CTS trial (insertion.tcl on 4_cts.odb of a
+# run with SKIP_CTS_REPAIR_TIMING=1) gave 493.0 to 821.7 ps at WC and 351.9 to
+# 619.1 ps at BC, with the macros' clock pins at 530 to 655 ps (WC), so its ports
+# are budgeted against those smallest figures, rounded down. The small build
+# missed hold by 12.7 ps after routing with a 20 ps repair margin, so the margin
+# is 40 ps, and about 13,600 macro input pins face the ports.
 ifeq ($(BUILD),large)
+  export MCT_CLOCK_INSERTION_WC = 490
+  export MCT_CLOCK_INSERTION_BC = 350
   export HOLD_SLACK_MARGIN = 40
   export MCT_MAX_BUFFER_PERCENT = 150
 endif
