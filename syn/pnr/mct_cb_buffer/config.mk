@@ -46,5 +46,5 @@ ifeq ($(BUILD),large)
   export MCT_CLOCK_INSERTION_WC = 490
   export MCT_CLOCK_INSERTION_BC = 350
   export HOLD_SLACK_MARGIN = 40
-  export MCT_MAX_BUFFER_PERCENT = 150
+  export MCT_MAX_BUFFER_PERCENT = 100
 endif

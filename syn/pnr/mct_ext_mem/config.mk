@@ -16,6 +16,6 @@ export MACRO_PLACEMENT_TCL = $(MCT_ROOT)/syn/pnr/mct_cb_buffer/macro_placement.t
 
 # About 1,100 cells face some 1,800 macro input pins, so hold repair needs far
 # more buffers than the resizer's default limit of 20 % of the instances
-export MCT_MAX_BUFFER_PERCENT = 400
+export MCT_MAX_BUFFER_PERCENT = 100
 export PRE_CTS_TCL = $(MCT_ROOT)/syn/pnr/mct_cb_buffer/repair_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(MCT_ROOT)/syn/pnr/mct_cb_buffer/repair_buffers.tcl
