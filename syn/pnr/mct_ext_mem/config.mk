@@ -2,8 +2,8 @@
 export DESIGN_NAME = mct_ext_mem
 
 # The ports drive the macro pins through no logic, and the macros ask for
-# about 50 ps of hold. The code block buffer's routed hold came out 33 ps
-# below its estimate after global route, so we repair with a margin of 30 ps.
+# about 50 ps of hold. The small build's code block buffer missed hold by
+# 12.7 ps after routing with a 20 ps margin, so we repair with 30 ps.
 export HOLD_SLACK_MARGIN ?= 30
 
 include $(dir $(DESIGN_CONFIG))../block.mk
@@ -14,8 +14,22 @@ export VERILOG_TOP_PARAMS = NumSiso $(MCT_NUM_SISO)
 export CORE_UTILIZATION = 35
 export MACRO_PLACEMENT_TCL = $(MCT_ROOT)/syn/pnr/mct_cb_buffer/macro_placement.tcl
 
-# About 1,100 cells face some 1,800 macro input pins, so hold repair needs far
-# more buffers than the resizer's default limit of 20 % of the instances
+# About 1,100 cells face 1,792 timed macro input pins in the large build, so
+# hold repair needs far more buffers than the resizer's default limit of 20 %
+# of the instances
 export MCT_MAX_BUFFER_PERCENT = 100
 export PRE_CTS_TCL = $(MCT_ROOT)/syn/pnr/mct_cb_buffer/repair_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(MCT_ROOT)/syn/pnr/mct_cb_buffer/repair_buffers.tcl
+
+# The tree to 128 macro clock pins (96 in the small build) is far deeper than the
+# shared figures, so the ports are budgeted against its smallest latencies in a
+# CTS trial (insertion.tcl on 4_cts.odb of a run with SKIP_CTS_REPAIR_TIMING=1,
+# placement parasitics, rounded down): 417.4 ps at WC and 279.3 ps at BC, and
+# 392.9 and 260.7 ps in the small build
+ifeq ($(BUILD),large)
+  export MCT_CLOCK_INSERTION_WC = 415
+  export MCT_CLOCK_INSERTION_BC = 275
+else
+  export MCT_CLOCK_INSERTION_WC = 390
+  export MCT_CLOCK_INSERTION_BC = 260
+endif
