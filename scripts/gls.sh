@@ -18,6 +18,7 @@ case $block in
   mct_dma_read | mct_dma_write) top=$block block=dma ;;
   mct_desc_ctx_fetch | mct_desc_ctx_check | mct_desc_ctx_setup | mct_desc_ctx_jobs | \
     mct_desc_ctx_enc | mct_desc_ctx_retire) top=$block block=ctx ;;
+  mct_bnd_store) top=$block block=store ;;
   mct_bnd_store_gather | mct_bnd_store_scatter) layout=$block top=mct_lane_net block=lane ;;
   *) echo "unknown block '$block', use siso, qpp or a unit of the DMA, context unit or boundary store" >&2; exit 1 ;;
 esac
@@ -37,12 +38,14 @@ netlist=$(cd "$(dirname "$netlist")" && pwd)/$(basename "$netlist")
 echo "gate-level run of $top from $netlist"
 rm -f "$out"/*.log
 
+# Sizes of a netlist whose parameters the layout chose, from the widths of its ports
+port_width() {
+  sed -n "s/^ *input \[\([0-9]*\):0\] $1;/\1/p" "$netlist" | head -1
+}
+
 # A lane network has no flops, so Icarus runs it with the platform's cell models against
 # the lane map, at the sizes its ports give
 if [ "$block" = lane ]; then
-  port_width() {
-    sed -n "s/^ *input \[\([0-9]*\):0\] $1;/\1/p" "$netlist" | head -1
-  }
   lanes=$(( $(port_width fence_mask) + 1 ))
   segments=$(( ($(port_width group_log) + 1) / 2 ))
   bits=$(( ($(port_width in_data) + 1) / lanes ))
@@ -119,6 +122,39 @@ case $block in
       "$out/verilator/$build/Vmct_desc_ctx" +verilator+rand+reset+2; } \
       > "$out/bench.log" 2>&1 || bench_status=1
     ;;
+  store)
+    # The store is laid out at fewer engines than either build has, so the decoder bench
+    # is built at the netlist's engine count and runs every case on the RTL and on the
+    # netlist. The netlist must pass every case that the RTL passes. Blocks beyond the
+    # banks of so few engines fail in RTL as well, and because cases share the buffer's
+    # ring, both runs take the same list in the same order. The store checker reads flops
+    # inside the store and is left out.
+    engines=$(( $(port_width fence_mask) + 1 ))
+    echo "decoder bench at $engines engines"
+    rtl=$(make -s -C "$root/dv/unit/decoder" -p -n clean NUM_SISO="$engines" 2>/dev/null |
+      sed -n 's/^SOURCES := //p')
+    sources="$(tr ' ' '\n' <<< "$rtl" | grep -v "/mct_bnd_store_checker.sv$" | paste -sd' ')"
+    { make -C "$root/dv/unit/decoder" build BUILD="$build" NUM_SISO="$engines" \
+        OUT="$out/rtl" &&
+      "$out/rtl/Vmct_decoder_tb_top" +cases=all; } > "$out/rtl.log" 2>&1 || true
+    { make -C "$root/dv/unit/decoder" build BUILD="$build" NUM_SISO="$engines" \
+        OUT="$out/verilator" SOURCES="$sources $unit_sources" &&
+      "$out/verilator/Vmct_decoder_tb_top" +cases=all; } > "$out/netlist.log" 2>&1 || true
+    rtl_passed=$(sed -n 's/^PASS \([^ :]*\).*/\1/p' "$out/rtl.log")
+    echo "$(grep -c '^PASS ' "$out/rtl.log") cases pass and $(grep -c '^FAIL ' "$out/rtl.log") fail in RTL at $engines engines"
+    : > "$out/bench.log"
+    if [ -z "$rtl_passed" ]; then
+      echo "FAIL gls.store.rtl: no case passes in RTL, see $out/rtl.log" >> "$out/bench.log"
+    fi
+    for name in $rtl_passed; do
+      if grep -q "^PASS $name " "$out/netlist.log"; then
+        echo "PASS gls.store.$name" >> "$out/bench.log"
+      else
+        echo "FAIL gls.store.$name: passes in RTL, not on the netlist, see $out/netlist.log" \
+          >> "$out/bench.log"
+      fi
+    done
+    ;;
   *)
     make -C "$root/dv/unit/$block" gls NETLIST="$out/${top}_flat.v" GLS_OUT="$out/verilator" \
       > "$out/bench.log" 2>&1 || bench_status=1
@@ -141,6 +177,12 @@ else
   width_param=()
   if [ "$block" = dma ]; then
     width_param=(-P "tb_${reset_name}_reset.AxiDataW=$width")
+  elif [ "$block" = store ]; then
+    for pair in NumSiso:fence_mask Segments:rd_valid CfgW:ctx_cfg SegCtxW:seg_ctx \
+      RankW:engine_rank IssueW:rd_issue TailW:tail_beta; do
+      width_param+=(-P "tb_bnd_store_reset.${pair%%:*}=$(( $(port_width "${pair#*:}") + 1 ))")
+    done
+    width_param+=(-P "tb_bnd_store_reset.MetricsW=$(( ($(port_width out_beta) + 1) / engines ))")
   fi
   iverilog -g2012 "${width_param[@]}" -o "$out/reset.vvp" -s "tb_${reset_name}_reset" \
     "$cells"/*RVT*.v "$cells/empty.v" "$root/dv/gls/mct_macro_models.sv" "$netlist" \
