@@ -10,8 +10,12 @@ include $(dir $(DESIGN_CONFIG))../block.mk
 
 export VERILOG_TOP_PARAMS = NumSiso $(MCT_NUM_SISO)
 
-# Banks in pairs with channels for the cells, as for the code block buffer
-export CORE_UTILIZATION = 35
+# Banks in pairs with channels for the cells, as for the code block buffer. At
+# 35 % the large build's die (51,598 um2) took 12,371 hold buffers in CTS for 1,824
+# endpoints and its detailed route passed 11.5 GB within the first pass, so the
+# die is smaller, which also shortens the clock tree that the buffers make up for.
+# At 45 % the pairs still leave channels of about 2 um.
+export CORE_UTILIZATION = 45
 export MACRO_PLACEMENT_TCL = $(MCT_ROOT)/syn/pnr/mct_cb_buffer/macro_placement.tcl
 
 # About 1,100 cells face 1,792 timed macro input pins in the large build, so
