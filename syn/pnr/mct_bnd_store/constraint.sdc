@@ -21,6 +21,8 @@ mct_input_delay $light_share [get_ports {rd_valid* ctx_cfg*}]
 # engines of each group in the engine array
 mct_input_delay $share [get_ports {seg_ctx* seg_owned* fence_mask* engine_rank*}]
 
-# Initial metrics enter the engines' own input selects before their flops,
-# and idle goes into the drain logic of iteration control
-mct_output_delay $share [all_outputs]
+# Initial metrics go straight into the engines' init flops under their enables,
+# and idle goes into the drain logic of iteration control. The engines budget
+# their init inputs for the store's own selects, so the selects get the period here.
+mct_output_delay $flop_capture_max [get_ports {init_alpha* init_beta*}]
+mct_output_delay $share [get_ports idle*]
