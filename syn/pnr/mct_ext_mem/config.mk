@@ -14,7 +14,8 @@ export VERILOG_TOP_PARAMS = NumSiso $(MCT_NUM_SISO)
 # 35 % the large build's die (51,598 um2) took 12,371 hold buffers in CTS for 1,824
 # endpoints and its detailed route passed 11.5 GB within the first pass, so the
 # die is smaller, which also shortens the clock tree that the buffers make up for.
-# At 45 % the pairs still leave channels of about 2 um.
+# At 45 % the placement script's arithmetic leaves channels of 2.1 um (large)
+# and 4.0 um (small). No layout has run at 45 % yet.
 export CORE_UTILIZATION = 45
 export MACRO_PLACEMENT_TCL = $(MCT_ROOT)/syn/pnr/mct_cb_buffer/macro_placement.tcl
 
