@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Gate-level run of one block through its unit bench in Verilator and a reset check in Icarus
 set -euo pipefail
-usage="usage: gls.sh siso|qpp|<unit of mct_axi_dma, mct_desc_ctx, mct_regs_queues, mct_rate_recovery or mct_iter_ctrl> netlist output-directory"
+usage="usage: gls.sh siso|qpp|<unit of mct_axi_dma, mct_desc_ctx, mct_regs_queues, mct_rate_recovery, mct_iter_ctrl or mct_bnd_store> netlist output-directory"
 block=${1:?$usage}
 netlist=${2:?$usage}
 out=$(mkdir -p "${3:?$usage}" && cd "$3" && pwd)
@@ -23,9 +23,12 @@ case $block in
     mct_rr_db_rows | mct_rr_walk_array | mct_rr_deint_stream) top=$block block=rr ;;
   mct_iter_seq | mct_iter_block | mct_iter_post) top=$block block=decoder ;;
   mct_iter_hd_plane) top=$block block=hd_store ;;
-  *) echo "unknown block '$block', use siso, qpp or a unit of the DMA, context unit, register file, rate recovery or iteration control" >&2
+  mct_bnd_store) top=$block block=store ;;
+  mct_bnd_store_gather | mct_bnd_store_scatter) layout=$block top=mct_lane_net block=lane ;;
+  *) echo "unknown block '$block', use siso, qpp or a unit of the DMA, context unit, register file, rate recovery, iteration control or boundary store" >&2
     exit 1 ;;
 esac
+layout=${layout:-$top}
 case $build in
   large) width=256 queues=8 ;;
   small) width=128 queues=4 ;;
@@ -38,13 +41,46 @@ num_siso=$(sed -n 's/^-GNumSiso=//p' "$root/rtl/mct_$build.f")
 qpp_lanes=${QPP_LANES:-$((num_siso / (num_siso >= 16 ? 4 : 2)))}
 
 if [ ! -f "$netlist" ]; then
-  echo "FAIL gls.$block: no netlist at $netlist (lay the block out first with make pnr BUILD=large BLOCK=$top, which takes hours, or set NETLIST to a netlist of $top)"
+  echo "FAIL gls.$block: no netlist at $netlist (lay the block out first with make pnr BUILD=$build BLOCK=$layout, which takes hours, or set NETLIST to a netlist of $top)"
   echo "0 passed, 1 failed"
   exit 1
 fi
 netlist=$(cd "$(dirname "$netlist")" && pwd)/$(basename "$netlist")
 echo "gate-level run of $top from $netlist"
 rm -f "$out"/*.log
+
+# Sizes of a netlist whose parameters the layout chose, from the widths of its ports
+port_width() {
+  sed -n "s/^ *input \[\([0-9]*\):0\] $1;/\1/p" "$netlist" | head -1
+}
+
+# A lane network has no flops, so Icarus runs it with the platform's cell models against
+# the lane map, at the sizes its ports give
+if [ "$block" = lane ]; then
+  lanes=$(( $(port_width fence_mask) + 1 ))
+  segments=$(( ($(port_width group_log) + 1) / 2 ))
+  bits=$(( ($(port_width in_data) + 1) / lanes ))
+  scatter=0
+  [ "$layout" = mct_bnd_store_scatter ] && scatter=1
+  bench_status=0
+  iverilog -g2012 -o "$out/bench.vvp" -s tb_lane_net -P tb_lane_net.N=$lanes \
+    -P tb_lane_net.Segments=$segments -P tb_lane_net.Width=$bits -P tb_lane_net.Scatter=$scatter \
+    "$cells"/*RVT*.v "$cells/empty.v" "$netlist" "$root/dv/gls/tb_lane_net.sv" \
+    > "$out/iverilog.log" 2>&1 || bench_status=1
+  if [ $bench_status -eq 0 ]; then
+    vvp -n "$out/bench.vvp" > "$out/bench.log" 2>&1 || bench_status=1
+  fi
+  grep -E '^(PASS|FAIL) ' "$out/bench.log" 2>/dev/null || true
+  echo "no reset check for $layout, the network has no flops"
+  if [ $bench_status -eq 0 ] && grep -q '^PASS ' "$out/bench.log"; then
+    echo "1 passed, 0 failed"
+    exit 0
+  fi
+  grep -q '^FAIL ' "$out/bench.log" 2>/dev/null ||
+    echo "FAIL gls.$layout: no test result, see $out/iverilog.log and $out/bench.log"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 
 # Verilator has no UDPs, so the cells take their functions from Liberty. Tap, filler
 # and decap cells carry no logic and are dropped.
@@ -168,6 +204,39 @@ case $block in
         > "$out/bench.log" 2>&1 || bench_status=1
     fi
     ;;
+  store)
+    # The store is laid out at fewer engines than either build has, so the decoder bench
+    # is built at the netlist's engine count and runs every case on the RTL and on the
+    # netlist. The netlist must pass every case that the RTL passes. Blocks beyond the
+    # banks of so few engines fail in RTL as well, and because cases share the buffer's
+    # ring, both runs take the same list in the same order. The store checker reads flops
+    # inside the store and is left out.
+    engines=$(( $(port_width fence_mask) + 1 ))
+    echo "decoder bench at $engines engines"
+    rtl=$(make -s -C "$root/dv/unit/decoder" -p -n clean NUM_SISO="$engines" 2>/dev/null |
+      sed -n 's/^SOURCES := //p')
+    sources="$(tr ' ' '\n' <<< "$rtl" | grep -v "/mct_bnd_store_checker.sv$" | paste -sd' ')"
+    { make -C "$root/dv/unit/decoder" build BUILD="$build" NUM_SISO="$engines" \
+        OUT="$out/rtl" &&
+      "$out/rtl/Vmct_decoder_tb_top" +cases=all; } > "$out/rtl.log" 2>&1 || true
+    { make -C "$root/dv/unit/decoder" build BUILD="$build" NUM_SISO="$engines" \
+        OUT="$out/verilator" SOURCES="$sources $unit_sources" &&
+      "$out/verilator/Vmct_decoder_tb_top" +cases=all; } > "$out/netlist.log" 2>&1 || true
+    rtl_passed=$(sed -n 's/^PASS \([^ :]*\).*/\1/p' "$out/rtl.log")
+    echo "$(grep -c '^PASS ' "$out/rtl.log") cases pass and $(grep -c '^FAIL ' "$out/rtl.log") fail in RTL at $engines engines"
+    : > "$out/bench.log"
+    if [ -z "$rtl_passed" ]; then
+      echo "FAIL gls.store.rtl: no case passes in RTL, see $out/rtl.log" >> "$out/bench.log"
+    fi
+    for name in $rtl_passed; do
+      if grep -q "^PASS $name " "$out/netlist.log"; then
+        echo "PASS gls.store.$name" >> "$out/bench.log"
+      else
+        echo "FAIL gls.store.$name: passes in RTL, not on the netlist, see $out/netlist.log" \
+          >> "$out/bench.log"
+      fi
+    done
+    ;;
   *)
     make -C "$root/dv/unit/$block" gls NETLIST="$out/${top}_flat.v" GLS_OUT="$out/verilator" \
       > "$out/bench.log" 2>&1 || bench_status=1
@@ -199,6 +268,12 @@ else
     width_param=(-P "tb_${reset_name}_reset.NumSiso=$num_siso")
   elif [ "$top" = mct_iter_post ]; then
     width_param=(-P "tb_${reset_name}_reset.NumSiso=$num_siso" -P "tb_${reset_name}_reset.AxiDataW=$width")
+  elif [ "$block" = store ]; then
+    for pair in NumSiso:fence_mask Segments:rd_valid CfgW:ctx_cfg SegCtxW:seg_ctx \
+      RankW:engine_rank IssueW:rd_issue TailW:tail_beta; do
+      width_param+=(-P "tb_bnd_store_reset.${pair%%:*}=$(( $(port_width "${pair#*:}") + 1 ))")
+    done
+    width_param+=(-P "tb_bnd_store_reset.MetricsW=$(( ($(port_width out_beta) + 1) / engines ))")
   fi
   iverilog -g2012 "${width_param[@]}" -o "$out/reset.vvp" -s "tb_${reset_name}_reset" \
     "$cells"/*RVT*.v "$cells/empty.v" "$root/dv/gls/mct_macro_models.sv" "$netlist" \
