@@ -85,17 +85,17 @@ GLS_MODULE_siso := mct_siso
 GLS_MODULE_qpp := mct_qpp_agu
 GLS_MODULE_mct_siso := mct_siso
 GLS_MODULE_mct_qpp_agu := mct_qpp_agu
-GLS_UNITS := mct_dma_read mct_dma_write mct_desc_ctx_fetch mct_desc_ctx_check \
+GLS_BLOCKS := mct_dma_read mct_dma_write mct_desc_ctx_fetch mct_desc_ctx_check \
 	mct_desc_ctx_setup mct_desc_ctx_jobs mct_desc_ctx_enc mct_desc_ctx_retire mct_regs_apb \
 	mct_rr_job_seq mct_rr_fetch mct_rr_hout_write mct_rr_db_fill mct_rr_llr_align mct_rr_db_rows \
 	mct_rr_walk_array mct_rr_deint_stream mct_iter_seq mct_iter_block mct_iter_post mct_iter_hd_plane \
 	mct_bnd_store mct_bnd_store_gather mct_bnd_store_scatter
-GLS_MODULE := $(or $(GLS_MODULE_$(BLOCK)),$(filter $(BLOCK),$(GLS_UNITS)))
+GLS_MODULE := $(or $(GLS_MODULE_$(BLOCK)),$(filter $(BLOCK),$(GLS_BLOCKS)))
 GLS_NETLIST := build/pnr/$(BUILD)/$(GLS_MODULE)/results/asap7/$(GLS_MODULE)/base/6_final.v
 
 .PHONY: gls
 gls:
-	@test -n "$(GLS_MODULE)" || { echo "set BLOCK to mct_siso, mct_qpp_agu or one of $(GLS_UNITS)"; exit 1; }
+	@test -n "$(GLS_MODULE)" || { echo "set BLOCK to mct_siso, mct_qpp_agu or one of $(GLS_BLOCKS)"; exit 1; }
 	GLS_BUILD=$(BUILD) QPP_LANES=$(QPP_LANES) scripts/gls.sh $(GLS_MODULE) \
 		$(or $(NETLIST),$(GLS_NETLIST)) \
 		$(OUT)/gls/$(BUILD)/$(GLS_MODULE)
