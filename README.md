@@ -354,8 +354,8 @@ covering test or run.
   flow settings and port budgets. A unit port that meets a sibling gets the
   budget of the logic behind it (a sibling's flop, a few gates, or the APB
   decode). The top module's own logic (the APB decode, read multiplexer,
-  response, interrupt and eligibility flops, 1,130 Yosys generic cells with
-  100 flops) is not laid out on its own. The tables and the performance
+  response, interrupt and eligibility flops) is now the unit
+  `mct_regs_apb`, laid out in both builds. The tables and the performance
   counters meet every target, although the tables' detailed route took 1 hour
   39 minutes for 5,034 cells on a heavily loaded machine. The arbiter and the
   flush unit missed hold on their first attempts, by 1.0 ps on `accept_valid`
