@@ -300,41 +300,85 @@ covering test or run.
   simulation only, with a memory latency bound (400 cycles) taken from the
   testbench's memory model. The fence masks of running blocks and the fence
   acknowledges are not in any proof.
-- The large DMA master is now laid out as its two engines. The write engine
-  meets every target. The read engine (26,277 cells) has no routed result,
-  because both of its detailed routes were killed when the machine ran out
-  of memory (at 9.5 GB and 12.8 GB for the route), so the whole block's
-  hold miss of 15.4 ps stands as its best figure. Five of the context
-  unit's six units meet every target in the large build. The decode job
-  table (`mct_desc_ctx_jobs`, 47,474 cells) is over 40,000 cells with no
-  unit below it, and its size comes from the job table depth, so it needs
-  an RTL cut before it can be laid out. The job table read-back between
-  the retire unit and the job and encode tables has logic on both sides of
-  the unit boundary, and the unit budgets do not close that path as a whole.
-  The small build's DMA engines and context units, its encoder input and
-  selection stages and the register file's top logic have configurations
-  but no layout, and the encoder stages were not laid out again with the
-  duo-binary logic.
+- The large DMA master is laid out as its two engines. The write engine
+  meets every target. The read engine's one complete layout misses hold at
+  BC by 18.0 ps on 43 AXI address outputs, under the whole DMA master's
+  clock insertion figures. Two earlier detailed routes were killed when the
+  machine ran out of memory. Its second configuration, with the engine's own
+  routed latencies (240 and 150 ps) and a 20 ps hold margin, is committed
+  and was not run, because the other layouts held the memory its route needs
+  (12.7 GB). OpenSTA on the first attempt's routed database with that SDC
+  gives +12.7 ps of hold, which is not a layout figure.
+- The context unit is laid out as its six units in both builds, and each
+  meets every target. The job table is laid out at 2 of its 8 slots, and its
+  netlist, like the RTL at that size, fails the context bench's
+  `abort_waiting`, which needs more slots. Its record select (`cpl_read_slot`
+  to `cpl_read`) passes through the unit with 625 ps between its two port
+  budgets. Synthesis puts the select about 180 ps slower at 8 slots than at
+  2, and routing added about 185 ps at 2 slots, so a full-size layout under
+  these budgets would land near zero slack or miss. Inside the whole context
+  unit the path is register to register with +1,475.5 ps (`make synth`). The
+  job table read-back between the retire unit and the job and encode tables
+  has logic on both sides of the unit boundary, and the unit budgets do not
+  close that path as a whole.
+- The register file's own logic is the unit `mct_regs_apb` and meets every
+  target in both builds. Its SDC splits the APB access cycle (decode out by
+  0.4 of the period, the units' read data in at 0.6, the accepted write and
+  the eligible set out by 0.8), but the ring, tables, statistics and flush
+  units' SDCs assume the access at 0.2, the accepted write at 0.4 and their
+  error outputs as late as 0.6, so no layout shows that the access chain
+  closes as a whole. The performance counters' netlist ran the register
+  bench by hand, because `make gls` has no path for the register units
+  other than `mct_regs_apb`.
 - The small build's code block buffer, now in 48 register file macros,
   misses hold at BC by 12.7 ps after two attempts, on a path from a read
   slot flop through the read multiplexer to `cb_dec_rd_data`, whose flop the
   routed tree clocks at about 178 ps against a 270 ps budget (the pattern of
   the DMA master). Its hold repair needed 7,725 buffers, a quarter of its
-  cells. The large build's buffer has a configuration and no layout.
-- Of the units that packing changed, only the QPP address unit has been
-  laid out again, at the lane count of a segment (4 lanes large, 2 small).
-  `make gls BLOCK=mct_qpp_agu` still builds the QPP bench and the reset
-  check at 16 lanes, and the reset check leaves the new `cfg_lane_base`
-  port unconnected, so the 4- and 2-lane netlists were run through the same
-  steps by hand. Layout configurations and SDCs are written for the
-  iteration control units (`mct_iter_seq`, `mct_iter_block`,
-  `mct_iter_post`), the extrinsic memory, the boundary store (whole in the
-  small build, at the small build's S plus its two lane networks in the
-  large one) and six of rate recovery's units, but none has been run. The
-  hard-decision store of iteration control (88,485 cells, a flop store with
-  32 one-bit write ports) and rate recovery's `mct_rr_walk_banks` and
-  `mct_rr_deint` are over 40,000 cells each and have no cut yet. The
-  context unit and the performance counters also changed with packing.
+  cells. The large build's buffer (96 macros) has a configuration with port
+  budgets from its own CTS trial (493 to 822 ps of clock latency at WC) and
+  no layout. Its route is expected at 15 to 20 GB, since the extrinsic
+  memory's 64 macros already passed 11.5 GB, and the machine could not give
+  that to one layout beside the others. Macro blocks break the rule of about
+  0.3 GB of route memory per 1,000 cells, and whether the macros or the die
+  area cost the memory was not measured.
+- Of the decoder core and rate recovery with packing, these meet every
+  target: the QPP unit at segment size, the sequencer and block control
+  (context 0) of iteration control in both builds, one hard-decision plane
+  (buffer 0) in the large build, the boundary store's lane networks in the
+  small build, and rate recovery's HARQ-out writer, LLR aligner and
+  duo-binary fill in both builds, its walk array 0 in the large build, its
+  deinterleave stream 0 at 4 engines (the same module in both) and the small
+  build's job sequencer. The boundary store at 2 engines missed setup at WC
+  by 147.6 ps on its first attempt, because its SDC left 20 % of the period
+  for the path from `seg_ctx` to the initial metric outputs. The second
+  attempt, with a flop capture budget on those outputs, was not run (OpenSTA
+  on the first attempt's routed database with it gives +745.6 ps, which is
+  not a layout figure).
+- These have configurations and no layout, because the shared memory of the
+  machine did not admit them in time: iteration control's post unit (both
+  builds) and the small build's hard-decision plane, the QPP unit again (so
+  `make gls BLOCK=mct_qpp_agu` has not run on a routed netlist at 4 or 2
+  lanes; on the flow's synthesized netlists it passes 14 of 14 in each
+  build), the extrinsic memory (the large layout was stopped at 11.5 GB in
+  its first route pass, after CTS added 12,371 hold buffers), the large
+  build's lane networks at 40 bits a value, and rate recovery's large job
+  sequencer, its descriptor rows, its fetch unit (to be laid out at 128-bit
+  beats), its buffer's 192 macros and the small build's walk array. Only
+  one instance is laid out where instances differ in a parameter: context 0
+  of four in block control, buffer 0 of the hard-decision planes, array 0 of
+  the walk's three and stream 0 of the deinterleaver's three. The own logic
+  of the iteration control top, the rate recovery top, the walk, the walk
+  banks and the deinterleaver has no layout.
+- The hard-decision store, the walk banks and the deinterleaver were cut in
+  RTL into eight planes, three arrays and three streams, so that each unit
+  can be laid out. The cuts were checked by the unit benches (store 60,
+  rate recovery 126 of 126, decoder bench), the iteration control proofs
+  and the top-level decode, packing, HARQ and rate recovery tests in both
+  builds, and by no equivalence proof. The register file's cut into
+  `mct_regs_apb` was checked by a Yosys equivalence run of the whole design
+  in both builds besides its tests. The deinterleaver's total cell count
+  rose with the cut, because each stream decodes its own bank select.
 - Rate recovery stores the mode's LLR stream only after the previous job's
   deinterleave, so behind the 100-cycle memory with stalls a job of
   N = 2,400 at rate 1/3 takes 938 cycles in the large build and 2,226 in the
