@@ -376,8 +376,9 @@ covering test or run.
   rate recovery 126 of 126, decoder bench), the iteration control proofs
   and the top-level decode, packing, HARQ and rate recovery tests in both
   builds, and by no equivalence proof. The register file's cut into
-  `mct_regs_apb` was checked by a Yosys equivalence run of the whole design
-  in both builds besides its tests. The deinterleaver's total cell count
+  `mct_regs_apb` was checked besides its tests by a Yosys equivalence run
+  of the whole design in both builds, made by hand with a script that is not
+  in the repository. The deinterleaver's total cell count
   rose with the cut, because each stream decodes its own bank select.
 - Rate recovery stores the mode's LLR stream only after the previous job's
   deinterleave, so behind the 100-cycle memory with stalls a job of
