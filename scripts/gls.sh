@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Gate-level run of one block through its unit bench in Verilator and a reset check in Icarus
 set -euo pipefail
-usage="usage: gls.sh siso|qpp|<unit of mct_axi_dma or mct_desc_ctx> netlist output-directory"
+usage="usage: gls.sh siso|qpp|<unit of mct_axi_dma or mct_desc_ctx>|<encoder stage> netlist output-directory"
 block=${1:?$usage}
 netlist=${2:?$usage}
 out=$(mkdir -p "${3:?$usage}" && cd "$3" && pwd)
@@ -18,7 +18,9 @@ case $block in
   mct_dma_read | mct_dma_write) top=$block block=dma ;;
   mct_desc_ctx_fetch | mct_desc_ctx_check | mct_desc_ctx_setup | mct_desc_ctx_jobs | \
     mct_desc_ctx_enc | mct_desc_ctx_retire) top=$block block=ctx ;;
-  *) echo "unknown block '$block', use siso, qpp or a unit of the DMA or context unit" >&2; exit 1 ;;
+  mct_enc_setup | mct_enc_input | mct_enc_trellis | mct_enc_staging | mct_enc_matrix | \
+    mct_enc_select | mct_enc_output) top=$block block=enc ;;
+  *) echo "unknown block '$block', use siso, qpp, a unit of the DMA or context unit or an encoder stage" >&2; exit 1 ;;
 esac
 case $build in
   large) width=256 ;;
@@ -85,6 +87,44 @@ case $block in
         "$out/verilator/$build/Vmct_desc_ctx" &&
       "$out/verilator/$build/Vmct_desc_ctx" +verilator+rand+reset+2; } \
       > "$out/bench.log" 2>&1 || bench_status=1
+    ;;
+  enc)
+    enc_vars=$(make -s -C "$root/dv/unit/encoder" -p -n clean 2>/dev/null)
+    rtl=$(sed -n 's/^ENC_RTL := //p' <<< "$enc_vars")
+    sva=$(sed -n 's/^ENC_SVA := //p' <<< "$enc_vars")
+    if grep -q "u_${top#mct_enc_}\." "$root/rtl/sva/mct_encoder_checker.sv"; then
+      sva=$(tr ' ' '\n' <<< "$sva" | grep -v "/mct_encoder_checker.sv$" | paste -sd' ')
+      echo "the encoder checker is left out, it reads flops inside $top"
+    fi
+
+    # A stage laid out at a reduced size leaves its package copies in its layout folder. The
+    # whole encoder is then built from them, and only the cases that fit every reduced size
+    # run (K up to 1,008 and N up to 212). With only the half selection window the selection
+    # rate and throughput checks are left out, because the window halves the rate.
+    cases=("")
+    copies=$(find "${netlist%/results/*}" -maxdepth 1 -name 'mct_*pkg*.sv' 2>/dev/null | sort)
+    for copy in $copies; do
+      package=$(sed -n 's/^package \([a-z_0-9]*\);$/\1/p' "$copy")
+      rtl=$(tr ' ' '\n' <<< "$rtl" | sed "s|.*/rtl/$package\.sv$|$copy|" | paste -sd' ')
+      echo "built with $copy in place of rtl/$package.sv"
+      case $package in
+        mct_pkg) cases=(k40_rv0 k48_rv1 k104_rv2 k512_rv3 k1008_rv0 db_n24_ db_n212_ db_n48_) ;;
+      esac
+    done
+    if [ -n "$copies" ] && [ -z "${cases[0]}" ]; then
+      cases=(k40_rv0 k48_rv1 k104_rv2 k512_rv3 k1008_rv0 k2048_rv1 k4096_rv2 k6136_rv3 k6144_rv0to3
+        repetition short_ncb filler column_permutation random abort dma_errors db_n db_rates db_mixed)
+    fi
+    sources="$(tr ' ' '\n' <<< "$rtl" | grep -v "/$top.sv$" | paste -sd' ') $sva $unit_sources"
+    bench=$out/verilator/$build/Vmct_encoder
+    if make -C "$root/dv/unit/encoder" BUILD="$out/verilator" ENC_RTL="$sources" ENC_SVA= "$bench" \
+      > "$out/bench.log" 2>&1; then
+      for case in "${cases[@]}"; do
+        "$bench" +verilator+rand+reset+2 $case >> "$out/bench.log" 2>&1 || bench_status=1
+      done
+    else
+      bench_status=1
+    fi
     ;;
   *)
     make -C "$root/dv/unit/$block" gls NETLIST="$out/${top}_flat.v" GLS_OUT="$out/verilator" \
