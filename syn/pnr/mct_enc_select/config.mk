@@ -8,8 +8,8 @@ export VERILOG_TOP_PARAMS = AxiDataW $(MCT_AXI_DATA_W)
 # At full size the stage has about 46,000 cells and its detailed route needs
 # about 15 GB. We lay it out with half the selection window (8 low column
 # ports and 32 rows) from copies of mct_enc_pkg and of the row table, written
-# for that window, which roughly halves the cells. The encoder passes its unit
-# bench with this window, at half the selection rate.
+# for that window, which roughly halves the cells. The encoder still encodes
+# correctly with this window, but selects at about half the rate.
 MCT_ENC_PKG := $(WORK_HOME)/mct_enc_pkg_w32.sv
 MCT_ENC_TABLE := $(WORK_HOME)/mct_enc_low_pkg_w32.sv
 $(shell mkdir -p $(WORK_HOME) && cp $(MCT_ROOT)/syn/pnr/mct_enc_select/mct_enc_low_pkg_w32.sv $(MCT_ENC_TABLE))
