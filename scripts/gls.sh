@@ -146,7 +146,7 @@ if [ ! -f "$reset_bench" ] && [ "$reset_name" != "$block" ]; then
   reset_status=skipped
 else
   width_param=()
-  if [ "$block" = dma ]; then
+  if [ "$block" = dma ] || [ "$top" = mct_enc_output ]; then
     width_param=(-P "tb_${reset_name}_reset.AxiDataW=$width")
   fi
   iverilog -g2012 "${width_param[@]}" -o "$out/reset.vvp" -s "tb_${reset_name}_reset" \
