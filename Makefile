@@ -89,7 +89,8 @@ GLS_BLOCKS := mct_dma_read mct_dma_write mct_desc_ctx_fetch mct_desc_ctx_check \
 	mct_desc_ctx_setup mct_desc_ctx_jobs mct_desc_ctx_enc mct_desc_ctx_retire mct_regs_apb \
 	mct_rr_job_seq mct_rr_fetch mct_rr_hout_write mct_rr_db_fill mct_rr_llr_align mct_rr_db_rows \
 	mct_rr_walk_array mct_rr_deint_stream mct_iter_seq mct_iter_block mct_iter_post mct_iter_hd_plane \
-	mct_bnd_store mct_bnd_store_gather mct_bnd_store_scatter
+	mct_bnd_store mct_bnd_store_gather mct_bnd_store_scatter mct_enc_setup mct_enc_input mct_enc_trellis \
+	mct_enc_staging mct_enc_matrix mct_enc_select mct_enc_output
 GLS_MODULE := $(or $(GLS_MODULE_$(BLOCK)),$(filter $(BLOCK),$(GLS_BLOCKS)))
 GLS_NETLIST := build/pnr/$(BUILD)/$(GLS_MODULE)/results/asap7/$(GLS_MODULE)/base/6_final.v
 
