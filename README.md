@@ -249,10 +249,11 @@ line gone. After that run only documents and layout configurations changed.
 | interrupt coalescing unit layout (`mct_regs_irq`), after detailed routing | 2,670 cells, 302 µm², 49.8 % utilization, setup +1,778.2 ps and TNS 0 (WC), hold +6.3 ps (BC), 0 DRC, 0.31 mW (WC), 0 hold buffers | 1,361 cells, 149 µm², 51.1 %, setup +1,774.1 ps, hold +0.1 ps, 0 DRC, 0.15 mW, 0 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_irq`, `BUILD=small` |
 | completion writer layout (`mct_regs_cpl`), after detailed routing | 4,399 cells, 544 µm², 52.4 % utilization, setup +1,528.0 ps and TNS 0 (WC), hold +14.5 ps (BC), 0 DRC, 1.05 mW (WC), 1 hold buffer, with the completion code sideband | 3,292 cells, 407 µm², 51.4 %, setup +1,419.4 ps, hold +18.8 ps, 0 DRC, 0.84 mW, 4 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_cpl`, `BUILD=small` |
 | per-queue statistics unit layout (`mct_regs_stats`), after detailed routing | 37,699 cells, 4,796 µm², 49.0 % utilization, setup +320.9 ps and TNS 0 (WC), hold +32.9 ps (BC), 0 DRC, 3.49 mW (WC), 196 hold buffers, with the completion code sideband | 19,786 cells, 2,497 µm², 49.0 %, setup +485.3 ps, hold +39.1 ps, 0 DRC, 1.76 mW, 40 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_stats`, `BUILD=small` |
-| encoder trellis stage layout, after detailed routing | 6,903 cells, 811 µm², 47.9 % utilization, setup +1,322.7 ps and TNS 0 (WC), hold +24.9 ps (BC), 0 DRC, 3.04 mW (WC), 43 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_trellis` |
-| encoder staging stage layout (4 macros), after detailed routing | 3,603 cells, 1,543 µm², 47.3 % utilization, setup +1,644.0 ps and TNS 0 (WC), hold +3.5 ps (BC), 0 DRC, 7.88 mW (WC), 263 hold buffers | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_staging` |
-| encoder output stage layout (7 macros), after detailed routing | 7,173 cells, 1,572 µm², 50.1 % utilization, setup +1,107.3 ps and TNS 0 (WC), hold +0.8 ps (BC), 0 DRC, 14.0 mW (WC), 908 hold buffers | 4 macros: 4,099 cells, 884 µm², 49.7 %, setup +1,247.6 ps, hold +8.6 ps, 0 DRC, 7.99 mW, 416 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_output`, `BUILD=small` |
-| encoder selection stage layout, after detailed routing, second attempt | 46,105 cells, 4,726 µm², 38.9 % utilization, setup +230.2 ps and TNS 0 (WC), hold +39.4 ps (BC), 0 DRC, 30.7 mW (WC), 928 hold buffers | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_select` |
+| encoder trellis stage layout with the duo-binary logic, after detailed routing | 7,714 cells, 930 µm², 47.9 % utilization, setup +97.9 ps and TNS 0 (WC, on the ARP mode's start of the address unit; +1,322.7 ps before the mode), hold +12.3 ps (BC), 0 DRC, 7.62 mW (WC), 1 hold buffer; its netlist passes the encoder bench (32 of 32) and the reset check | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_trellis`, `make gls BLOCK=mct_enc_trellis` |
+| encoder staging stage layout (4 macros), after detailed routing, with the RAM wrapper of the code block buffer change | 3,647 cells, 1,558 µm², 47.1 % utilization, setup +1,656.9 ps and TNS 0 (WC), hold +12.2 ps (BC), 0 DRC, 7.87 mW (WC), 251 hold buffers; bench 32 of 32 and the reset check on its netlist | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_staging`, `make gls BLOCK=mct_enc_staging` |
+| encoder output stage layout, after detailed routing, with the RAM wrapper of the code block buffer change | 7 macros: 7,229 cells, 1,575 µm², 50.2 % utilization, setup +1,137.9 ps and TNS 0 (WC), hold +4.0 ps (BC), 0 DRC, 14.0 mW (WC), 957 hold buffers; bench 32 of 32 and the reset check on its netlist | 4 macros: 4,099 cells, 884 µm², 49.7 %, setup +1,247.6 ps, hold +8.6 ps, 0 DRC, 7.99 mW, 416 hold buffers; bench 32 of 32 and the reset check | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_output`, `BUILD=small`, `make gls BLOCK=mct_enc_output` |
+| encoder selection stage layout with the duo-binary logic, after detailed routing, at half its window (8 low ports and 32 rows, where the stage has 16 and 64; 46,105 cells whole before the mode) | 24,362 cells, 2,551 µm², 39.6 % utilization, setup +407.1 ps and TNS 0 (WC), hold +39.8 ps (BC), 0 DRC, 4.65 mW (WC), 267 hold buffers; its netlist passes 28 encoder bench cases (the rate and throughput checks are left out, because half the window halves the rate) | 23,491 cells, 2,441 µm², 39.4 %, setup +565.1 ps, hold +43.5 ps, 0 DRC, 5.02 mW, 335 hold buffers; the same 28 cases pass | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_select`, `BUILD=small`, `make gls BLOCK=mct_enc_select` |
+| encoder input stage layout, after detailed routing, at a quarter of its bit store (KMax = 1,536; 90,447 cells at full size) | 22,621 cells, 2,890 µm², 46.4 % utilization, setup +1,046.1 ps and TNS 0 (WC, from `job_abort` to the input request, which does not depend on the store size), hold +46.8 ps (BC), 0 DRC, 4.88 mW (WC), 358 hold buffers; its netlist passes the 9 encoder bench cases that fit the store (K up to 1,008, N up to 212) | 22,398 cells, 2,899 µm², 46.2 %, setup +1,011.0 ps, hold +37.9 ps, 0 DRC, 3.81 mW, 287 hold buffers; the same 9 cases pass | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_input`, `BUILD=small`, `make gls BLOCK=mct_enc_input` |
 | synthesized netlist, top-level `decode_harq` and `encode` with each unit in turn as netlist, and the reset check from X on the whole netlist | not run | each of the eight units (reset synchronizer, code block buffer, DMA master, register file, context unit, rate recovery, encoder and decoder) passed both tests with the RTL cycle counts of the time (15,364 and 5,814), bit-exact against the model, before packing. The reset check passed (520 checks). With packing only the decoder's netlist was run again: both tests pass at the packed RTL's cycle counts (15,449 and 5,814). | bit-exact, control outputs known after reset | `make gls-top` |
 | SISO engine, routed netlist through the SISO unit bench | with the duo-binary datapath, 168 passed (96 of them duo-binary), 0 failed, reset check from X passes | same module | bit-exact | `make gls BLOCK=mct_siso` |
 | line and branch coverage over the CI list, duo-binary and packing tests included | 95.5 % lines, 97.4 % branches, 209 of 209 checks passed | 95.7 %, 97.6 %, 209 of 209 | 90 %, every cover point of the plan | `make coverage BUILD=large`, `BUILD=small` |
