@@ -381,6 +381,18 @@ covering test or run.
   of the whole design in both builds, made by hand with a script that is not
   in the repository. The deinterleaver's total cell count
   rose with the cut, because each stream decodes its own bank select.
+- The encoder's input stage is laid out at a quarter of its bit store and
+  its selection stage at half its window, through copies of the packages
+  that the layout configuration writes, because no module parameter sizes
+  them. The store's read multiplexers and the selection's popcount,
+  compaction, window OR and port placement shifters are shorter at those
+  sizes, and neither stage has a routed figure at full size. The
+  interleaver matrices (`mct_enc_matrix`) have a configuration at 32 rows
+  and half the window and no layout. The trellis stage keeps +97.9 ps of
+  setup slack on the duo-binary ARP start. The reduced selection layout's
+  row table comes from the model's `low_reach` program, and no test compares
+  it with that program's output. The input and selection stages have no
+  reset check, and `make gls-top` was not run with any encoder stage.
 - Rate recovery stores the mode's LLR stream only after the previous job's
   deinterleave, so behind the 100-cycle memory with stalls a job of
   N = 2,400 at rate 1/3 takes 938 cycles in the large build and 2,226 in the
