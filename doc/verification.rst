@@ -2497,21 +2497,36 @@ A block is a unit of ``mct_top``, of the decoder or of the encoder that stays
 under about 60,000 cells in a flattened Yosys generic synthesis of the module
 alone (``read_slang``, ``synth -flatten`` and ``stat``), with the parameters
 it gets in the build. ``syn/pnr/blocks.txt`` lists the blocks of each build
-in the order they run. For the large build these are the SISO engine, the QPP
-address unit as the decoder instantiates it, the read and write engines of the
-AXI DMA master, and then the
-encoder stages in pipeline order: job setup, trellis, staging RAM, bit
-selection and output writes. The register file and queue manager, the
-context unit and the encoder's input stage were on that list too. They came
-off it because the layout flow's own synthesis put them over the limit, the
-register file only after a detailed route that passed 20 GB (see Not laid
-out). Both are now laid out by their units, and so is the large DMA master,
-whose whole-block layout came to 46,813 cells, past the specification's
-40,000-cell line for one layout. A module without parameters is the same in both builds, so we lay
-it out once, in the large build. This holds for the SISO engine and for the
-setup, trellis and staging stages, so the small build lists the QPP unit, the
-DMA master, the register file and queue manager, the context unit and only
-the input, selection and output stages of the encoder.
+in the order that ``make pnr`` runs them. A block over the limit, or past the
+specification's 40,000-cell line for one layout, is laid out by its units
+instead. Where the units are still too large, we lay them out at a reduced
+size in one of three ways:
+
+* a module parameter set in the unit's ``config.mk`` (the decode job table at
+  2 of its 8 slots, the boundary store at 2 engines, the deinterleave stream
+  at 4 engines and rate recovery's fetch unit at 128-bit beats),
+* a copy of a package that the layout config writes into the run's own
+  folder, where no parameter sizes the unit (the encoder's input stage at a
+  quarter of its bit store, ``KMax`` = 1,536, and its selection stage at half
+  its window, 8 low ports and 32 rows in place of 16 and 64),
+* a cut in the RTL that makes each part a module of its own (the register
+  file's own logic as ``mct_regs_apb``, the DMA master's read and write
+  engines, the hard-decision store's eight planes, the three buffer arrays of
+  the rate recovery walk and the deinterleaver's three streams).
+
+A reduced layout says nothing about timing at full size. The input stage's
+read multiplexers and the selection stage's popcount, compaction and shifters
+are shorter at the reduced sizes, and none of these units has a routed figure
+at full size. Where instances differ in a parameter, only one is laid out:
+context 0 of block control, the plane of buffer 0, walk array 0 and
+deinterleave stream 0.
+
+A module without parameters is the same in both builds, so we lay it out
+once, in the large build. This holds for the SISO engine, the setup, trellis
+and staging stages, ``mct_desc_ctx_check``, ``mct_iter_seq``,
+``mct_rr_db_rows`` and ``mct_rr_deint_stream``. The boundary store at 2
+engines uses one configuration for both builds and is laid out in the large
+one, while its lane networks are laid out in the small build.
 
 The whole encoder is far too large for one layout, so we lay it out stage by
 stage. ``AxiDataW`` is the only build parameter that reaches the stages, and
@@ -2521,13 +2536,13 @@ Yosys generic cells, in which a macro counts as one cell.
 ===================  =======  =======  ==========================================
 stage                large    small    layout
 ===================  =======  =======  ==========================================
-``mct_enc_setup``    2,365    same     laid out in the large build
-``mct_enc_input``    90,447   open     in neither build
-``mct_enc_trellis``  5,269    same     laid out in the large build
-``mct_enc_staging``  1,447    same     laid out in the large build
-``mct_enc_matrix``   83,018   same     in neither build
-``mct_enc_select``   45,958   44,697   laid out in the large build, small not yet
-``mct_enc_output``   2,806    1,647    laid out in the large build, small not yet
+``mct_enc_setup``    2,365    same     large build
+``mct_enc_input``    90,447   open     both builds, at a quarter of its bit store
+``mct_enc_trellis``  5,269    same     large build, with the duo-binary logic
+``mct_enc_staging``  1,447    same     large build
+``mct_enc_matrix``   83,018   same     neither build
+``mct_enc_select``   45,958   44,697   both builds, at half its window
+``mct_enc_output``   2,806    1,647    both builds
 ===================  =======  =======  ==========================================
 
 The generic synthesis of the input stage did not finish in either build, so
@@ -2540,9 +2555,11 @@ low ports were cut to the rows that a walk reaches. Before that they were
 The staging RAM sits in four ``fakeregfile_128x64`` macros and the output
 buffer in seven ``fakeregfile_32x46``. The interleaver matrices hold
 3 × 193 × 32 bits in flops, read a whole column at a time and through sixteen
-low ports, so they stay out of layout like the other flop RAMs with their read
-multiplexers and like iteration control. ``syn/pnr/not_laid_out.txt`` lists
-every unit that stays out with its cell count. A stage that has a config but
+low ports. Their read multiplexers keep them at 70,025 ASAP7 cells with 64
+rows, and at 32,290 with 32 rows and half the window (the flow's synthesis).
+The config for the smaller size is ready but has not been run, because its
+route is expected near 11 GB. ``syn/pnr/not_laid_out.txt`` lists every unit
+that stays out with its cell count. A stage that has a config but
 has not been laid out yet is listed there too, and its row is removed after
 its first layout.
 
@@ -2624,7 +2641,10 @@ block                cells   area      util.   macros  WC WNS     BC hold     DR
 ===================  ======  ========  ======  ======  =========  ==========  =====  =====  =======
 
 Every block in the table meets setup at WC (with a TNS of 0) and has no DRC
-violation, and every block but the DMA master meets hold at BC.
+violation, and every block but the DMA master meets hold at BC. The rows of
+the trellis, staging, selection and output stages are their layouts before
+the duo-binary logic, the selection stage's at full size. Their current
+layouts are in the table under Units and reduced sizes below.
 
 The SISO engine, the QPP unit and the setup stage had been laid out once
 before, with every port budgeted against the ideal clock edge. Adding the
@@ -2700,9 +2720,14 @@ Its CTS step inserted 261 hold buffers, but the detailed route grew past
 after 59 minutes so that the DMA master and the selection stage could route,
 and it is listed under Not laid out.
 
-It is now laid out as its eight units, each with its own SDC, in which a port
+It is now laid out as its units, each with its own SDC, in which a port
 that meets a sibling unit gets the budget of the logic behind it there. The
-units below are of the large build (8 queues).
+units below are of the large build (8 queues). The top module's own logic
+(APB decode, read multiplexer, response, status, error, interrupt and
+eligibility flops) was cut out later as ``mct_regs_apb``, and its layout is in
+the table under Units and reduced sizes, as is the performance counters' new
+layout with the packing counters. The ``mct_regs_perf`` rows here are from
+before those counters.
 
 =====================  ======  ========  ======  =========  ==========  =====  =====  =======
 unit                   cells   area      util.   WC WNS     BC hold     DRC    WC     hold
@@ -2863,13 +2888,12 @@ path at BC is ``dma_clients_wr_rsp_valid[2]``, an output driven straight from
 a flop.
 
 The read engine came out of the flow's synthesis at 26,277 cells on a die of
-151 µm on a side, and CTS inserted 2,086 hold buffers for 872 endpoints. Its
-detailed route did not finish. The machine's kernel killed it twice when the
-memory of the whole machine ran out beside other jobs: at 20 % of its first
-pass, at 9.5 GB, and in its second pass, with 4,681 violations left and
-12.8 GB in use. Its memory rose about 4 GB for each tenth of the first pass.
-The read engine therefore has no routed figure, and the whole-block layout
-above stays the large build's best result for the DMA master. The small
+151 µm on a side, and CTS inserted 2,086 hold buffers for 872 endpoints. The
+machine's kernel killed its first two detailed routes when the memory of the
+whole machine ran out beside other jobs: at 20 % of the first pass, at
+9.5 GB, and in the second pass, with 4,681 violations left and 12.8 GB in
+use. The third run finished (see Units and reduced sizes) and misses hold at
+BC on AXI address outputs. The small
 build's engines were not laid out, and its whole-block layout, which meets
 every target, stays its result.
 
@@ -2892,10 +2916,9 @@ path has logic on both sides, like the paths between blocks described under
 Port budgets.
 
 The flow's synthesis gave the counts below. The decode job table alone is
-past the 40,000-cell line in both builds. It has no unit below it and no
-parameter that shrinks it, because its slot count is a package constant, so
-it is laid out whole. The validation unit has no parameters and is laid out
-in the large build only.
+past the 40,000-cell line in both builds and has no unit below it, so its
+``config.mk`` sets its ``Slots`` parameter to 2 of the 8. The validation unit
+has no parameters and is laid out in the large build only.
 
 ==========================  ======  ======
 unit                        large   small
@@ -2932,11 +2955,10 @@ given to make), the others with two. Its worst setup path, from
 ``decode_ready[3]`` to ``decode_taken``, also has logic of the job tables on
 both ends.
 
-The decode job table has no layout. Its placement, CTS and global routing
-ran, with one hold buffer. Its detailed route was held back while the read
-engine's route had the machine's memory, and it was stopped at its start
-after that, because a unit of 47,474 cells could not be routed in the time
-that was left. The small build's context units were not laid out.
+The decode job table's full-size layout was stopped at the start of its
+detailed route, because a unit of 47,474 cells could not be routed in the
+time that was left. Its layouts at 2 slots and those of the small build's
+context units are in the table under Units and reduced sizes.
 
 The runs shared the eight cores with each other, with the mutant and coverage
 runs and with the first runs of the QPP unit and setup stage that measured the
@@ -2945,36 +2967,141 @@ to the end, the QPP unit about 50 minutes (1 hour 32 minutes with its ARP
 mode, beside other layouts), and the encoder stages 10 to 30 minutes each.
 
 
+Units and reduced sizes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The table below holds the layouts by unit and at reduced sizes that are not
+in the tables above. Each row was measured after detailed routing by ``make
+pnr BUILD=<build> BLOCK=<block>`` as given in its row. Setup
+is the WNS at WC and hold the worst slack at BC. A size in parentheses is the
+reduced size that the row was laid out at.
+
+==================================================  =====  ======  =========  =========  ==========================
+block                                               build  cells   WC setup   BC hold    make target (``BLOCK``
+                                                                   (ps)       (ps)       is the block)
+==================================================  =====  ======  =========  =========  ==========================
+``mct_regs_apb``                                    large  1,829   +294.1     +14.0      ``make pnr BUILD=large``
+``mct_regs_apb``                                    small  1,667   +251.2     +17.9      ``make pnr BUILD=small``
+``mct_regs_perf`` (with the packing counters)       large  2,402   +1,293.5   +12.5      ``make pnr BUILD=large``
+``mct_regs_perf`` (with the packing counters)       small  2,449   +1,284.8   +10.6      ``make pnr BUILD=small``
+``mct_dma_read``                                    large  33,478  +1,153.3   −18.0      ``make pnr BUILD=large``
+``mct_desc_ctx_jobs`` (2 of 8 slots)                large  19,100  +158.5     +40.2      ``make pnr BUILD=large``
+``mct_desc_ctx_jobs`` (2 of 8 slots)                small  19,048  +182.6     +41.2      ``make pnr BUILD=small``
+``mct_desc_ctx_setup``                              small  6,171   +1,564.3   +21.9      ``make pnr BUILD=small``
+``mct_desc_ctx_enc``                                small  6,174   +309.9     +18.6      ``make pnr BUILD=small``
+``mct_desc_ctx_fetch``                              small  4,046   +372.7     +14.1      ``make pnr BUILD=small``
+``mct_desc_ctx_retire``                             small  6,296   +250.9     +23.8      ``make pnr BUILD=small``
+``mct_rr_hout_write``                               large  3,812   +334.7     +11.9      ``make pnr BUILD=large``
+``mct_rr_llr_align``                                large  8,624   +705.4     +34.4      ``make pnr BUILD=large``
+``mct_rr_db_fill``                                  large  4,225   +1,105.9   +11.9      ``make pnr BUILD=large``
+``mct_rr_walk_array`` (array 0 of 3)                large  17,586  +805.7     +33.1      ``make pnr BUILD=large``
+``mct_rr_deint_stream`` (stream 0 of 3, 4 engines)  large  18,674  +1,370.4   +16.7      ``make pnr BUILD=large``
+``mct_rr_hout_write``                               small  3,254   +340.8     +12.1      ``make pnr BUILD=small``
+``mct_rr_llr_align``                                small  3,807   +1,050.5   +45.8      ``make pnr BUILD=small``
+``mct_rr_db_fill``                                  small  3,719   +1,358.6   +3.6       ``make pnr BUILD=small``
+``mct_rr_job_seq``                                  small  14,406  +224.9     +38.5      ``make pnr BUILD=small``
+``mct_iter_seq``                                    large  460     +120.2     +12.8      ``make pnr BUILD=large``
+``mct_iter_block`` (context 0 of 4)                 large  5,273   +145.4     +16.7      ``make pnr BUILD=large``
+``mct_iter_block`` (context 0 of 4)                 small  5,043   +142.8     +15.2      ``make pnr BUILD=small``
+``mct_iter_hd_plane`` (plane of buffer 0)           large  10,828  +1,396.2   +30.0      ``make pnr BUILD=large``
+``mct_bnd_store`` (2 engines, 2 segments)           large  18,307  −147.6     +11.6      ``make pnr BUILD=large``
+``mct_bnd_store_gather``                            small  3,118   +80.9      +61.6      ``make pnr BUILD=small``
+``mct_bnd_store_scatter``                           small  2,996   +356.4     +65.2      ``make pnr BUILD=small``
+``mct_enc_trellis`` (with the duo-binary logic)     large  7,714   +97.9      +12.3      ``make pnr BUILD=large``
+``mct_enc_staging``                                 large  3,647   +1,656.9   +12.2      ``make pnr BUILD=large``
+``mct_enc_output``                                  large  7,229   +1,137.9   +4.0       ``make pnr BUILD=large``
+``mct_enc_select`` (half window)                    large  24,362  +407.1     +39.8      ``make pnr BUILD=large``
+``mct_enc_select`` (half window)                    small  23,491  +565.1     +43.5      ``make pnr BUILD=small``
+``mct_enc_input`` (quarter of the bit store)        large  22,621  +1,046.1   +46.8      ``make pnr BUILD=large``
+``mct_enc_input`` (quarter of the bit store)        small  22,398  +1,011.0   +37.9      ``make pnr BUILD=small``
+==================================================  =====  ======  =========  =========  ==========================
+
+Every row but two meets setup at WC with a TNS of 0 and hold at BC, with no
+DRC violation. The two misses are these:
+
+* ``mct_dma_read`` misses hold by 18.0 ps on 43 AXI address outputs. Its
+  ports were budgeted with the whole DMA master's insertion figures (355 and
+  260 ps), while its own routed tree is 242 to 328 ps at WC and 153 to
+  199 ps at BC. The second config, with 240 and 150 ps and a 20 ps hold
+  margin, is committed and has not been run, because the other layouts held
+  the 12.7 GB its route needs. OpenSTA on the first routed database with that
+  SDC gives +12.7 ps of hold, which is not a layout figure.
+* ``mct_bnd_store`` misses setup by 147.6 ps (TNS −29,060.9 ps). Every
+  violating path runs from ``seg_ctx`` to the initial metric outputs, whose
+  budget left the store 20 % of the period. The second attempt's SDC gives
+  those outputs a flop capture budget and has not been run. Timing the first
+  routed database with it gives +745.6 ps, which again is not a layout
+  figure.
+
+``mct_iter_seq`` is a second attempt with a 20 ps hold margin, after a first
+that missed hold by 3.0 ps on its ``issue`` outputs. The trellis stage's
+worst setup path is the ARP mode's start of the address unit (+1,322.7 ps
+before the duo-binary logic). The job table's record select
+(``cpl_read_slot`` to ``cpl_read``) has 625 ps between its two port budgets.
+Synthesis puts that select about 180 ps slower at 8 slots than at 2, and
+routing added about 185 ps at 2 slots, so a full-size layout under these
+budgets would land near zero slack or miss. The ``mct_regs_apb`` SDC splits
+the APB access cycle differently from the SDCs of the ring, tables,
+statistics and flush units, so no layout shows that the access chain closes
+as a whole.
+
 Not laid out
 ~~~~~~~~~~~~
 
-The units below stay out of layout. Most cell counts come from the
-whole-design synthesis described above (``make synth``), taken before the
-encoder was added. The encoder's matrices stage is counted in Yosys generic
-gates after flattening, and the context unit, the register file and queue
-manager and the encoder's input stage in ASAP7 cells from the layout flow's
-own synthesis of the block. The small context unit's count is the sum of
-its units after that synthesis. The small build's context units have
-configurations, but none of them has been laid out.
+The units below have no layout of their own. The cell counts are those of
+``syn/pnr/not_laid_out.txt``. Units
+marked "config ready" have a configuration that has not been run, mostly
+because the shared memory of the machine did not admit their routes in time.
 
-=============================  ===========  ===========  =========================================
-unit                           build        cells        reason
-=============================  ===========  ===========  =========================================
-rate recovery                  large        1,048,400    over 60,000 cells (flop RAM banks)
-code block buffer              large        1,407,005    over 60,000 cells (flop RAM banks)
-boundary store                 large        508,640      over 60,000 cells (flop RAM banks)
-extrinsic memory               large        277,344      over 60,000 cells (flop RAM banks)
-iteration control              large        135,028      over 60,000 cells
-context unit                   large        71,973       over 60,000 cells, laid out by units
-decode job table               large        47,474       route stopped, no time left
-DMA read engine                large        26,277       route killed twice, out of memory
-register file, queue manager   large        61,667       over 60,000 cells, route passed 20 GB
-encoder input stage            large        90,447       over 60,000 cells
-encoder matrices stage         both         83,018       over 60,000 cells (flop matrices)
-rate recovery                  small        977,304      over 60,000 cells (flop RAM banks)
-iteration control              small        128,665      over 60,000 cells
-context unit                   small        72,445       over 60,000 cells, units not laid out
-=============================  ===========  ===========  =========================================
+=========================  =====  =======  ====================================================
+unit                       build  cells    reason
+=========================  =====  =======  ====================================================
+``mct_rate_recovery``      large  268,098  laid out by units, the top's own logic has none
+``mct_rate_recovery``      small  197,913  laid out by units, the top's own logic has none
+``mct_rr_walk``            large  86,781   walk and walk bank logic not cut, arrays 1 and 2
+                                           differ from array 0
+``mct_rr_deint``           large  96,487   stream 2 differs from stream 0 and has no layout
+``mct_rr_job_seq``         large  11,729   config ready
+``mct_rr_db_rows``         large  20,324   config ready (same module in both builds)
+``mct_rr_fetch``           large  25,011   config ready at 128-bit beats (47,724 cells at 256)
+``mct_rr_buffer``          large  2,690    config ready, 192 register file macros
+``mct_rr_walk_array``      small  none     config ready
+``mct_cb_buffer``          large  20,683   config ready, 96 macros, route expected at 15 to
+                                           20 GB
+``mct_cb_buffer``          small  11,408   laid out with 48 macros, missed hold at BC by
+                                           12.7 ps after two attempts
+``mct_bnd_store``          large  165,692  laid out at 2 engines only, second attempt not run
+``mct_bnd_store``          small  31,619   laid out at 2 engines with the large build
+``mct_bnd_store_gather``   large  none     config ready at 40 bits a value (12,468 cells)
+``mct_bnd_store_scatter``  large  none     config ready at 40 bits a value (13,529 cells)
+``mct_ext_mem``            large  1,696    64 macros, stopped in its first route pass at
+                                           11.5 GB, config at 45 % not run
+``mct_ext_mem``            small  1,087    config ready at 45 %, 48 macros
+``mct_iter_ctrl``          large  118,905  laid out by units, the top's own logic has none
+``mct_iter_ctrl``          small  109,991  laid out by units, the top's own logic has none
+``mct_iter_post``          large  13,945   config ready
+``mct_iter_post``          small  12,254   config ready
+``mct_iter_block``         large  none     contexts 1 to 3 have no layout of their own
+``mct_iter_hd_plane``      small  10,690   config ready
+``mct_regs_queues``        large  61,667   laid out by units, route stopped at over 20 GB
+``mct_regs_queues``        small  40,852   laid out by units
+``mct_desc_ctx``           large  71,973   laid out by units, head registers and accept
+                                           select have none
+``mct_desc_ctx``           small  72,445   laid out by units, head registers and accept
+                                           select have none
+``mct_axi_dma``            large  46,813   laid out as its two engines, missed hold by
+                                           15.4 ps as one block
+``mct_dma_read``           large  26,277   missed hold by 18.0 ps, second attempt not run
+``mct_enc_matrix``         large  83,018   flop matrices, config ready at 32 rows and half
+                                           the window
+``mct_enc_matrix``         small  83,018   the same module as in the large build
+=========================  =====  =======  ====================================================
+
+The counts are not all of one kind. The encoder matrices are counted in Yosys
+generic gates after flattening, the small register file in the whole-design
+synthesis, the large register file and context unit in ASAP7 cells from the
+layout flow's synthesis, and the small context unit as the sum of its units
+after that synthesis.
 
 Gate-level test
 ---------------
