@@ -2517,7 +2517,7 @@ size in one of three ways:
 A reduced layout says nothing about timing at full size. The input stage's
 read multiplexers and the selection stage's popcount, compaction and shifters
 are shorter at the reduced sizes, and none of these units has a routed figure
-at full size. Where instances differ in a parameter, only one is laid out:
+at full size on its current RTL. Where instances differ in a parameter, only one is laid out:
 context 0 of block control, the plane of buffer 0, walk array 0 and
 deinterleave stream 0.
 
@@ -3213,8 +3213,12 @@ bench itself runs for about 7 minutes.
 Units of the DMA master and the context unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make gls BLOCK=<unit>`` also takes a unit of the DMA master or of the context
-unit, from the layout of the build that ``BUILD`` names. The unit's netlist is
+``make gls BLOCK=<unit>`` also takes any block in the Makefile's
+``GLS_BLOCKS`` list, from the layout of the build that ``BUILD`` names. The
+list holds the DMA engines, the context units, ``mct_regs_apb`` and the units
+of rate recovery, iteration control, the boundary store and the encoder (see
+Other laid-out units below). For a unit of the DMA master or of the context
+unit, the target works as follows. The unit's netlist is
 flattened in the same way and replaces its RTL in the block's own bench
 (``dv/unit/dma`` or ``dv/unit/ctx``), while the other units stay RTL, and the
 bench runs only that build's bus width and parameters. Two bound checkers are
@@ -3244,7 +3248,58 @@ netlist                                               unit bench            rese
 All of these are large-build netlists. The synthesis rows were run by hand
 with ``NETLIST=`` on the netlist of the flow's synthesis step while the
 layouts ran. The read engine's reset check there was run in Icarus alone,
-without the bench.
+without the bench. Its routed netlist has been run since (see below).
+
+Other laid-out units
+~~~~~~~~~~~~~~~~~~~~
+
+The routed netlists of the layouts under Units and reduced sizes ran through
+their unit benches by ``make gls BLOCK=<block>`` (with ``BUILD=small`` for the
+small build), except where the table says the run was made by hand. A unit
+at a reduced size runs only the cases that fit that size.
+
+==================================================  =====  ===================================  ======
+netlist                                             build  unit bench                           reset
+                                                                                                check
+==================================================  =====  ===================================  ======
+``mct_dma_read``                                    large  DMA, 6 of 6                          passed
+``mct_desc_ctx_jobs`` (2 slots)                     large  context, 27 of 28                    passed
+``mct_desc_ctx_jobs`` (2 slots)                     small  context, 27 of 28                    not recorded
+``mct_desc_ctx_setup``, ``_enc``, ``_fetch``,       small  context, 28 of 28 each               not recorded
+``_retire``
+``mct_regs_apb``                                    both   register file, 27 of 27              passed
+``mct_regs_perf``, by hand                          both   register file 27 of 27, statistics   not recorded
+                                                           4 of 4
+``mct_rr_hout_write``, ``_llr_align``,              both   rate recovery, 63 of 63 each         passed
+``_db_fill``
+``mct_rr_walk_array``, ``mct_rr_deint_stream``      large  rate recovery, 63 of 63 each         passed
+``mct_rr_job_seq``                                  small  rate recovery, 63 of 63              passed
+``mct_iter_seq``, ``mct_iter_block``                large  decoder, 66 cases                    passed
+``mct_iter_block``                                  small  decoder, 42 cases                    passed
+``mct_iter_hd_plane``                               large  hard-decision store, 42 cases        not recorded
+``mct_bnd_store`` (2 engines)                       large  decoder, 95 cases                    passed
+``mct_bnd_store_gather``, ``_scatter``              small  5,000 random vectors each            not recorded
+``mct_enc_trellis``, ``_staging``, ``_output``      large  encoder, 32 of 32 each               passed
+``mct_enc_output``                                  small  encoder, 32 of 32                    passed
+``mct_enc_select`` (half window)                    both   encoder, 28 cases                    none
+``mct_enc_input`` (quarter store)                   both   encoder, 9 cases                     none
+==================================================  =====  ===================================  ======
+
+Every listed case passed. The job table's netlist fails ``abort_waiting`` in
+both builds, because that test needs more than 2 slots, and the RTL at 2
+slots fails it the same way. The performance counters' netlist ran by hand,
+because ``make gls`` has no path for the register units other than
+``mct_regs_apb``. The decoder cases of iteration control cover every packed
+case, K = 6,144, the stop rules, fences and output write errors. The small
+``mct_iter_seq`` is the same module, and its netlist passes the small bench
+too. The hard-decision plane's netlist checks its buffer 1 twin through an
+inverted buffer select. The boundary store's 95 cases are all the decoder
+bench cases that the RTL passes at 2 engines. The lane networks are checked
+against the lane map, with no vector wrong. The selection stage leaves out
+the rate and throughput checks, because half the window halves the rate, and
+the input stage runs the 9 cases that fit its store (K up to 1,008 and N up
+to 212). The input and selection stages have no reset check, and no reset
+check result was recorded for the rows marked "not recorded".
 
 Whole small build
 ~~~~~~~~~~~~~~~~~
@@ -3373,8 +3428,9 @@ the reset check ran in 1.3 to 1.6 minutes at 4.2 GB.
 Not run yet
 -----------
 
-Of the small build only the QPP unit, the DMA master, the output stage and
-the eight units of the register file have been laid out, and the blocks of the large build listed under Not laid out stay out of
-layout. The large build's DMA read engine and decode job table have
-configurations but no finished layout. Placement, routing and a clock tree have not been run on the whole
-design.
+The units listed under Not laid out have no layout, and those marked "config
+ready" there have a configuration that was not run. The second attempts of
+the DMA read engine and the boundary store were not run, so both still miss
+a target. No unit laid out at a reduced size has a full-size layout of its
+current RTL, and ``make gls-top`` was not run with any encoder stage. Placement, routing
+and a clock tree have not been run on the whole design.
