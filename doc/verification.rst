@@ -2510,8 +2510,7 @@ size in one of three ways:
   quarter of its bit store, ``KMax`` = 1,536, and its selection stage at half
   its window, 8 low ports and 32 rows in place of 16 and 64),
 * a cut in the RTL that makes each part a module of its own (the register
-  file's own logic as ``mct_regs_apb``, the DMA master's read and write
-  engines, the hard-decision store's eight planes, the three buffer arrays of
+  file's own logic as ``mct_regs_apb``, the hard-decision store's eight planes, the three buffer arrays of
   the rate recovery walk and the deinterleaver's three streams).
 
 A reduced layout says nothing about timing at full size. The input stage's
@@ -2523,8 +2522,9 @@ deinterleave stream 0.
 
 A module without parameters is the same in both builds, so we lay it out
 once, in the large build. This holds for the SISO engine, the setup, trellis
-and staging stages, ``mct_desc_ctx_check``, ``mct_iter_seq``,
-``mct_rr_db_rows`` and ``mct_rr_deint_stream``. The boundary store at 2
+and staging stages, ``mct_desc_ctx_check``, ``mct_iter_seq`` and
+``mct_rr_db_rows``. ``mct_rr_deint_stream`` has parameters, but its layout
+configuration fixes them, so one layout serves both builds too. The boundary store at 2
 engines uses one configuration for both builds and is laid out in the large
 one, while its lane networks are laid out in the small build.
 
