@@ -3003,6 +3003,8 @@ block                                               build  cells   WC setup   BC
 ``mct_iter_seq``                                    large  460     +120.2     +12.8      ``make pnr BUILD=large``
 ``mct_iter_block`` (context 0 of 4)                 large  5,273   +145.4     +16.7      ``make pnr BUILD=large``
 ``mct_iter_block`` (context 0 of 4)                 small  5,043   +142.8     +15.2      ``make pnr BUILD=small``
+``mct_iter_post``                                   large  14,967  +1,313.7   +39.1      ``make pnr BUILD=large``
+``mct_iter_post``                                   small  13,201  +1,304.3   +38.5      ``make pnr BUILD=small``
 ``mct_iter_hd_plane`` (plane of buffer 0)           large  10,828  +1,396.2   +30.0      ``make pnr BUILD=large``
 ``mct_bnd_store`` (2 engines, 2 segments)           large  18,307  −147.6     +11.6      ``make pnr BUILD=large``
 ``mct_bnd_store_gather``                            small  3,118   +80.9      +61.6      ``make pnr BUILD=small``
@@ -3079,8 +3081,6 @@ unit                       build  cells    reason
 ``mct_ext_mem``            small  1,087    config ready at 45 %, 48 macros
 ``mct_iter_ctrl``          large  118,905  laid out by units, the top's own logic has none
 ``mct_iter_ctrl``          small  109,991  laid out by units, the top's own logic has none
-``mct_iter_post``          large  13,945   config ready
-``mct_iter_post``          small  12,254   config ready
 ``mct_iter_block``         large  none     contexts 1 to 3 have no layout of their own
 ``mct_iter_hd_plane``      small  10,690   config ready
 ``mct_regs_queues``        large  61,667   laid out by units, route stopped at over 20 GB
@@ -3272,10 +3272,11 @@ netlist                                             build  unit bench           
                                                            4 of 4
 ``mct_rr_hout_write``, ``_llr_align``,              both   rate recovery, 63 of 63 each         passed
 ``_db_fill``
-``mct_rr_walk_array``, ``mct_rr_deint_stream``      large  rate recovery, 63 of 63 each         passed
-``mct_rr_job_seq``                                  small  rate recovery, 63 of 63              passed
+``mct_rr_walk_array``                               large  rate recovery, 63 of 63              passed
+``mct_rr_job_seq``, ``mct_rr_deint_stream``         small  rate recovery, 63 of 63 each         passed
 ``mct_iter_seq``, ``mct_iter_block``                large  decoder, 66 cases                    passed
 ``mct_iter_block``                                  small  decoder, 42 cases                    passed
+``mct_iter_post``                                   small  decoder, 42 cases                    passed
 ``mct_iter_hd_plane``                               large  hard-decision store, 42 cases        not recorded
 ``mct_bnd_store`` (2 engines)                       large  decoder, 95 cases                    passed
 ``mct_bnd_store_gather``, ``_scatter``              small  5,000 random vectors each            not recorded
