@@ -3006,6 +3006,7 @@ block                                               build  cells   WC setup   BC
 ``mct_iter_post``                                   large  14,967  +1,313.7   +39.1      ``make pnr BUILD=large``
 ``mct_iter_post``                                   small  13,201  +1,304.3   +38.5      ``make pnr BUILD=small``
 ``mct_iter_hd_plane`` (plane of buffer 0)           large  10,828  +1,396.2   +30.0      ``make pnr BUILD=large``
+``mct_iter_hd_plane`` (plane of buffer 0)           small  10,568  +1,121.4   +29.6      ``make pnr BUILD=small``
 ``mct_bnd_store`` (2 engines, 2 segments)           large  18,307  −147.6     +11.6      ``make pnr BUILD=large``
 ``mct_bnd_store_gather``                            small  3,118   +80.9      +61.6      ``make pnr BUILD=small``
 ``mct_bnd_store_scatter``                           small  2,996   +356.4     +65.2      ``make pnr BUILD=small``
@@ -3082,7 +3083,6 @@ unit                       build  cells    reason
 ``mct_iter_ctrl``          large  118,905  laid out by units, the top's own logic has none
 ``mct_iter_ctrl``          small  109,991  laid out by units, the top's own logic has none
 ``mct_iter_block``         large  none     contexts 1 to 3 have no layout of their own
-``mct_iter_hd_plane``      small  10,690   config ready
 ``mct_regs_queues``        large  61,667   laid out by units, route stopped at over 20 GB
 ``mct_regs_queues``        small  40,852   laid out by units
 ``mct_desc_ctx``           large  71,973   laid out by units, head registers and accept
