@@ -3277,6 +3277,8 @@ netlist                                             build  unit bench           
 ``mct_iter_seq``, ``mct_iter_block``                large  decoder, 66 cases                    passed
 ``mct_iter_block``                                  small  decoder, 42 cases                    passed
 ``mct_iter_post``                                   small  decoder, 42 cases                    passed
+``mct_iter_post``                                   large  decoder, 66 cases                    passed
+``mct_iter_hd_plane``                               small  hard-decision store, 18 cases        none
 ``mct_iter_hd_plane``                               large  hard-decision store, 42 cases        not recorded
 ``mct_bnd_store`` (2 engines)                       large  decoder, 95 cases                    passed
 ``mct_bnd_store_gather``, ``_scatter``              small  5,000 random vectors each            not recorded
