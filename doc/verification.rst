@@ -2999,6 +2999,7 @@ block                                               build  cells   WC setup   BC
 ``mct_rr_hout_write``                               small  3,254   +340.8     +12.1      ``make pnr BUILD=small``
 ``mct_rr_llr_align``                                small  3,807   +1,050.5   +45.8      ``make pnr BUILD=small``
 ``mct_rr_db_fill``                                  small  3,719   +1,358.6   +3.6       ``make pnr BUILD=small``
+``mct_rr_job_seq``                                  large  14,604  +222.5     +36.4      ``make pnr BUILD=large``
 ``mct_rr_job_seq``                                  small  14,406  +224.9     +38.5      ``make pnr BUILD=small``
 ``mct_iter_seq``                                    large  460     +120.2     +12.8      ``make pnr BUILD=large``
 ``mct_iter_block`` (context 0 of 4)                 large  5,273   +145.4     +16.7      ``make pnr BUILD=large``
@@ -3064,7 +3065,6 @@ unit                       build  cells    reason
 ``mct_rr_walk``            large  86,781   walk and walk bank logic not cut, arrays 1 and 2
                                            differ from array 0
 ``mct_rr_deint``           large  96,487   stream 2 differs from stream 0 and has no layout
-``mct_rr_job_seq``         large  11,729   config ready
 ``mct_rr_db_rows``         large  20,324   config ready (same module in both builds)
 ``mct_rr_fetch``           large  25,011   config ready at 128-bit beats (47,724 cells at 256)
 ``mct_rr_buffer``          large  2,690    config ready, 192 register file macros

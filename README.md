@@ -239,7 +239,7 @@ line gone. After that run only documents and layout configurations changed.
 | DMA read engine layout (`mct_dma_read`, 22 macros), after detailed routing, first attempt | 33,478 cells, 8,318 µm², 37.5 % utilization, setup +1,153.3 ps and TNS 0 (WC), hold −18.0 ps (BC, missed on 43 AXI address outputs), 0 DRC, 47.1 mW (WC), 2,086 hold buffers, 65 minutes, 12.7 GB; its netlist passes the DMA bench (6 of 6) and the reset check. Its port budgets were the whole DMA master's clock insertion figures (355 and 260 ps), but its own routed tree is 242 to 328 ps at WC and 153 to 199 ps at BC. The second attempt's configuration (240 and 150 ps, 20 ps hold margin) is committed and was not run. Retimed by hand in OpenSTA on the first attempt's routed database with that SDC, it gives +1,038.3 ps and +12.7 ps, which is not a layout figure | not run (the whole DMA master meets every target) | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_dma_read`, `make gls BLOCK=mct_dma_read` |
 | context unit layouts by unit, after detailed routing | `mct_desc_ctx_check` 6,850 cells, +1,362.7 ps, +22.0 ps. `mct_desc_ctx_setup` 7,132 cells, +1,616.4 ps, +19.5 ps. `mct_desc_ctx_enc` 6,203 cells, +293.3 ps, +18.3 ps. `mct_desc_ctx_fetch` 5,634 cells, +339.6 ps, +18.5 ps. `mct_desc_ctx_retire` 11,639 cells, +178.4 ps, +38.3 ps. `mct_desc_ctx_jobs` at 2 of its 8 job slots: 19,100 cells, 2,587 µm², +158.5 ps, +40.2 ps, 1,903 hold buffers. Setup at WC with TNS 0, hold at BC, 0 DRC each, and each netlist passes the context bench (28 of 28) with the other units in RTL, except the job table's, which passes 27 of 28 because `abort_waiting` needs more than 2 slots (the RTL at 2 slots fails it the same way), and its reset check passes | `mct_desc_ctx_check` is the same module. `mct_desc_ctx_setup` 6,171 cells, +1,564.3 ps, +21.9 ps. `mct_desc_ctx_enc` 6,174 cells, +309.9 ps, +18.6 ps. `mct_desc_ctx_fetch` 4,046 cells, +372.7 ps, +14.1 ps. `mct_desc_ctx_retire` 6,296 cells, +250.9 ps, +23.8 ps. `mct_desc_ctx_jobs` at 2 slots: 19,048 cells, +182.6 ps, +41.2 ps. Every netlist passes the context bench (28 of 28; the job table 27 of 28 as in the large build) | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=<unit>`, `BUILD=small`, `make gls BLOCK=<unit>`, `BUILD=small` |
 | code block buffer layout (register file macros), after detailed routing, second attempt | not run | 48 macros: 30,751 cells (7,725 of them hold buffers), 15,710 µm², 37.8 % utilization, setup +612.8 ps and TNS 0 (WC), hold −12.7 ps (BC, missed), 0 DRC, 91.0 mW (WC). The first attempt stopped in CTS at the hold buffer limit with −368.5 ps. Its netlist passes `decode_harq` and `encode` at the RTL cycle counts | slack ≥ 0, no DRC | `make pnr BUILD=small BLOCK=mct_cb_buffer`, `make gls-top` with the buffer's netlist |
-| rate recovery layouts by unit (`mct_rr_*`), after detailed routing | `mct_rr_hout_write` 3,812 cells, +334.7 ps, +11.9 ps. `mct_rr_llr_align` 8,624 cells, +705.4 ps, +34.4 ps. `mct_rr_db_fill` 4,225 cells, +1,105.9 ps, +11.9 ps. `mct_rr_walk_array` (buffer array 0 of the walk's three) 17,586 cells, +805.7 ps, +33.1 ps. `mct_rr_deint_stream` at 4 engines (stream 0 of three; 27,159 cells at 16 engines) 18,674 cells, +1,370.4 ps, +16.7 ps. Setup at WC with TNS 0, hold at BC, 0 DRC, no unconstrained port or endpoint. Each netlist passes the rate recovery bench (63 of 63) and its reset check. `mct_rr_job_seq`, `mct_rr_db_rows`, `mct_rr_fetch` and the buffer's 192 macros (`mct_rr_buffer`) have configurations and no layout | `mct_rr_hout_write` 3,254 cells, +340.8 ps, +12.1 ps. `mct_rr_llr_align` 3,807 cells, +1,050.5 ps, +45.8 ps. `mct_rr_db_fill` 3,719 cells, +1,358.6 ps, +3.6 ps. `mct_rr_job_seq` 14,406 cells, +224.9 ps, +38.5 ps, 704 hold buffers. `mct_rr_deint_stream` is the same module. Each netlist passes the bench (63 of 63) and its reset check. `mct_rr_walk_array` has no layout | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=<unit>`, `BUILD=small`, `make gls BLOCK=<unit>` |
+| rate recovery layouts by unit (`mct_rr_*`), after detailed routing | `mct_rr_hout_write` 3,812 cells, +334.7 ps, +11.9 ps. `mct_rr_llr_align` 8,624 cells, +705.4 ps, +34.4 ps. `mct_rr_db_fill` 4,225 cells, +1,105.9 ps, +11.9 ps. `mct_rr_walk_array` (buffer array 0 of the walk's three) 17,586 cells, +805.7 ps, +33.1 ps. `mct_rr_deint_stream` at 4 engines (stream 0 of three; 27,159 cells at 16 engines) 18,674 cells, +1,370.4 ps, +16.7 ps. `mct_rr_job_seq` 14,604 cells, 1,873 µm², +222.5 ps, +36.4 ps, 737 hold buffers. Setup at WC with TNS 0, hold at BC, 0 DRC, no unconstrained port or endpoint. Each netlist passes the rate recovery bench (63 of 63) and its reset check. `mct_rr_db_rows`, `mct_rr_fetch` and the buffer's 192 macros (`mct_rr_buffer`) have configurations and no layout | `mct_rr_hout_write` 3,254 cells, +340.8 ps, +12.1 ps. `mct_rr_llr_align` 3,807 cells, +1,050.5 ps, +45.8 ps. `mct_rr_db_fill` 3,719 cells, +1,358.6 ps, +3.6 ps. `mct_rr_job_seq` 14,406 cells, +224.9 ps, +38.5 ps, 704 hold buffers. `mct_rr_deint_stream` is the same module. Each netlist passes the bench (63 of 63) and its reset check. `mct_rr_walk_array` has no layout | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=<unit>`, `BUILD=small`, `make gls BLOCK=<unit>` |
 | register file APB and glue logic layout (`mct_regs_apb`: decode, read multiplexer, response, status, error, interrupt and eligibility flops), after detailed routing | 1,829 cells, 174 µm², 67.4 % utilization, setup +294.1 ps and TNS 0 (WC), hold +14.0 ps (BC), 0 DRC, 0.07 mW (WC), 100 hold buffers; its netlist passes the register bench (27 of 27) and the reset check | 1,667 cells, 156 µm², 67.4 %, setup +251.2 ps, hold +17.9 ps, 0 DRC, 0.06 mW, 87 hold buffers, register bench 27 of 27 and reset check | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_apb`, `BUILD=small`, `make gls BLOCK=mct_regs_apb` |
 | register file table unit layout (`mct_regs_tables`), after detailed routing | 5,034 cells, 551 µm², 50.4 % utilization, setup +631.9 ps and TNS 0 (WC), hold +23.3 ps (BC), 0 DRC, 0.40 mW (WC), 43 hold buffers | 4,834 cells, 531 µm², 49.6 %, setup +591.8 ps, hold +21.9 ps, 0 DRC, 0.42 mW, 18 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_tables`, `BUILD=small` |
 | register file performance counters layout (`mct_regs_perf`), after detailed routing, with the packing counters | 2,402 cells, 278 µm², 52.5 % utilization, setup +1,293.5 ps and TNS 0 (WC), hold +12.5 ps (BC), 0 DRC, 0.14 mW (WC), 1 hold buffer | 2,449 cells, 284 µm², 52.2 %, setup +1,284.8 ps, hold +10.6 ps, 0 DRC, 0.13 mW, 0 hold buffers. Its netlist passes the register bench (27 of 27) and the statistics bench (4 of 4) in each build, run by hand, because `make gls` has no path for the register units other than `mct_regs_apb` | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_regs_perf`, `BUILD=small` |
@@ -349,8 +349,8 @@ covering test or run.
   (buffer 0) in both builds, the boundary store's lane networks in the
   small build, and rate recovery's HARQ-out writer, LLR aligner and
   duo-binary fill in both builds, its walk array 0 in the large build, its
-  deinterleave stream 0 at 4 engines (the same module in both) and the small
-  build's job sequencer. The boundary store at 2 engines missed setup at WC
+  deinterleave stream 0 at 4 engines (the same module in both) and its job
+  sequencer in both builds. The boundary store at 2 engines missed setup at WC
   by 147.6 ps on its first attempt, because its SDC left 20 % of the period
   for the path from `seg_ctx` to the initial metric outputs. The second
   attempt, with a flop capture budget on those outputs, was not run (OpenSTA
@@ -362,8 +362,7 @@ covering test or run.
   lanes; on the flow's synthesized netlists it passes 14 of 14 in each
   build), the extrinsic memory (the large layout was stopped at 11.5 GB in
   its first route pass, after CTS added 12,371 hold buffers), the large
-  build's lane networks at 40 bits a value, and rate recovery's large job
-  sequencer, its descriptor rows, its fetch unit (to be laid out at 128-bit
+  build's lane networks at 40 bits a value, and rate recovery's descriptor rows, its fetch unit (to be laid out at 128-bit
   beats), its buffer's 192 macros and the small build's walk array. Only
   one instance is laid out where instances differ in a parameter: context 0
   of four in block control, buffer 0 of the hard-decision planes, array 0 of
