@@ -3008,7 +3008,8 @@ block                                               build  cells   WC setup   BC
 ``mct_iter_post``                                   small  13,201  +1,304.3   +38.5      ``make pnr BUILD=small``
 ``mct_iter_hd_plane`` (plane of buffer 0)           large  10,828  +1,396.2   +30.0      ``make pnr BUILD=large``
 ``mct_iter_hd_plane`` (plane of buffer 0)           small  10,568  +1,121.4   +29.6      ``make pnr BUILD=small``
-``mct_bnd_store`` (2 engines, 2 segments)           large  18,307  −147.6     +11.6      ``make pnr BUILD=large``
+``mct_bnd_store`` (2 engines, first attempt)        large  18,307  −147.6     +11.6      ``make pnr BUILD=large``
+``mct_bnd_store`` (2 engines, second attempt)       large  17,323  +559.2     +31.6      ``make pnr BUILD=large``
 ``mct_bnd_store_gather``                            small  3,118   +80.9      +61.6      ``make pnr BUILD=small``
 ``mct_bnd_store_scatter``                           small  2,996   +356.4     +65.2      ``make pnr BUILD=small``
 ``mct_enc_trellis`` (with the duo-binary logic)     large  7,714   +97.9      +12.3      ``make pnr BUILD=large``
@@ -3030,12 +3031,11 @@ DRC violation. The two misses are these:
   margin, is committed and has not been run, because the other layouts held
   the 12.7 GB its route needs. OpenSTA on the first routed database with that
   SDC gives +12.7 ps of hold, which is not a layout figure.
-* ``mct_bnd_store`` misses setup by 147.6 ps (TNS −29,060.9 ps). Every
-  violating path runs from ``seg_ctx`` to the initial metric outputs, whose
-  budget left the store 20 % of the period. The second attempt's SDC gives
-  those outputs a flop capture budget and has not been run. Timing the first
-  routed database with it gives +745.6 ps, which again is not a layout
-  figure.
+* ``mct_bnd_store`` missed setup by 147.6 ps (TNS −29,060.9 ps) on its
+  first attempt. Every violating path runs from ``seg_ctx`` to the initial
+  metric outputs, whose budget left the store 20 % of the period. The second
+  attempt's SDC gives those outputs a flop capture budget, and that layout
+  meets every target (+559.2 ps, +31.6 ps).
 
 ``mct_iter_seq`` is a second attempt with a 20 ps hold margin, after a first
 that missed hold by 3.0 ps on its ``issue`` outputs. The trellis stage's
@@ -3073,7 +3073,7 @@ unit                       build  cells    reason
                                            20 GB
 ``mct_cb_buffer``          small  11,408   laid out with 48 macros, missed hold at BC by
                                            12.7 ps after two attempts
-``mct_bnd_store``          large  165,692  laid out at 2 engines only, second attempt not run
+``mct_bnd_store``          large  165,692  laid out at 2 engines only
 ``mct_bnd_store``          small  31,619   laid out at 2 engines with the large build
 ``mct_bnd_store_gather``   large  none     config ready at 40 bits a value (12,468 cells)
 ``mct_bnd_store_scatter``  large  none     config ready at 40 bits a value (13,529 cells)
