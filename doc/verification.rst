@@ -3273,7 +3273,8 @@ netlist                                             build  unit bench           
 ``mct_rr_hout_write``, ``_llr_align``,              both   rate recovery, 63 of 63 each         passed
 ``_db_fill``
 ``mct_rr_walk_array``                               large  rate recovery, 63 of 63              passed
-``mct_rr_job_seq``, ``mct_rr_deint_stream``         small  rate recovery, 63 of 63 each         passed
+``mct_rr_job_seq``                                  both   rate recovery, 63 of 63 each         passed
+``mct_rr_deint_stream``                             small  rate recovery, 63 of 63              passed
 ``mct_iter_seq``, ``mct_iter_block``                large  decoder, 66 cases                    passed
 ``mct_iter_block``                                  small  decoder, 42 cases                    passed
 ``mct_iter_post``                                   small  decoder, 42 cases                    passed
