@@ -186,14 +186,15 @@ OpenROAD-flow-scripts with its ASAP7 platform and `FLOW_HOME` set to its
 ## Test status
 
 A run of `.ci/run` on a fresh clone of this tree with an empty HOME, on eight
-cores while two coverage runs and three layouts used the same cores, passed
-in 29.0 minutes: `make lint`, `make test` with 1,235 passed, 0 failed and no
-listed test passing, `make elab` on both builds, and `make mutants` over
-rows M01 to M37 and M72 to M111 of the table. Of those 77 rows, 56 were
-killed, 5 are rejected by slang (not built), 1 is waived with an eqy proof
-of equivalence (M05), 9 are listed survivors (M20, M36, M77, M78, M90, M95,
-M97, M102 and M104, all but M97 with their proofs named) and 6 have their
-line gone. After that run only documents and layout configurations changed.
+cores while five layouts used the same cores, passed in 12 minutes: `make
+lint`, `make test` with 1,237 passed, 0 failed and no listed test passing,
+`make elab` on both builds, and `make mutants` over rows M01 to M37 and M72
+to M111 of the table. Of those 77 rows, 56 were killed, 5 are rejected by
+slang (not built), 1 is waived with an eqy proof of equivalence (M05), 9 are
+listed survivors (M20, M36, M77, M78, M90, M95, M97, M102 and M104, all but
+M97 with their proofs named) and 6 have their line gone. After that run only
+documents, layout configurations and lists, the gate-level script and its
+reset benches, and the Makefile's list of gate-level blocks changed.
 
 ## Measured results
 
@@ -562,9 +563,9 @@ covering test or run.
   no check proves.
 - `.ci/run` has not been timed on two cores since packing. Before packing,
   held to two cores with `taskset`, it passed in 33.7 minutes with 1,075
-  tests and 58 mutant rows. It now runs 1,235 tests and 77 mutant rows, and
-  took 29.0 minutes on eight cores beside coverage runs and layouts (15.4
-  before packing). Its two-core time, against the requirements' aim of half
+  tests and 58 mutant rows. It now runs 1,237 tests and 77 mutant rows, and
+  took 12 minutes on eight cores beside five layouts (29.0 minutes beside
+  coverage runs and layouts once before). Its two-core time, against the requirements' aim of half
   an hour and the 90-minute budget, has not been measured.
 - `make formal`, `make coverage`, `make mutants-long`, `make accuracy`,
   `make synth`, `make pnr`, `make gls` and `make gls-top` are not part of CI
