@@ -3281,7 +3281,7 @@ netlist                                             build  unit bench           
 ``mct_iter_post``                                   large  decoder, 66 cases                    passed
 ``mct_iter_hd_plane``                               small  hard-decision store, 18 cases        none
 ``mct_iter_hd_plane``                               large  hard-decision store, 42 cases        not recorded
-``mct_bnd_store`` (2 engines)                       large  decoder, 95 cases                    passed
+``mct_bnd_store`` (2 engines, both attempts)        large  decoder, 95 cases each               passed
 ``mct_bnd_store_gather``, ``_scatter``              small  5,000 random vectors each            not recorded
 ``mct_enc_trellis``, ``_staging``, ``_output``      large  encoder, 32 of 32 each               passed
 ``mct_enc_output``                                  small  encoder, 32 of 32                    passed

@@ -231,7 +231,7 @@ reset benches, and the Makefile's list of gate-level blocks changed.
 | decoder, cells before placement | 1,598,474 cells, 208,345 µm², 176 macros, +1,375.9 ps inside it (1,441,236 and 190,707 before packing) | 497,545 cells, 75,019 µm², 76 macros, +1,378.6 ps (438,779 and 68,536 before packing) | none | `make synth BUILD=large`, `BUILD=small` |
 | QPP address unit layout, after detailed routing, at the lane count of one decoder segment (every segment has its own read, parity and write units with packing) | 4 lanes: 15,303 cells, 1,726 µm², 45.8 % utilization, setup +349.2 ps and TNS 0 (WC), hold +24.2 ps (BC), 0 DRC, 7.76 mW (WC), 83 hold buffers, no unconstrained port or endpoint. The 16-lane layout before packing gave +404.3 ps and +45.6 ps | 2 lanes: 11,756 cells, 1,323 µm², 46.5 %, setup +402.4 ps, hold +28.3 ps, 0 DRC, 4.87 mW, 114 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_qpp_agu`, `BUILD=small` |
 | iteration control layouts by unit, after detailed routing | `mct_iter_seq` (the same module in both builds), second attempt with a 20 ps hold margin: 460 cells, +120.2 ps, +12.8 ps; the first missed hold by 3.0 ps on its `issue` outputs. `mct_iter_block` (context 0) 5,273 cells, +145.4 ps, +16.7 ps. `mct_iter_hd_plane` (one of the hard-decision store's eight planes, buffer 0, full size) 10,828 cells, 1,387 µm², +1,396.2 ps, +30.0 ps. Setup at WC with TNS 0, hold at BC, 0 DRC, no unconstrained port or endpoint. The sequencer and block control netlists pass 66 decoder bench cases (every packed case, K = 6,144, the stop rules, fences and output write errors) and their reset checks; the plane's passes the store bench (42 cases) with its buffer 1 twin checked through an inverted buffer select. `mct_iter_post` 14,967 cells, 2,019 µm², +1,313.7 ps, +39.1 ps, 251 hold buffers, its netlist passes the 66 decoder bench cases and the reset check | `mct_iter_block` 5,043 cells, +142.8 ps, +15.2 ps, 42 decoder bench cases and the reset check pass. `mct_iter_seq` is the same module (its netlist passes the small bench too). `mct_iter_post` 13,201 cells, 1,811 µm², +1,304.3 ps, +38.5 ps, 244 hold buffers, 42 decoder bench cases and the reset check pass on its netlist. `mct_iter_hd_plane` 10,568 cells, 1,359 µm², +1,121.4 ps, +29.6 ps, 0 hold buffers, its netlist passes the small store bench (18 cases; the plane has no reset, so no reset check) | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=<unit>`, `BUILD=small`, `make gls BLOCK=<unit>` |
-| boundary store layouts, after detailed routing | the store at 2 engines and 2 segments (the same configuration for both builds), second attempt: 17,323 cells, 8 macros, 4,163 µm², 48.0 % utilization, setup +559.2 ps and TNS 0 (WC), hold +31.6 ps (BC), 0 DRC, 18.1 mW (WC), 1,306 hold buffers. The first attempt missed setup by 147.6 ps (TNS −29,060.9 ps) on the paths from `seg_ctx` to the initial metric outputs, whose budget left 20 % of the period for the store; the second gives those outputs a flop capture budget, because the SISO engine takes them straight into its init flops. The first attempt's netlist passes all 95 decoder bench cases that the RTL passes at 2 engines, and its reset check; the second's netlist run is below the table. The lane networks at 40 bits a value have configurations and no layout | lane networks at full size: `mct_bnd_store_gather` 3,118 cells, +80.9 ps, +61.6 ps; `mct_bnd_store_scatter` 2,996 cells, +356.4 ps, +65.2 ps; 0 DRC, TNS 0, each netlist 5,000 random vectors against the lane map with none wrong | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_bnd_store`, `make pnr BUILD=small BLOCK=mct_bnd_store_gather`, `make gls BLOCK=<block>` |
+| boundary store layouts, after detailed routing | the store at 2 engines and 2 segments (the same configuration for both builds), second attempt: 17,323 cells, 8 macros, 4,163 µm², 48.0 % utilization, setup +559.2 ps and TNS 0 (WC), hold +31.6 ps (BC), 0 DRC, 18.1 mW (WC), 1,306 hold buffers. The first attempt missed setup by 147.6 ps (TNS −29,060.9 ps) on the paths from `seg_ctx` to the initial metric outputs, whose budget left 20 % of the period for the store; the second gives those outputs a flop capture budget, because the SISO engine takes them straight into its init flops. The first attempt's netlist passes all 95 decoder bench cases that the RTL passes at 2 engines, and its reset check, and so does the second's. The lane networks at 40 bits a value have configurations and no layout | lane networks at full size: `mct_bnd_store_gather` 3,118 cells, +80.9 ps, +61.6 ps; `mct_bnd_store_scatter` 2,996 cells, +356.4 ps, +65.2 ps; 0 DRC, TNS 0, each netlist 5,000 random vectors against the lane map with none wrong | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_bnd_store`, `make pnr BUILD=small BLOCK=mct_bnd_store_gather`, `make gls BLOCK=<block>` |
 | encoder setup stage layout, after detailed routing | 4,492 cells, 511 µm², 49.9 % utilization, setup +1,600.5 ps and TNS 0 (WC), hold +17.8 ps (BC), 0 DRC, 1.64 mW (WC), 1 hold buffer | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_setup` |
 | QPP address unit, routed netlist through the QPP unit bench | 4-lane netlist of the packed RTL: 13 of 13 case groups pass and the reset check from X passes, run by the steps of `make gls` by hand with the bench at 4 lanes, because the target builds the bench at 16 (before packing, 12 passed with the 16-lane netlist) | 2-lane netlist: 13 of 13 and the reset check pass, by the same hand run | bit-exact | `make gls BLOCK=mct_qpp_agu` (steps run by hand, see the known issues) |
 | SISO engine layout, after detailed routing | with the duo-binary datapath and 5 macros: 57,693 cells, 7,477 µm², 47.0 % utilization, setup +582.9 ps and TNS 0 (WC), hold +24.6 ps (BC), 0 DRC, 44.8 mW (WC), 3,419 hold buffers (50,453 cells, +693.5 ps and +8.0 ps before the mode) | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_siso` |
