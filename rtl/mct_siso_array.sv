@@ -1,11 +1,11 @@
 // Array of SISO engines and its lane-to-engine map
 //
 // Each engine serves the block that owns its segment, and takes that block's
-// context, algorithm, scale and code at the block's commit. The lanes of a pass
-// run on the unfenced engines of the group in index order, so engine e takes
-// lane pass_base + rank(e), where rank(e) counts the unfenced engines of its
-// group below e. We give the rank out too, because the outputs of a pass drain
-// while the next pass already reads.
+// algorithm, scale and code at the block's commit. The lanes of a pass run on
+// the unfenced engines of the group in index order, so engine e takes lane
+// pass_base + rank(e), where rank(e) counts the unfenced engines of its group
+// below e. We give the rank out too, because the outputs of a pass drain while
+// the next pass already reads.
 module mct_siso_array
   import mct_pkg::*;
 #(
@@ -93,7 +93,10 @@ module mct_siso_array
     logic [CtxW-1:0] owner;
     logic [LaneCountW:0] lane;
 
-    assign owner = engine_ctx[engine];
+    // A segment is owned from its block's setup on, before the commit pulse that loads
+    // engine_ctx, so lane and activity follow the live owner. A stale owner gave an engine
+    // of a partly fenced group a lane of the previous block's open window.
+    assign owner = seg_ctx[Segment];
 
     // Rank among the unfenced engines of the group, from its first engine
     always_comb begin
