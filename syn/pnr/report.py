@@ -10,6 +10,8 @@ TIMING = {
     "setup_ws": r"^corner WC setup worst slack (-?[0-9.]+)$",
     "setup_tns": r"^corner WC setup tns (-?[0-9.]+)$",
     "hold_ws": r"^corner BC hold worst slack (-?[0-9.]+)$",
+    "bc_setup_ws": r"^corner BC setup worst slack (-?[0-9.]+)$",
+    "wc_hold_ws": r"^corner WC hold worst slack (-?[0-9.]+)$",
     "untimed": r"^ports and endpoints without delays ([01])$",
 }
 
@@ -120,15 +122,17 @@ def main():
         fail(f"no blocks listed for the {build} build")
 
     rows = [block_row(build_dir, block) for block in blocks]
-    header = (f"{'block':<18}{'cells':>9}{'area um2':>11}{'util %':>8}{'macros':>8}"
-              f"{'WC WNS ps':>11}{'WC TNS ps':>11}{'BC hold ps':>12}{'DRC':>6}{'WC mW':>9}"
-              f"{'hold bufs':>11}{'minutes':>9}{'peak GB':>9}")
-    lines = [f"Layout of the {build} build, 3,125 ps clock, after detailed routing", header]
+    header = (f"{'block':<22}{'cells':>9}{'area um2':>11}{'util %':>8}{'macros':>8}"
+              f"{'WC setup':>10}{'WC TNS':>9}{'BC setup':>10}{'BC hold':>9}{'WC hold':>9}"
+              f"{'DRC':>6}{'WC mW':>9}{'hold bufs':>11}{'minutes':>9}{'peak GB':>9}")
+    lines = [f"Layout of the {build} build, 3,125 ps clock, after detailed routing, slacks in ps",
+             header]
     for row in rows:
         lines.append(
-            f"{row['block']:<18}{row['cells']:>9,}{row['area']:>11,.0f}{row['util']:>8.1f}"
-            f"{row['macros']:>8}{row['setup_ws']:>11.1f}{row['setup_tns']:>11.1f}"
-            f"{row['hold_ws']:>12.1f}{row['drc']:>6}{row['power']:>9.2f}"
+            f"{row['block']:<22}{row['cells']:>9,}{row['area']:>11,.0f}{row['util']:>8.1f}"
+            f"{row['macros']:>8}{row['setup_ws']:>10.1f}{row['setup_tns']:>9.1f}"
+            f"{row['bc_setup_ws']:>10.1f}{row['hold_ws']:>9.1f}{row['wc_hold_ws']:>9.1f}"
+            f"{row['drc']:>6}{row['power']:>9.2f}"
             f"{row['hold_buffers']:>11,}{row['minutes']:>9.0f}{row['peak']:>9.1f}")
 
     # Units that stay out of layout, with their cells from whole-design synthesis
@@ -140,8 +144,9 @@ def main():
             count = f"{int(cells):>10,} cells" if cells != "-" else f"{'-':>10} cells"
             lines.append(f"  {unit:<18}{count}  {reason}")
 
+    slacks = ("setup_ws", "bc_setup_ws", "hold_ws", "wc_hold_ws")
     misses = [row["block"] for row in rows
-              if row["setup_ws"] < 0 or row["hold_ws"] < 0 or row["drc"] > 0 or row["untimed"]]
+              if any(row[slack] < 0 for slack in slacks) or row["drc"] > 0 or row["untimed"]]
     untimed = [row["block"] for row in rows if row["untimed"]]
     if untimed:
         lines.append("Ports or endpoints without delays (listed in timing.log): "

@@ -1,4 +1,4 @@
-# Worst setup slack and TNS at WC, worst hold slack at BC, on the routed block
+# Worst setup slack at both corners, TNS at WC and worst hold slack at both corners, on the routed block
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 
@@ -23,3 +23,5 @@ puts "corner WC hold worst slack [format %.1f [sta::worst_slack -scene WC -min]]
 
 report_checks -path_delay max -scenes WC -format full_clock_expanded -digits 1
 report_checks -path_delay min -scenes BC -format full_clock_expanded -digits 1
+report_checks -path_delay max -scenes BC -format full_clock_expanded -digits 1
+report_checks -path_delay min -scenes WC -format full_clock_expanded -digits 1
