@@ -183,11 +183,13 @@ word   bits     field         meaning
 0      31:16    tag           descriptor tag (0 for FETCH_ERROR)
 1      15:0     sq_index      ring slot of the descriptor, without the wrap bit
 1      19:16    iterations    full iterations run (decode)
-1      20       crc_pass      the CRC passed on the output
+1      20       crc_pass      the CRC passed on the output (0 when crc is none)
 1      21       crc_checked   a CRC polynomial was selected
-1      22       harq_partial  HARQ-out writing began and did not finish (it may
-                              begin during the combine pass, so it can go with a
-                              DMA_ERROR of any channel or with ABORTED)
+1      22       harq_partial  HARQ-out writing began and did not finish (writing
+                              finishes with its last beat, whatever the
+                              responses). It may begin during the combine pass,
+                              so it can go with a DMA_ERROR of any channel or
+                              with ABORTED.
 1      23       early_stop    the decode job stopped before it_max
 1      24       encode        the record belongs to an encode descriptor
 2      12:0     k             K (or N) of the descriptor (0 for FETCH_ERROR and
@@ -410,7 +412,9 @@ offset  name                 access  reset         fields
 0x000   ID                   RO      0x4D435444    "MCTD"
 0x004   VERSION              RO      0x00010000    major 31:16, minor 15:0
 0x008   BUILD                RO      build         7:0 engines, 15:8 queues, 31:16 AXI data bits
-0x00C   STATUS               RO      0x1           0 quiescent, 1 error (completion write failed)
+0x00C   STATUS               RO      0x1           0 quiescent (no accepted job in the block, no
+                                                   completion write and no AXI transaction open),
+                                                   1 error (reads ERROR bit 0)
 0x010   ERROR                W1C     0             0 completion write error, 15:8 queue of the error
                                                    (cleared with bit 0)
 0x014   IRQ_STATUS           W1C     0             queue q in bit q, 16 error
@@ -424,7 +428,8 @@ offset  name                 access  reset         fields
 0x080   LIVE_COLPERM0..7     RO      LTE pattern   live column permutation
 0x0A0   FENCE_SET            WO      -             S-1:0 engines to fence
 0x0A4   FENCE_CLEAR          WO      -             S-1:0 engines to unfence
-0x0A8   FENCE_MASK           RO      0             fenced engines
+0x0A8   FENCE_MASK           RO      0             fenced engines, as written (FENCE_ACK shows the
+                                                   effect)
 0x0AC   FENCE_ACK            RO      0             fenced engines that have gone idle
 0x0C0   PERF_CTRL            WO      -             0 write 1 to clear every performance counter
 0x0C4   PERF_CYCLES          RO      0             cycles since the last clear
@@ -474,8 +479,9 @@ offset  name             access  reset  fields
 ======  ===============  ======  =====  ====================================================
 0x00    Q_CTRL           RW      0x100  0 enable, 1 pause, 11:8 weight (1 to 15, 0 reads as 1)
 0x04    Q_CMD            WO      -      0 flush, 1 abort
-0x08    Q_STATUS         RO      0x1    0 drained, 1 flush busy, 2 head held, 3 resume pending,
-                                        15:8 jobs in flight, saturating at 255
+0x08    Q_STATUS         RO      0x1    0 drained, 1 flush busy, 2 head held (a fetched head
+                                        descriptor waits for its acceptance), 3 resume
+                                        pending, 15:8 jobs in flight, saturating at 255
 0x0C    SQ_BASE_LO       RW      0      31:6 ring base, 64-byte aligned
 0x10    SQ_BASE_HI       RW      0      7:0 ring base bits 39:32
 0x14    SQ_SIZE          RW      0      3:0 log2 of the ring size in entries, 0 to 12
@@ -560,12 +566,13 @@ write                              takes effect
 =================================  ==============================================================
 CRC_POLY1/2, COLPERM               staging only; APPLY makes them live for jobs accepted later
 weight                             at the next arbitration round
-pause (Q_CTRL.pause = 1)           no acceptance from the queue after the write; accepted jobs
-                                   run on
+pause (Q_CTRL.pause = 1)           no acceptance from the queue later than one cycle after the
+                                   write; accepted jobs run on
+disable (Q_CTRL.enable = 0)        as pause
 resume (Q_CTRL.pause = 0)          at once, or after the flush ends while flush busy is set
-abort (Q_CMD.abort)                every job of the queue accepted before the write stops at
-                                   its defined point (see Abort and flush) and completes with
-                                   ABORTED
+abort (Q_CMD.abort)                every job of the queue accepted before the write or up to one
+                                   cycle after it stops at its defined point (see Abort and
+                                   flush) and completes with ABORTED
 flush (Q_CMD.flush)                pause plus abort; every descriptor between SQ_HEAD and
                                    SQ_TAIL completes with FLUSHED in ring order, each when a
                                    completion slot is free; flush busy is set until the last one
@@ -576,6 +583,8 @@ FENCE_SET, FENCE_CLEAR             at the next half-iteration boundary of each r
 SQ/CQ base and size                only while the queue is drained, otherwise PSLVERR
 SQ_TAIL                            at once, if the write moves it forward (see Doorbells)
 CQ_HEAD                            at once, if the write moves it forward (see Doorbells)
+IRQ_COALESCE                       the count threshold from the queue's next completion, the
+                                   timer from its next start
 =================================  ==============================================================
 
 An accepted write to SQ_BASE or SQ_SIZE clears SQ_HEAD and SQ_TAIL, and one
@@ -615,37 +624,57 @@ Abort and flush
 
 An abort reaches each accepted job of the queue at the defined point of the
 stage it is in. The job then completes with ABORTED, in acceptance order with
-the other jobs of its queue.
+the other jobs of its queue. An abort or flush reaches every unit within 8
+cycles of its write, and rate recovery stops requesting one cycle after the
+write.
 
-==================================  ==============================================================
-stage of the job                    defined point
-==================================  ==============================================================
-waiting for setup, a code block     at once; the job moves no data
-region or rate recovery
-rate recovery                       the next burst boundary; read bursts already issued complete
-                                    on the bus and their data is dropped, and HARQ-out writes
-                                    already issued get their B responses before the completion
-                                    is written
-shadow slot                         removed at once; the other slot and the active block go on
-active on the array                 the next window end of that block; no output is written, the
-                                    other running blocks go on bit-exact, and the next ready block
-                                    is committed as after any block
-retiring (final CRC, output write)  none; the job completes normally with its full output
-encode job                          the next burst boundary of its input read or output write; a
-                                    job whose output is completely written completes normally
-==================================  ==============================================================
++------------------------------------+------------------------------------------------------------------+
+| stage of the job                   | defined point                                                    |
++====================================+==================================================================+
+| waiting for setup, a code block    | at once; the job moves no data                                   |
+| region or rate recovery (rate      |                                                                  |
+| recovery has not begun to request  |                                                                  |
+| its data)                          |                                                                  |
++------------------------------------+------------------------------------------------------------------+
+| rate recovery                      | its next request to the DMA master; requests already passed to   |
+|                                    | the DMA master, at most 64 beats of each stream, are still       |
+|                                    | issued on the bus before any later request of the stream, their  |
+|                                    | read data is dropped, HARQ-out bursts among them carry no byte   |
+|                                    | strobes, and HARQ-out writes get their B responses before the    |
+|                                    | completion is written                                            |
++------------------------------------+------------------------------------------------------------------+
+| shadow slot                        | removed at once; the other slot and the active block go on       |
++------------------------------------+------------------------------------------------------------------+
+| active on the array                | the next window end of that block; no output is written, the     |
+|                                    | other running blocks go on bit-exact, and the next ready block   |
+|                                    | is committed as after any block                                  |
++------------------------------------+------------------------------------------------------------------+
+| retiring (final CRC, output write) | none; the job completes normally with its full output. A decode  |
+|                                    | job is retiring from the end of its last half-iteration, or from |
+|                                    | the verdict of the stop check that ends it early. Either comes   |
+|                                    | before its first output write request. A final CRC reads the     |
+|                                    | decisions 32 a cycle on the whole array and 32·G/S a cycle on a  |
+|                                    | group of G engines.                                              |
++------------------------------------+------------------------------------------------------------------+
+| encode job                         | its next request to the DMA master of its input read or output   |
+|                                    | write; requests already passed are still issued as for rate      |
+|                                    | recovery, and a job whose last output request was passed         |
+|                                    | completes normally with its full output                          |
++------------------------------------+------------------------------------------------------------------+
 
-A job that has already seen a response error completes with DMA_ERROR rather
-than ABORTED, and an accepted descriptor that failed validation or could not
-be read keeps its INVALID or FETCH_ERROR record, because it moves no data. The
-harq_partial flag of an aborted job is set when at least one HARQ-out write
-burst was issued and the HARQ-out stream did not finish. A burst whose address
-was issued before the abort is completed with every byte strobe off, so the
+A response error decides the record only if it reached the job's unit before
+the abort did, and the job then completes with DMA_ERROR rather than ABORTED.
+Read data reaches the unit only when the unit takes that beat from the DMA
+master's read buffer, which holds up to 96 beats of an LLR or HARQ-in stream
+and 16 of encoder input. An accepted descriptor that failed validation or
+could not be read keeps its INVALID or FETCH_ERROR record, because it moves no
+data. The harq_partial flag of an aborted job is set when at least one
+HARQ-out write burst was issued and the HARQ-out stream did not finish. The
 buffer can be unchanged while the flag is set. The job's code block region and
-every other resource it held are freed. Jobs accepted after the abort write
-are not affected, and an abort of a queue with no job in the block changes
-nothing. The output and HARQ-out buffers of an aborted job are undefined,
-except that bytes that were never written keep their old values.
+every other resource it held are freed. Jobs accepted later are not affected,
+and an abort of a queue with no job in the block changes nothing. The output
+and HARQ-out buffers of an aborted job are undefined, except that bytes that
+were never written keep their old values.
 
 A flush pauses the queue, aborts its accepted jobs and sets flush busy. It
 drops the held head, and a descriptor read of the queue that is in flight
@@ -700,8 +729,11 @@ Where two requests meet on one resource, the outcome is as follows:
 * APPLY in the same cycle as an acceptance: the accepted job keeps the old
   tables.
 * Q_CMD.abort or Q_CMD.flush in the same cycle as an acceptance of that
-  queue: the accepted job is aborted too. A Q_CMD write with both bits set is
-  a flush.
+  queue: the accepted job is aborted too. A pause, disable or abort also
+  covers an acceptance one cycle after the write. The pause or disable lets
+  that acceptance through, and the abort aborts its job. A flush lets no
+  acceptance through after its write. A Q_CMD write with both bits set is a
+  flush.
 * A fence change and an abort of the job that owns the array: the block
   stops at its next window end, and the fence applies from the next block on.
 * HARQ-in reads of a job wait until every HARQ-out write of every earlier
@@ -766,15 +798,19 @@ Interrupt
 ---------
 
 Queue q raises IRQ_STATUS bit q when its count of completions written with an
-OKAY response since its last interrupt reaches the count threshold, or when
-the timer expires with at least one such completion. The timer starts at the
-first completion after the last interrupt. A completion write error raises
-bit 16, sets STATUS.error, records the queue in ERROR and pauses that queue.
+OKAY response since its bit was last raised (not since software cleared it)
+reaches the count threshold, or when the timer expires with at least one such
+completion. With a timer field of t, the timer starts at the first such
+completion after the bit was last raised and expires 16·t cycles after that
+completion, so the bit rises 16·t cycles later than a count threshold of 1
+would raise it. A completion write error raises bit 16, sets STATUS.error,
+records the queue in ERROR and pauses that queue (its Q_CTRL.pause reads 1).
 irq is high while any IRQ_STATUS bit is set whose IRQ_ENABLE bit is set. It
-is registered, so it follows both registers one cycle later. The interrupt
-for a completion is raised only after that completion's B response. An event
-in the same cycle as the write that clears its bit wins, so its IRQ_STATUS
-bit stays set, and ERROR then holds the queue of the new error.
+is registered, so it follows both registers one cycle later. IRQ_STATUS bit q
+is set five cycles after the B handshake of the record that raises it, and
+irq follows one cycle later. An event in the same cycle as the write that
+clears its bit wins, so its IRQ_STATUS bit stays set, and ERROR then holds the
+queue of the new error.
 
 Text commands
 -------------
