@@ -509,7 +509,10 @@ job rung after the abort                   it is not OK with the model's output
 =========================================  ===================================================
 
 The burst in flight and one more issued while the abort reaches the encoder
-may still go, so two later bursts are allowed. Each sweep also fails with
+may still go, so two later bursts are allowed. That limit is the sweep's own
+and tighter than the interface specification, which lets every request
+already passed to the DMA master (up to 64 beats of the stream) reach the bus
+after the abort. Each sweep also fails with
 fewer than four ABORTED jobs. The first fails with fewer than three jobs that
 completed OK with every output burst sent before the abort and a response
 still owed, the case aimed at the ``abort_encode_output`` cover point, and

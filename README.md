@@ -654,7 +654,8 @@ covering test or run.
 - The testbench allows a job accepted before an abort to complete normally
   only within a bound for its retiring context (K/8 cycles for the final CRC
   plus the output and record writes behind the memory latency). The
-  specification gives no CRC speed, so that bound is the testbench's own.
+  specification gives the final CRC's read rate but no bound on the wait for
+  the shared CRC and output unit, so that bound is the testbench's own.
 - An abort in the middle of an encode job's output can only be checked for
   ending normally or ABORTED, because the testbench does not track which
   output bursts were issued.
