@@ -6,7 +6,8 @@ and read only the requirements and the plan. A second reading of the plan
 against the requirements found four more cases (S1 to S4), the review of
 the duo-binary mode found seven (D1 to D7), the review of packing small
 blocks onto engine groups found eight (K1 to K8), and a reading of the
-packed decoder as it landed found three more (L1 to L3). Each row gives the
+packed decoder as it landed found three more (L1 to L3), and a top-level test
+of partly fenced groups found one more (L4). Each row gives the
 failing case, its severity, the fix now in the design, and the test or run
 that covers it. The status column says whether that test exists and passes
 in the current tree; "open" means it does not yet, and says why. Every row
@@ -455,3 +456,21 @@ that is open is also a known issue in the README.
        listed test passes, naming it.
      - ``make test`` (its summary)
      - covered (``make test``: the summary was run on logs with planted passing and missing entries and failed for each)
+   * - L4
+     - With engines 0, 1, 4 and 5 unfenced (0 and 2 in the small build), a
+       K = 128 block (K = 64) runs in group 0 in two passes, and a K = 40
+       block commits into group 1 while a window of the first is open.
+       Engines 4 and 5 (2) start stepping inside that window, the engine
+       checker fires, and with assertions off the second block never
+       completes.
+     - serious
+     - An engine's lane, activity, the rank given to the networks and the
+       busy count follow the live owner of its segment, which is set from
+       the block's setup on. The engine's own context register, loaded at
+       the commit pulse, only names the block of its algorithm, scale and
+       code copies, so a stale value there no longer places the engine in
+       the previous block's window.
+     - ``pack_fence_commit`` in both builds (the case above, more blocks in
+       flight, the fence written while the first block runs, and a fence
+       clear that starts a waiting block at once)
+     - covered, passes in both builds (``make test``)

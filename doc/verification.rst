@@ -756,6 +756,11 @@ pack_decisions     K1       four small blocks of different data and stop rules (
 pack_fence_rank    K2       a fence of one engine of a running packed block in mid
                             half-iteration, then a block on every queue, the last of
                             them committing into the group with the fenced engine
+pack_fence_commit  L4       engines 0, 1, 4 and 5 unfenced (0 and 2), a K = 128 block
+                            (K = 64) and a K = 40 block posted together, so the second
+                            commits beside an open window of the first; then the
+                            fence written while the first block runs, and a fence
+                            clear that starts a waiting block at once
 pack_throughput    K3       back-to-back K = 128 blocks (K = 64 in the small build)
                             from every queue at rate 1/3 and six iterations behind
                             the 100-cycle memory, at least 0.7 bits a clock (0.18),
