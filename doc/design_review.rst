@@ -472,5 +472,6 @@ that is open is also a known issue in the README.
        the previous block's window.
      - ``pack_fence_commit`` in both builds (the case above, more blocks in
        flight, the fence written while the first block runs, and a fence
-       clear that starts a waiting block at once)
+       clear that starts a waiting block at once), and ``pack_fence_sweep``
+       over fifteen fence masks in both builds
      - covered, passes in both builds (``make test``)

@@ -761,6 +761,13 @@ pack_fence_commit  L4       engines 0, 1, 4 and 5 unfenced (0 and 2), a K = 128 
                             commits beside an open window of the first; then the
                             fence written while the first block runs, and a fence
                             clear that starts a waiting block at once
+pack_fence_sweep   L4       fifteen fence masks (every usable one in the small build,
+                            masks that fence one to three engines of each group at
+                            different positions and whole groups in the large one),
+                            each set while idle, with bursts of small blocks over
+                            several queues, late commits beside a running block and
+                            fence writes while blocks run and wait; written by
+                            ``dv/tests/pack_fence_sweep.py``
 pack_throughput    K3       back-to-back K = 128 blocks (K = 64 in the small build)
                             from every queue at rate 1/3 and six iterations behind
                             the 100-cycle memory, at least 0.7 bits a clock (0.18),

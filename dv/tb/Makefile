@@ -60,7 +60,7 @@ CI_TESTS := registers regs_header reg_tables reg_doorbell reg_ring_move reg_fenc
   db_decode_sizes db_decode_rates db_decode_stop db_validation db_validation_order db_reconfig \
   db_abort db_flush db_fence db_encode db_encode_every_n db_encode_loopback db_qstat db_dma_errors \
   db_throughput_864 db_throughput_2400 \
-  pack_decisions pack_fence_rank pack_throughput pack_skip pack_reconfig pack_fence_keep pack_fence_commit \
+  pack_decisions pack_fence_rank pack_throughput pack_skip pack_reconfig pack_fence_keep pack_fence_commit pack_fence_sweep \
   flush_all_resume pack_mixed pack_mixed_2 pack_mixed_3 pack_mixed_4 pack_mixed_5 pack_mixed_6
 LONG_TESTS := decode_sizes_long validation_qpp_long queues_long throughput_long reconfig_long \
   stress_long_4 stress_long_5 stress_long_6 stress_long_7 encode_sizes_long \
