@@ -113,7 +113,7 @@ OpenROAD-flow-scripts with its ASAP7 platform and `FLOW_HOME` set to its
 | `make formal JOBS=4` | SymbiYosys proofs of `formal/` and the same properties in Verilator | 10.2 minutes with `JOBS=3` beside other builds, all 70 passed (37 proofs and 33 Verilator runs), the packed iteration control proofs included |
 | `make coverage BUILD=large` (or `small`) | line, branch and named cover point coverage over the CI list | 9.6 minutes for the large build and 5.7 for the small one on a fresh clone held to two cores before the encoder abort sweep was added (19 and 16 minutes with it, build included, on a machine loaded with layouts) |
 | `make accuracy` | frame error rates of the C++ models and the FER 1e-2 crossings of the LTE and duo-binary blocks, one thread a core (`ACCURACY_ARGS="--threads N"` limits it, `--code lte` or `--code db` runs one block) | 20 minutes for the LTE block with `--threads 4` on a fresh clone, beside a detailed route, and 29 minutes for the duo-binary block with `--threads 3` beside other jobs |
-| `make synth BUILD=small` (or `large`) | whole-design synthesis, each distinct module mapped once, and timing unit by unit | 19 to 32 minutes for the large build with `SYNTH_JOBS=2` beside layouts, 7.4 minutes for the small build with `SYNTH_JOBS=3` beside two layouts (59 minutes with `SYNTH_JOBS=2` on a more heavily loaded machine, when the encoder's input stage alone took 29 minutes to map) |
+| `make synth BUILD=small` (or `large`) | whole-design synthesis, each distinct module mapped once, and timing unit by unit | 19 to 32 minutes for the large build with `SYNTH_JOBS=2` beside layouts, 7.4 to 23 minutes for the small build beside layouts (59 minutes with `SYNTH_JOBS=2` on a more heavily loaded machine, when the encoder's input stage alone took 29 minutes to map) |
 | `make pnr BUILD=large BLOCK=mct_qpp_agu` | layout of one block (or of several, named in `BLOCK`) with the stock OpenROAD flow; without `BLOCK` every block of the build | 10 to 30 minutes for the small encoder stages, 2 to 40 minutes for the small register file units and an hour for its ring unit, 50 minutes to 1 hour 30 minutes for the QPP unit, 1 hour 30 minutes for the encoder's selection stage and 1 hour 40 minutes for the SISO engine on a shared machine; one detailed route of the register file and queue manager needs over 20 GB |
 | `make gls BLOCK=mct_qpp_agu` (or `mct_siso`) | the block's unit bench on the routed netlist of a finished `make pnr BUILD=large BLOCK=...` run, or on the netlist given by `NETLIST=`, and a reset check from X in Icarus | 6 to 11 minutes once a netlist exists |
 | `make gls-top` | the top-level tests `decode_harq` and `encode` with each of the eight units of the small build's synthesized netlist in turn in place of its RTL, and a reset check from X on the whole netlist in Icarus, once `make synth BUILD=small` has run | 1 to 3 minutes a unit on a loaded machine, 31 to 37 minutes and 4.2 GB for rate recovery, 15 to 20 minutes for the encoder (its flattening peaks at 9.2 GB) and 19 to 58 minutes and 8.2 GB for the decoder (the longer beside CI and the whole mutant table), almost all of it the Verilator build, and 4.2 minutes and 11 GB for the Icarus reset check; 1.5 to 2.5 hours in all |
@@ -224,11 +224,11 @@ reset benches, and the Makefile's list of gate-level blocks changed.
 | duo-binary, same block: Max-Log-MAP, scale 0.75, gap at FER 1e-2 | 0.195 dB (95 % interval 0.168 to 0.200) | same model | 0.4 dB | `make accuracy` (`--code db`) |
 | state metric loop slack, ASAP7 slow corner, 3,125 ps, after synthesis | +714.5 ps with the duo-binary neighbour select (+441.4 ps before it) | same unit | 0 | `make synth-smu` |
 | QPP address unit worst slack, same conditions | +975.0 ps (every path, with the ARP mode), +967 ps before it | not run | 0 | `make synth-qpp` |
-| whole design, worst register-to-register slack, same conditions, before placement | +689.0 ps between units, +1,049.5 ps inside them, TNS 0 (the same counting the top's ports), against +659.0 and +1,090.1 before packing | +1,025.3 ps between units (+963.1 ps counting the top's ports, before the buffer's folding), +1,087.9 ps inside them, TNS 0, against +1,324.2 and +1,056.2 before packing | 0 | `make synth BUILD=large`, `BUILD=small` |
-| whole design, cells and area before placement | 2,438,649 cells, 391,233 µm², 497 macros with the code block buffer in macros (3,815,288 cells and 560,528 µm² with it in flops, 3,648,107 and 541,950 before packing) | 1,190,836 cells, 229,453 µm², 336 macros (1,191,200, 302,145 and 600 with the buffer in 312 smaller macros, 1,123,772 and 294,617 before packing) | none | `make synth BUILD=large`, `BUILD=small` |
-| iteration control, cells before placement | 118,905 cells, 15,547 µm² (105,923 and 13,733 before packing) | 109,991 cells, 14,210 µm² (104,415 and 13,482 before packing) | none | `make synth BUILD=large`, `BUILD=small` |
-| boundary store, cells before placement | 165,692 cells, 20,285 µm², 32 macros (131,521 and 16,788 before packing) | 31,619 cells, 5,756 µm², 8 macros (23,922 and 4,901 before packing) | none |
-| decoder, cells before placement | 1,598,474 cells, 208,345 µm², 176 macros, +1,375.9 ps inside it (1,441,236 and 190,707 before packing) | 497,545 cells, 75,019 µm², 76 macros, +1,378.6 ps (438,779 and 68,536 before packing) | none | `make synth BUILD=large`, `BUILD=small` |
+| whole design, worst register-to-register slack, same conditions, before placement | +744.0 ps between units (the same counting the top's ports), +1,059.7 ps inside them, TNS 0 | +1,024.0 ps between units (+887.3 ps counting the top's ports), +1,082.8 ps inside them, TNS 0 | 0 | `make synth BUILD=large`, `BUILD=small` |
+| whole design, cells and area before placement | 2,471,572 cells, 395,592 µm², 497 macros | 1,186,100 cells, 230,116 µm², 336 macros | none | `make synth BUILD=large`, `BUILD=small` |
+| iteration control, cells before placement | 115,776 cells, 15,467 µm² | 102,051 cells, 13,705 µm² | none | `make synth BUILD=large`, `BUILD=small` |
+| boundary store, cells before placement | 165,837 cells, 20,287 µm², 32 macros | 31,769 cells, 5,748 µm², 8 macros | none | `make synth BUILD=large`, `BUILD=small` |
+| decoder, cells before placement | 1,613,925 cells, 209,876 µm², 176 macros, +1,392.2 ps inside it | 484,598 cells, 74,045 µm², 76 macros, +1,415.6 ps | none | `make synth BUILD=large`, `BUILD=small` |
 | QPP address unit layout, after detailed routing, at the lane count of one decoder segment (every segment has its own read, parity and write units with packing) | 4 lanes: 15,303 cells, 1,726 µm², 45.8 % utilization, setup +349.2 ps and TNS 0 (WC), hold +24.2 ps (BC), 0 DRC, 7.76 mW (WC), 83 hold buffers, no unconstrained port or endpoint. The 16-lane layout before packing gave +404.3 ps and +45.6 ps | 2 lanes: 11,756 cells, 1,323 µm², 46.5 %, setup +402.4 ps, hold +28.3 ps, 0 DRC, 4.87 mW, 114 hold buffers | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_qpp_agu`, `BUILD=small` |
 | iteration control layouts by unit, after detailed routing | `mct_iter_seq` (the same module in both builds), second attempt with a 20 ps hold margin: 460 cells, +120.2 ps, +12.8 ps; the first missed hold by 3.0 ps on its `issue` outputs. `mct_iter_block` (context 0) 5,273 cells, +145.4 ps, +16.7 ps. `mct_iter_hd_plane` (one of the hard-decision store's eight planes, buffer 0, full size) 10,828 cells, 1,387 µm², +1,396.2 ps, +30.0 ps. Setup at WC with TNS 0, hold at BC, 0 DRC, no unconstrained port or endpoint. The sequencer and block control netlists pass 66 decoder bench cases (every packed case, K = 6,144, the stop rules, fences and output write errors) and their reset checks; the plane's passes the store bench (42 cases) with its buffer 1 twin checked through an inverted buffer select. `mct_iter_post` 14,967 cells, 2,019 µm², +1,313.7 ps, +39.1 ps, 251 hold buffers, its netlist passes the 66 decoder bench cases and the reset check | `mct_iter_block` 5,043 cells, +142.8 ps, +15.2 ps, 42 decoder bench cases and the reset check pass. `mct_iter_seq` is the same module (its netlist passes the small bench too). `mct_iter_post` 13,201 cells, 1,811 µm², +1,304.3 ps, +38.5 ps, 244 hold buffers, 42 decoder bench cases and the reset check pass on its netlist. `mct_iter_hd_plane` 10,568 cells, 1,359 µm², +1,121.4 ps, +29.6 ps, 0 hold buffers, its netlist passes the small store bench (18 cases; the plane has no reset, so no reset check) | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=<unit>`, `BUILD=small`, `make gls BLOCK=<unit>` |
 | boundary store layouts, after detailed routing | the store at 2 engines and 2 segments (the same configuration for both builds), second attempt: 17,323 cells, 8 macros, 4,163 µm², 48.0 % utilization, setup +559.2 ps and TNS 0 (WC), hold +31.6 ps (BC), 0 DRC, 18.1 mW (WC), 1,306 hold buffers. The first attempt missed setup by 147.6 ps (TNS −29,060.9 ps) on the paths from `seg_ctx` to the initial metric outputs, whose budget left 20 % of the period for the store; the second gives those outputs a flop capture budget, because the SISO engine takes them straight into its init flops. The first attempt's netlist passes all 95 decoder bench cases that the RTL passes at 2 engines, and its reset check, and so does the second's. The lane networks at 40 bits a value have configurations and no layout | lane networks at full size: `mct_bnd_store_gather` 3,118 cells, +80.9 ps, +61.6 ps; `mct_bnd_store_scatter` 2,996 cells, +356.4 ps, +65.2 ps; 0 DRC, TNS 0, each netlist 5,000 random vectors against the lane map with none wrong | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_bnd_store`, `make pnr BUILD=small BLOCK=mct_bnd_store_gather`, `make gls BLOCK=<block>` |
@@ -274,9 +274,9 @@ small build) with the memory seed, and about 220 of its cycles are the wait
 for the first block, which is not a boundary. The accuracy figures come from one run of
 `make accuracy` with at least 100 frame errors at every point that brackets
 a crossing, and the verification plan gives every point. The synthesis
-figures are before placement. Both builds were synthesized on this RTL,
-packing included (`make synth`, about 40 and 26 minutes with
-`SYNTH_JOBS=3` on a loaded machine). The layout figures are after detailed routing,
+figures are before placement. Both builds were synthesized on this RTL
+(`make synth` at commit d13965e, whose RTL this tree keeps, 31 and 23 minutes
+with `SYNTH_JOBS=2` beside five layouts). The layout figures are after detailed routing,
 timed with extracted parasitics at each corner.
 
 ## Known issues
@@ -535,12 +535,12 @@ covering test or run.
   unit boundaries. Placement, routing and a clock tree have not been run on
   the whole design. Its worst path between units in the large build runs
   from the segment owners of iteration control (`seg_ctx`) into the boundary
-  store (+689.0 ps), and in the small build from the same flops into the
-  engines' systematic inputs (+1,026.1 ps). The worst path inside a unit is
-  the encoder's ARP start in both builds (+1,049.5 ps and +1,087.9 ps). The
+  store (+744.0 ps), and in the small build from the same flops into the
+  engines' systematic inputs (+1,024.0 ps). The worst path inside a unit is
+  the encoder's ARP start in both builds (+1,059.7 ps and +1,082.8 ps). The
   fakeregfile macros are timed from their Liberty models, which give read
   data about 218 ps after the clock at the slow corner.
-- Iteration control (118,905 cells) and the boundary store (165,692 cells,
+- Iteration control (115,776 cells) and the boundary store (165,837 cells,
   mostly its four lane networks) grew with packing and are still far over
   what one layout takes.
 - The RAM wrappers keep an array in flops unless macros take at most half
