@@ -185,16 +185,15 @@ OpenROAD-flow-scripts with its ASAP7 platform and `FLOW_HOME` set to its
 
 ## Test status
 
-A run of `.ci/run` on a fresh clone of this tree with an empty HOME, on eight
-cores while five layouts used the same cores, passed in 12 minutes: `make
-lint`, `make test` with 1,237 passed, 0 failed and no listed test passing,
-`make elab` on both builds, and `make mutants` over rows M01 to M37 and M72
-to M111 of the table. Of those 77 rows, 56 were killed, 5 are rejected by
-slang (not built), 1 is waived with an eqy proof of equivalence (M05), 9 are
-listed survivors (M20, M36, M77, M78, M90, M95, M97, M102 and M104, all but
-M97 with their proofs named) and 6 have their line gone. After that run only
-documents, layout configurations and lists, the gate-level script and its
-reset benches, and the Makefile's list of gate-level blocks changed.
+A run of `.ci/run` on a fresh clone of this tree's code with an empty HOME,
+on eight cores while four layouts used the same cores, passed in 23.6
+minutes: `make lint`, `make test` with 1,241 passed, 0 failed and no listed
+test passing, `make elab` on both builds, and `make mutants` over rows M01
+to M37 and M72 to M111 of the table. Of those 77 rows, 56 were killed, 5 are
+rejected by slang (not built), 1 is waived with an eqy proof of equivalence
+(M05), 9 are listed survivors (M20, M36, M77, M78, M90, M95, M97, M102 and
+M104, all but M97 with their proofs named) and 6 have their line gone. After
+that run only documents changed.
 
 ## Measured results
 
@@ -279,12 +278,73 @@ figures are before placement. Both builds were synthesized on this RTL
 with `SYNTH_JOBS=2` beside five layouts). The layout figures are after detailed routing,
 timed with extracted parasitics at each corner.
 
+## Block layouts at both corners
+
+The blocks below were laid out again by `make pnr BUILD=<build> BLOCK=<block>`
+at commit d13965e, whose RTL and layout configurations this tree keeps, and
+timed after detailed routing with extracted parasitics at both corners. The
+gate of `make pnr` fails a block on negative setup or hold slack at WC or at
+BC, a router DRC violation, or a port or endpoint without a delay. Every row
+passes it, and each row's WC setup and BC hold equal those of the block's
+earlier layout in the table above.
+
+| block | build | laid out as | cells | WC setup (ps) | BC setup (ps) | BC hold (ps) | WC hold (ps) | DRC | hold buffers |
+|---|---|---|---|---|---|---|---|---|---|
+| `mct_desc_ctx_check` | large | whole | 6,850 | +1,362.7 | +1,562.0 | +22.0 | +22.9 | 0 | 2 |
+| `mct_desc_ctx_enc` | large | whole | 6,203 | +293.3 | +468.2 | +18.3 | +21.5 | 0 | 1 |
+| `mct_desc_ctx_setup` | large | whole | 7,132 | +1,616.4 | +1,830.6 | +19.5 | +32.1 | 0 | 2 |
+| `mct_enc_select` | large | half its window | 24,362 | +407.1 | +994.4 | +39.8 | +31.2 | 0 | 267 |
+| `mct_enc_setup` | large | whole | 4,492 | +1,600.5 | +1,836.5 | +17.8 | +11.4 | 0 | 1 |
+| `mct_enc_staging` | large | whole | 3,647 | +1,656.9 | +1,839.5 | +12.2 | +21.3 | 0 | 251 |
+| `mct_iter_seq` | large | whole | 460 | +120.2 | +394.4 | +12.8 | +20.0 | 0 | 19 |
+| `mct_qpp_agu` | large | one segment (4 lanes, 2 in the small build) | 15,303 | +349.2 | +1,091.4 | +24.2 | +23.7 | 0 | 83 |
+| `mct_regs_apb` | large | whole | 1,829 | +294.1 | +393.8 | +14.0 | +28.0 | 0 | 100 |
+| `mct_regs_cpl` | large | whole | 4,399 | +1,528.0 | +1,637.1 | +14.5 | +15.3 | 0 | 1 |
+| `mct_regs_flush` | large | whole | 975 | +455.3 | +545.6 | +14.2 | +36.3 | 0 | 18 |
+| `mct_regs_irq` | large | whole | 2,670 | +1,778.2 | +1,913.9 | +6.3 | +12.1 | 0 | 0 |
+| `mct_regs_perf` | large | whole | 2,402 | +1,293.5 | +1,532.1 | +12.5 | +24.6 | 0 | 1 |
+| `mct_regs_ring` | large | whole | 24,777 | +13.7 | +451.9 | +37.5 | +37.2 | 0 | 9 |
+| `mct_regs_tables` | large | whole | 5,034 | +631.9 | +942.4 | +23.3 | +8.5 | 0 | 43 |
+| `mct_regs_wrr` | large | whole | 363 | +1,248.7 | +1,501.9 | +13.0 | +64.2 | 0 | 2 |
+| `mct_rr_db_fill` | large | whole | 4,225 | +1,105.9 | +1,417.2 | +11.9 | +41.3 | 0 | 0 |
+| `mct_rr_hout_write` | large | whole | 3,812 | +334.7 | +489.8 | +11.9 | +6.8 | 0 | 1 |
+| `mct_desc_ctx_enc` | small | whole | 6,174 | +309.9 | +469.0 | +18.6 | +36.9 | 0 | 2 |
+| `mct_desc_ctx_setup` | small | whole | 6,171 | +1,564.3 | +1,805.4 | +21.9 | +15.4 | 0 | 61 |
+| `mct_regs_apb` | small | whole | 1,667 | +251.2 | +396.1 | +17.9 | +40.6 | 0 | 87 |
+| `mct_regs_cpl` | small | whole | 3,292 | +1,419.4 | +1,594.0 | +18.8 | +17.2 | 0 | 4 |
+| `mct_regs_flush` | small | whole | 511 | +453.9 | +547.0 | +12.8 | +30.3 | 0 | 31 |
+| `mct_regs_irq` | small | whole | 1,361 | +1,774.1 | +1,916.7 | +0.1 | +16.3 | 0 | 0 |
+| `mct_regs_perf` | small | whole | 2,449 | +1,284.8 | +1,540.7 | +10.6 | +8.8 | 0 | 0 |
+| `mct_regs_tables` | small | whole | 4,834 | +591.8 | +940.6 | +21.9 | +5.4 | 0 | 18 |
+| `mct_regs_wrr` | small | whole | 219 | +1,410.2 | +1,575.5 | +12.6 | +65.1 | 0 | 3 |
+| `mct_rr_db_fill` | small | whole | 3,719 | +1,358.6 | +1,569.2 | +3.6 | +33.3 | 0 | 0 |
+| `mct_rr_hout_write` | small | whole | 3,254 | +340.8 | +498.0 | +12.1 | +5.8 | 0 | 1 |
+
+The other blocks that have a layout were not laid out again, so they have
+figures for setup at WC and hold at BC only (see the known issues).
+
 ## Known issues
 
 Each line is a feature not yet built, a failing test that stays in the
 suites, a missed target, a check not run or a weakness found so far. No CI
 test fails. Every row of the design review record is closed with its
 covering test or run.
+
+- Only the 29 blocks in Block layouts at both corners have setup and hold
+  figures at both corners. The other laid-out blocks keep the figures of
+  their last layout, setup at WC and hold at BC, and were not laid out again
+  in the time: in the large build the SISO engine (its new layout's detailed
+  route was killed when the machine ran out of memory beside other layouts),
+  the DMA read and write engines, the context unit's fetch, retire and job
+  table, the encoder's trellis, output (stopped in routing) and input
+  stages, iteration control's block control, post unit and hard-decision
+  plane, rate recovery's job sequencer, LLR aligner, walk array and
+  deinterleave stream, the boundary store at 2 engines and the statistics
+  unit, and in the small build the QPP unit, the DMA master, the context
+  unit's fetch, retire and job table, the encoder's input, selection and
+  output stages, iteration control's units, rate recovery's job sequencer and
+  LLR aligner, the code block buffer, the boundary store's lane networks,
+  and the ring and statistics units.
 
 - Coverage (`make coverage`) runs the CI list of the top-level testbench,
   and the decoder bench's duo-binary and packed cases are unit tests outside
