@@ -94,8 +94,8 @@ module mct_siso_array
     logic [LaneCountW:0] lane;
 
     // A segment is owned from its block's setup on, before the commit pulse that loads
-    // engine_ctx, so lane and activity follow the live owner. A stale owner gave an engine
-    // of a partly fenced group a lane of the previous block's open window.
+    // engine_ctx, so lane and activity follow the live owner. Until that pulse engine_ctx
+    // still names the previous block, whose window may be open beside this group.
     assign owner = seg_ctx[Segment];
 
     // Rank among the unfenced engines of the group, from its first engine
