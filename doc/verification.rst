@@ -2635,6 +2635,13 @@ straight into the decoder's s1 and w1 flops and get the flop budget.
 Results
 ~~~~~~~
 
+The gate of ``make pnr`` fails a block on negative setup or hold slack at
+either corner, a router DRC violation, or a port or endpoint without a delay.
+The tables of this section give setup at WC and hold at BC only, from each
+block's last layout before the gate checked all four. The blocks laid out
+again under the full gate, with all four slacks, are in the README's table of
+block layouts at both corners, and the README's known issues name the rest.
+
 Every block below was laid out with the port budgets above, by ``make pnr
 BUILD=large BLOCK=<block>``, and timed after detailed routing with extracted
 parasitics at each corner. ``syn/pnr/report.py`` printed the table. The hold
