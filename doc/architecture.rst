@@ -1199,8 +1199,9 @@ Ncb - 3·ND - 2·F), HARQ-out streams from that pass: the beats from the one
 holding k0 to the end go first, then those from 0 up to k0. When k0 is not the
 first byte of its beat, that beat is written twice with complementary byte
 strobes. Jobs with more passes write HARQ-out in a pass of their own. After a
-DMA error or an abort, HARQ-out requests already issued complete with every
-strobe off.
+DMA error or an abort, the beats that HARQ-out requests already issued still
+owe the DMA master go out with every strobe off; beats already handed over
+keep their strobes.
 
 The DMA read buffer gives 16 beats each to the descriptor and encoder input
 clients and 96 beats each to the LLR and HARQ-in streams, which is what the

@@ -185,11 +185,10 @@ word   bits     field         meaning
 1      19:16    iterations    full iterations run (decode)
 1      20       crc_pass      the CRC passed on the output (0 when crc is none)
 1      21       crc_checked   a CRC polynomial was selected
-1      22       harq_partial  HARQ-out writing began and did not finish (writing
-                              finishes with its last beat, whatever the
-                              responses). It may begin during the combine pass,
-                              so it can go with a DMA_ERROR of any channel or
-                              with ABORTED.
+1      22       harq_partial  HARQ-out writing began, and it did not finish or
+                              the record is a DMA_ERROR of channel 1, 2 or 3.
+                              It may begin during the combine pass, so it can
+                              go with such a DMA_ERROR or with ABORTED.
 1      23       early_stop    the decode job stopped before it_max
 1      24       encode        the record belongs to an encode descriptor
 2      12:0     k             K (or N) of the descriptor (0 for FETCH_ERROR and
@@ -639,9 +638,8 @@ write.
 | rate recovery                      | its next request to the DMA master; requests already passed to   |
 |                                    | the DMA master, at most 64 beats of each stream, are still       |
 |                                    | issued on the bus before any later request of the stream, their  |
-|                                    | read data is dropped, HARQ-out bursts among them carry no byte   |
-|                                    | strobes, and HARQ-out writes get their B responses before the    |
-|                                    | completion is written                                            |
+|                                    | read data is dropped, and HARQ-out writes get their B responses  |
+|                                    | before the completion is written                                 |
 +------------------------------------+------------------------------------------------------------------+
 | shadow slot                        | removed at once; the other slot and the active block go on       |
 +------------------------------------+------------------------------------------------------------------+

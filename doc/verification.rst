@@ -583,11 +583,11 @@ stress_long_7  large  123      116      280,144      32, 39, 263,439  pass
 
 Earlier runs failed ``stress_2`` and ``stress_3`` of the large build and the
 long seeds 4 and 7 on one case. An aborted job whose HARQ-out write requests
-were already accepted completes those bursts with every strobe off, as the
-rate recovery unit is built to do, and its record has harq_partial set
-although no byte of the buffer changed. The interface specification now says
-so, and the testbench judges the flag by the HARQ-out bursts it saw on the
-bus. These seeds pass, and none of them is listed in ``dv/known_failures.txt``.
+were already accepted can complete those bursts with every strobe off, and its
+record then has harq_partial set although no byte of the buffer changed. The
+interface specification allows this, and the testbench judges the flag by the
+HARQ-out bursts it saw on the bus. These seeds pass, and none of them is
+listed in ``dv/known_failures.txt``.
 
 The two mixed-traffic tests fail when decode bits per clock fall by more than
 2 % beside the encode queue. Both runs start from the same memory seed, but

@@ -3,8 +3,8 @@
 // Beats come from the walk in buffer order and go out in requests of up to 16
 // beats. A streamed job writes from the beat of k0 to the end and then from 0 up
 // to k0, so the beat holding k0 goes out twice with split strobes. After an
-// error or an abort the accepted requests are completed with empty strobes, and
-// the stream then never counts as finished.
+// error or an abort the beats still owed to accepted requests go out with empty
+// strobes, and the stream then never counts as finished.
 module mct_rr_hout_write
   import mct_pkg::*;
 #(
