@@ -879,7 +879,8 @@ void Env::check_aborted(const PendingJob& job, const uint32_t record[4]) {
          std::to_string(new_bytes) + " bytes new, " + std::to_string(old_bytes) + " bytes old)");
   }
   // The flag itself follows the bus: a HARQ-out burst reached the buffer and not every byte was written.
-  // Bursts issued before the abort finish with no strobes, so an unchanged buffer can go with the flag.
+  // Beats still owed to bursts issued before the abort go out with no strobes, so an unchanged buffer can
+  // go with the flag.
   if (job.harq_out_shared || job.harq_out_written.empty()) return;
   size_t written = std::count(job.harq_out_written.begin(), job.harq_out_written.end(), true);
   bool began = job.harq_out_bursts > 0 && written < job.harq_out_written.size();
@@ -1020,15 +1021,18 @@ void Env::check_dma_error(const PendingJob& job, const uint32_t record[4]) {
     expected.early_stop = job.expected.early_stop;
   }
 
-  // harq_partial is set when HARQ-out writing began and did not finish, as the bus showed it before the
-  // record. When a HARQ-out burst also fell in the buffer of another outstanding job (a HARQ chain on one
-  // buffer), we cannot tell whose writing began, so either value is accepted.
+  // harq_partial is set when HARQ-out writing began, as the bus showed it before the record, and either
+  // it did not finish or the error is of a rate recovery channel (1, 2 or 3). When a HARQ-out burst also
+  // fell in the buffer of another outstanding job (a HARQ chain on one buffer), we cannot tell whose
+  // writing began, so either value is accepted.
   bool partial = (record[1] >> 22) & 1;
   size_t written = std::count(job.harq_out_written.begin(), job.harq_out_written.end(), true);
+  unsigned channel = job.expect_reason & 0x7F;
   if (job.harq_out_shared) {
     expected.harq_partial = partial;
   } else if (!job.harq_out_written.empty()) {
-    expected.harq_partial = job.harq_out_bursts > 0 && written < job.harq_out_written.size();
+    expected.harq_partial = job.harq_out_bursts > 0 &&
+                            (channel < kChannelOutputWrite || written < job.harq_out_written.size());
   }
 
   auto words = mct::pack_completion(expected, job.slot);
