@@ -41,7 +41,7 @@ RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 EXTRA_VERILATOR_FLAGS ?=
 EXTRA_RUN_FLAGS ?=
 
-# CI list, about 5.5 minutes of simulation on one core in the large build and 2.7 in the small one (make ci);
+# CI list, about 6 minutes of simulation on one core in the large build and 2.4 in the small one (make ci);
 # the long list runs outside CI
 CI_TESTS := registers regs_header reg_tables reg_doorbell reg_ring_move reg_fence \
   decode_k40 decode_sizes decode_rv decode_filler decode_algo decode_stop decode_harq \

@@ -186,14 +186,13 @@ OpenROAD-flow-scripts with its ASAP7 platform and `FLOW_HOME` set to its
 ## Test status
 
 A run of `.ci/run` on a fresh clone of this tree's code with an empty HOME,
-on eight cores while four layouts used the same cores, passed in 23.6
+on eight cores while one layout used the same cores, passed in 11.4
 minutes: `make lint`, `make test` with 1,241 passed, 0 failed and no listed
 test passing, `make elab` on both builds, and `make mutants` over rows M01
 to M37 and M72 to M111 of the table. Of those 77 rows, 56 were killed, 5 are
 rejected by slang (not built), 1 is waived with an eqy proof of equivalence
 (M05), 9 are listed survivors (M20, M36, M77, M78, M90, M95, M97, M102 and
-M104, all but M97 with their proofs named) and 6 have their line gone. After
-that run only documents changed.
+M104, all but M97 with their proofs named) and 6 have their line gone.
 
 ## Measured results
 
