@@ -1014,7 +1014,8 @@ void Env::check_dma_error(const PendingJob& job, const uint32_t record[4]) {
   expected.tag = job.expected.tag;
   expected.k = job.expected.k;
   expected.encode = job.expected.encode;
-  if ((job.expect_reason & 0x7F) == kChannelOutputWrite) {
+  unsigned channel = job.expect_reason & 0x7F;
+  if (channel == kChannelOutputWrite) {
     expected.iterations = job.expected.iterations;
     expected.crc_pass = job.expected.crc_pass;
     expected.crc_checked = job.expected.crc_checked;
@@ -1027,7 +1028,6 @@ void Env::check_dma_error(const PendingJob& job, const uint32_t record[4]) {
   // writing began, so either value is accepted.
   bool partial = (record[1] >> 22) & 1;
   size_t written = std::count(job.harq_out_written.begin(), job.harq_out_written.end(), true);
-  unsigned channel = job.expect_reason & 0x7F;
   if (job.harq_out_shared) {
     expected.harq_partial = partial;
   } else if (!job.harq_out_written.empty()) {
