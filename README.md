@@ -193,6 +193,9 @@ to M37 and M72 to M111 of the table. Of those 77 rows, 56 were killed, 5 are
 rejected by slang (not built), 1 is waived with an eqy proof of equivalence
 (M05), 9 are listed survivors (M20, M36, M77, M78, M90, M95, M97, M102 and
 M104, all but M97 with their proofs named) and 6 have their line gone.
+After that run one function of the top-level testbench was restructured
+without changing what it checks; its seven DMA error, completion error and
+abort tests were run again in both builds and pass.
 
 ## Measured results
 
