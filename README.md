@@ -114,7 +114,7 @@ OpenROAD-flow-scripts with its ASAP7 platform and `FLOW_HOME` set to its
 | `make coverage BUILD=large` (or `small`) | line, branch and named cover point coverage over the CI list | 9.6 minutes for the large build and 5.7 for the small one on a fresh clone held to two cores before the encoder abort sweep was added (19 and 16 minutes with it, build included, on a machine loaded with layouts) |
 | `make accuracy` | frame error rates of the C++ models and the FER 1e-2 crossings of the LTE and duo-binary blocks, one thread a core (`ACCURACY_ARGS="--threads N"` limits it, `--code lte` or `--code db` runs one block) | 20 minutes for the LTE block with `--threads 4` on a fresh clone, beside a detailed route, and 29 minutes for the duo-binary block with `--threads 3` beside other jobs |
 | `make synth BUILD=small` (or `large`) | whole-design synthesis, each distinct module mapped once, and timing unit by unit | 19 to 32 minutes for the large build with `SYNTH_JOBS=2` beside layouts, 7.4 to 23 minutes for the small build beside layouts (59 minutes with `SYNTH_JOBS=2` on a more heavily loaded machine, when the encoder's input stage alone took 29 minutes to map) |
-| `make pnr BUILD=large BLOCK=mct_qpp_agu` | layout of one block (or of several, named in `BLOCK`) with the stock OpenROAD flow; without `BLOCK` every block of the build | 10 to 30 minutes for the small encoder stages, 2 to 40 minutes for the small register file units and an hour for its ring unit, 50 minutes to 1 hour 30 minutes for the QPP unit, 1 hour 30 minutes for the encoder's selection stage and 1 hour 40 minutes for the SISO engine on a shared machine; one detailed route of the register file and queue manager needs over 20 GB |
+| `make pnr BUILD=large BLOCK=mct_qpp_agu` | layout of one block (or of several, named in `BLOCK`) with the stock OpenROAD flow; without `BLOCK` every block of the build | 10 to 30 minutes for the small encoder stages, 2 to 40 minutes for the small register file units and an hour for its ring unit, 50 minutes to 1 hour 30 minutes for the QPP unit, 1 hour 30 minutes for the encoder's selection stage and 1 hour 12 minutes to 1 hour 40 minutes for the SISO engine (its detailed route peaks at 16 to 17 GB) on a shared machine; one detailed route of the register file and queue manager needs over 20 GB |
 | `make gls BLOCK=mct_qpp_agu` (or `mct_siso`) | the block's unit bench on the routed netlist of a finished `make pnr BUILD=large BLOCK=...` run, or on the netlist given by `NETLIST=`, and a reset check from X in Icarus | 6 to 11 minutes once a netlist exists |
 | `make gls-top` | the top-level tests `decode_harq` and `encode` with each of the eight units of the small build's synthesized netlist in turn in place of its RTL, and a reset check from X on the whole netlist in Icarus, once `make synth BUILD=small` has run | 1 to 3 minutes a unit on a loaded machine, 31 to 37 minutes and 4.2 GB for rate recovery, 15 to 20 minutes for the encoder (its flattening peaks at 9.2 GB) and 19 to 58 minutes and 8.2 GB for the decoder (the longer beside CI and the whole mutant table), almost all of it the Verilator build, and 4.2 minutes and 11 GB for the Icarus reset check; 1.5 to 2.5 hours in all |
 | `make synth-smu`, `make synth-qpp` | synthesis and timing of the state metric engine and the QPP address unit | minutes on a quiet machine |
@@ -235,7 +235,7 @@ abort tests were run again in both builds and pass.
 | boundary store layouts, after detailed routing | the store at 2 engines and 2 segments (the same configuration for both builds), second attempt: 17,323 cells, 8 macros, 4,163 µm², 48.0 % utilization, setup +559.2 ps and TNS 0 (WC), hold +31.6 ps (BC), 0 DRC, 18.1 mW (WC), 1,306 hold buffers. The first attempt missed setup by 147.6 ps (TNS −29,060.9 ps) on the paths from `seg_ctx` to the initial metric outputs, whose budget left 20 % of the period for the store; the second gives those outputs a flop capture budget, because the SISO engine takes them straight into its init flops. The first attempt's netlist passes all 95 decoder bench cases that the RTL passes at 2 engines, and its reset check, and so does the second's. The lane networks at 40 bits a value have configurations and no layout | lane networks at full size: `mct_bnd_store_gather` 3,118 cells, +80.9 ps, +61.6 ps; `mct_bnd_store_scatter` 2,996 cells, +356.4 ps, +65.2 ps; 0 DRC, TNS 0, each netlist 5,000 random vectors against the lane map with none wrong | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_bnd_store`, `make pnr BUILD=small BLOCK=mct_bnd_store_gather`, `make gls BLOCK=<block>` |
 | encoder setup stage layout, after detailed routing | 4,492 cells, 511 µm², 49.9 % utilization, setup +1,600.5 ps and TNS 0 (WC), hold +17.8 ps (BC), 0 DRC, 1.64 mW (WC), 1 hold buffer | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_setup` |
 | QPP address unit, routed netlist through the QPP unit bench | 4-lane netlist of the packed RTL: 13 of 13 case groups pass and the reset check from X passes, run by the steps of `make gls` by hand with the bench at 4 lanes, because the target builds the bench at 16 (before packing, 12 passed with the 16-lane netlist) | 2-lane netlist: 13 of 13 and the reset check pass, by the same hand run | bit-exact | `make gls BLOCK=mct_qpp_agu` (steps run by hand, see the known issues) |
-| SISO engine layout, after detailed routing | with the duo-binary datapath and 5 macros: 57,693 cells, 7,477 µm², 47.0 % utilization, setup +582.9 ps and TNS 0 (WC), hold +24.6 ps (BC), 0 DRC, 44.8 mW (WC), 3,419 hold buffers (50,453 cells, +693.5 ps and +8.0 ps before the mode) | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_siso` |
+| SISO engine layout, after detailed routing | with the duo-binary datapath and 5 macros: 59,146 cells, 7,627 µm², 47.1 % utilization, setup +560.2 ps and TNS 0 (WC), hold +22.4 ps (BC), 0 DRC, 47.2 mW (WC), 3,543 hold buffers; setup +1,351.4 ps (BC) and hold +61.3 ps (WC) (50,453 cells, +693.5 ps and +8.0 ps before the mode) | same module | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_siso` |
 | DMA master layout (22 macros), after detailed routing, second attempt | 46,813 cells, 9,809 µm², 38.7 % utilization, setup +1,079.9 ps and TNS 0 (WC), hold −15.4 ps (BC, missed), 0 DRC, 51.1 mW (WC), 5,024 hold buffers. The third attempt (BC budget 180 ps) stopped in CTS at the hold buffer limit, 8,359 buffers with −94.6 ps left | third attempt, 12 macros, BC budget 180 ps and a 20 ps hold margin: 33,169 cells, 6,398 µm², 39.0 %, setup +1,214.3 ps, hold +30.8 ps, 0 DRC, 29.8 mW, 4,055 hold buffers. The first attempt (6 macros) missed hold by 24.0 ps, the second (without the margin) by 3.6 ps | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_axi_dma`, `BUILD=small` |
 | DMA write engine layout (`mct_dma_write`), after detailed routing | 10,392 cells, 1,250 µm², 51.5 % utilization, setup +1,252.8 ps and TNS 0 (WC), hold +19.9 ps (BC), 0 DRC, 3.35 mW (WC), 6 hold buffers; its netlist passes the DMA bench (6 of 6) and the reset check | not run | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_dma_write`, `make gls BLOCK=mct_dma_write` |
 | DMA read engine layout (`mct_dma_read`, 22 macros), after detailed routing, first attempt | 33,478 cells, 8,318 µm², 37.5 % utilization, setup +1,153.3 ps and TNS 0 (WC), hold −18.0 ps (BC, missed on 43 AXI address outputs), 0 DRC, 47.1 mW (WC), 2,086 hold buffers, 65 minutes, 12.7 GB; its netlist passes the DMA bench (6 of 6) and the reset check. Its port budgets were the whole DMA master's clock insertion figures (355 and 260 ps), but its own routed tree is 242 to 328 ps at WC and 153 to 199 ps at BC. The second attempt's configuration (240 and 150 ps, 20 ps hold margin) is committed and was not run. Retimed by hand in OpenSTA on the first attempt's routed database with that SDC, it gives +1,038.3 ps and +12.7 ps, which is not a layout figure | not run (the whole DMA master meets every target) | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_dma_read`, `make gls BLOCK=mct_dma_read` |
@@ -257,7 +257,7 @@ abort tests were run again in both builds and pass.
 | encoder selection stage layout with the duo-binary logic, after detailed routing, at half its window (8 low ports and 32 rows, where the stage has 16 and 64; 46,105 cells whole before the mode) | 24,362 cells, 2,551 µm², 39.6 % utilization, setup +407.1 ps and TNS 0 (WC), hold +39.8 ps (BC), 0 DRC, 4.65 mW (WC), 267 hold buffers; its netlist passes 28 encoder bench cases (the rate and throughput checks are left out, because half the window halves the rate) | 23,491 cells, 2,441 µm², 39.4 %, setup +565.1 ps, hold +43.5 ps, 0 DRC, 5.02 mW, 335 hold buffers; the same 28 cases pass | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_select`, `BUILD=small`, `make gls BLOCK=mct_enc_select` |
 | encoder input stage layout, after detailed routing, at a quarter of its bit store (KMax = 1,536; 90,447 cells at full size) | 22,621 cells, 2,890 µm², 46.4 % utilization, setup +1,046.1 ps and TNS 0 (WC, from `job_abort` to the input request, which does not depend on the store size), hold +46.8 ps (BC), 0 DRC, 4.88 mW (WC), 358 hold buffers; its netlist passes the 9 encoder bench cases that fit the store (K up to 1,008, N up to 212) | 22,398 cells, 2,899 µm², 46.2 %, setup +1,011.0 ps, hold +37.9 ps, 0 DRC, 3.81 mW, 287 hold buffers; the same 9 cases pass | slack ≥ 0, no DRC | `make pnr BUILD=large BLOCK=mct_enc_input`, `BUILD=small`, `make gls BLOCK=mct_enc_input` |
 | synthesized netlist, top-level `decode_harq` and `encode` with each unit in turn as netlist, and the reset check from X on the whole netlist | not run | each of the eight units (reset synchronizer, code block buffer, DMA master, register file, context unit, rate recovery, encoder and decoder) passed both tests with the RTL cycle counts of the time (15,364 and 5,814), bit-exact against the model, before packing. The reset check passed (520 checks). With packing only the decoder's netlist was run again: both tests pass at the packed RTL's cycle counts (15,449 and 5,814). | bit-exact, control outputs known after reset | `make gls-top` |
-| SISO engine, routed netlist through the SISO unit bench | with the duo-binary datapath, 168 passed (96 of them duo-binary), 0 failed, reset check from X passes | same module | bit-exact | `make gls BLOCK=mct_siso` |
+| SISO engine, routed netlist through the SISO unit bench | the layout in Block layouts at both corners, with the duo-binary datapath: 168 passed (96 of them duo-binary), 0 failed, reset check from X passes | same module | bit-exact | `make gls BLOCK=mct_siso` |
 | line and branch coverage over the CI list, duo-binary and packing tests included | 95.5 % lines, 97.4 % branches, 209 of 209 checks passed | 95.7 %, 97.6 %, 209 of 209 | 90 %, every cover point of the plan | `make coverage BUILD=large`, `BUILD=small` |
 
 The idle time with the next block not yet loaded comes from short blocks in
@@ -283,15 +283,18 @@ timed with extracted parasitics at each corner.
 ## Block layouts at both corners
 
 The blocks below were laid out again by `make pnr BUILD=<build> BLOCK=<block>`
-at commit d13965e, whose RTL and layout configurations this tree keeps, and
-timed after detailed routing with extracted parasitics at both corners. The
-gate of `make pnr` fails a block on negative setup or hold slack at WC or at
-BC, a router DRC violation, or a port or endpoint without a delay. Every row
-passes it, and each row's WC setup and BC hold equal those of the block's
-earlier layout in the table above.
+at commit d13965e (the SISO engine at d7a1d26), whose RTL and layout
+configurations this tree keeps, and timed after detailed routing with
+extracted parasitics at both corners. The gate of `make pnr` fails a block on
+negative setup or hold slack at WC or at BC, a router DRC violation, or a port
+or endpoint without a delay. Every row passes it. Each row's WC setup and BC
+hold equal those of the block's earlier layout in the table above, except the
+SISO engine's: its RAM wrappers now fold words into macro words, and the table
+above gives this layout's figures.
 
 | block | build | laid out as | cells | WC setup (ps) | BC setup (ps) | BC hold (ps) | WC hold (ps) | DRC | hold buffers |
 |---|---|---|---|---|---|---|---|---|---|
+| `mct_siso` | large | whole | 59,146 | +560.2 | +1,351.4 | +22.4 | +61.3 | 0 | 3,543 |
 | `mct_desc_ctx_check` | large | whole | 6,850 | +1,362.7 | +1,562.0 | +22.0 | +22.9 | 0 | 2 |
 | `mct_desc_ctx_enc` | large | whole | 6,203 | +293.3 | +468.2 | +18.3 | +21.5 | 0 | 1 |
 | `mct_desc_ctx_setup` | large | whole | 7,132 | +1,616.4 | +1,830.6 | +19.5 | +32.1 | 0 | 2 |
@@ -332,15 +335,13 @@ suites, a missed target, a check not run or a weakness found so far. No CI
 test fails. Every row of the design review record is closed with its
 covering test or run.
 
-- Only the 29 blocks in Block layouts at both corners have setup and hold
+- Only the 30 blocks in Block layouts at both corners have setup and hold
   figures at both corners. The other laid-out blocks keep the figures of
   their last layout, setup at WC and hold at BC, and were not laid out again
-  in the time: in the large build the SISO engine (its new layout's detailed
-  route was killed when the machine ran out of memory beside other layouts),
-  the DMA read and write engines, the context unit's fetch, retire and job
-  table, the encoder's trellis, output (stopped in routing) and input
-  stages, iteration control's block control, post unit and hard-decision
-  plane, rate recovery's job sequencer, LLR aligner, walk array and
+  in the time: in the large build the DMA read and write engines, the
+  context unit's fetch, retire and job table, the encoder's trellis, output
+  (stopped in routing) and input stages, iteration control's block control,
+  post unit and hard-decision plane, rate recovery's job sequencer, LLR aligner, walk array and
   deinterleave stream, the boundary store at 2 engines and the statistics
   unit, and in the small build the QPP unit, the DMA master, the context
   unit's fetch, retire and job table, the encoder's input, selection and
@@ -522,7 +523,7 @@ covering test or run.
   after CTS). The flow reads one SDC for both corners, so the hold check at WC
   sees the BC figure on every input, and a block whose own tree is deeper than
   the figures pads its inputs for the difference. The SISO engine still takes
-  3,419 hold buffers (5.9 % of its cells). The DMA master's tree is 360 to 539
+  3,543 hold buffers (6.0 % of its cells). The DMA master's tree is 360 to 539
   ps at WC, and its first layout ran out of hold buffers in CTS with the
   shared figures (8,358 inserted, −191.8 ps left). Its second attempt budgets
   against its own tree (355 ps at WC and 260 ps at BC, from CTS with placement
@@ -552,7 +553,7 @@ covering test or run.
   for that block in the large build (P = 15), the encoder keeps up with the
   array only when blocks take four iterations or more.
 - The SISO engine's layout with the duo-binary datapath meets every target,
-  but its CTS step needs 3,419 hold buffers, against 2,264 before. Which
+  but its CTS step needs 3,543 hold buffers, against 2,264 before. Which
   pins they serve was not counted. Its gate-level reset check in `dv/gls`
   still had the old ports (no `cfg_code`, 8-bit extrinsic halves) and now
   has the new ones.
