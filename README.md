@@ -283,8 +283,11 @@ timed with extracted parasitics at each corner.
 ## Block layouts at both corners
 
 The blocks below were laid out again by `make pnr BUILD=<build> BLOCK=<block>`
-at commit d13965e (the SISO engine at d7a1d26), whose RTL and layout
-configurations this tree keeps, and timed after detailed routing with
+at commit d13965e (the SISO engine at d7a1d26, and the large build's encoder
+trellis and output stages, DMA write engine, context fetch, retire and job
+table, iteration post unit and hard-decision plane, rate recovery job
+sequencer and LLR aligner, and statistics unit at 9b2196c), whose RTL and
+layout configurations this tree keeps, and timed after detailed routing with
 extracted parasitics at both corners. The gate of `make pnr` fails a block on
 negative setup or hold slack at WC or at BC, a router DRC violation, or a port
 or endpoint without a delay. Every row passes it. Each row's WC setup and BC
@@ -313,6 +316,17 @@ above gives this layout's figures.
 | `mct_regs_wrr` | large | whole | 363 | +1,248.7 | +1,501.9 | +13.0 | +64.2 | 0 | 2 |
 | `mct_rr_db_fill` | large | whole | 4,225 | +1,105.9 | +1,417.2 | +11.9 | +41.3 | 0 | 0 |
 | `mct_rr_hout_write` | large | whole | 3,812 | +334.7 | +489.8 | +11.9 | +6.8 | 0 | 1 |
+| `mct_enc_output` | large | whole | 7,229 | +1,137.9 | +1,561.1 | +4.0 | +17.3 | 0 | 957 |
+| `mct_enc_trellis` | large | whole | 7,714 | +97.9 | +1,574.8 | +12.3 | +30.4 | 0 | 1 |
+| `mct_iter_post` | large | whole | 14,967 | +1,313.7 | +1,552.6 | +39.1 | +51.0 | 0 | 251 |
+| `mct_iter_hd_plane` | large | one of its eight planes (buffer 0) | 10,828 | +1,396.2 | +1,590.2 | +30.0 | +49.0 | 0 | 0 |
+| `mct_dma_write` | large | whole | 10,392 | +1,252.8 | +1,654.4 | +19.9 | +23.5 | 0 | 6 |
+| `mct_desc_ctx_fetch` | large | whole | 5,634 | +339.6 | +492.6 | +18.5 | +17.2 | 0 | 3 |
+| `mct_desc_ctx_retire` | large | whole | 11,639 | +178.4 | +471.5 | +38.3 | +17.0 | 0 | 136 |
+| `mct_desc_ctx_jobs` | large | 2 of its 8 job slots | 19,100 | +158.5 | +404.8 | +40.2 | +29.8 | 0 | 1,903 |
+| `mct_rr_job_seq` | large | whole | 14,604 | +222.5 | +421.5 | +36.4 | +27.7 | 0 | 737 |
+| `mct_rr_llr_align` | large | whole | 8,624 | +705.4 | +1,254.1 | +34.4 | +36.0 | 0 | 2 |
+| `mct_regs_stats` | large | whole | 37,699 | +320.9 | +763.0 | +32.9 | +49.3 | 0 | 196 |
 | `mct_desc_ctx_enc` | small | whole | 6,174 | +309.9 | +469.0 | +18.6 | +36.9 | 0 | 2 |
 | `mct_desc_ctx_setup` | small | whole | 6,171 | +1,564.3 | +1,805.4 | +21.9 | +15.4 | 0 | 61 |
 | `mct_regs_apb` | small | whole | 1,667 | +251.2 | +396.1 | +17.9 | +40.6 | 0 | 87 |
@@ -335,15 +349,13 @@ suites, a missed target, a check not run or a weakness found so far. No CI
 test fails. Every row of the design review record is closed with its
 covering test or run.
 
-- Only the 30 blocks in Block layouts at both corners have setup and hold
+- Only the 41 blocks in Block layouts at both corners have setup and hold
   figures at both corners. The other laid-out blocks keep the figures of
   their last layout, setup at WC and hold at BC, and were not laid out again
-  in the time: in the large build the DMA read and write engines, the
-  context unit's fetch, retire and job table, the encoder's trellis, output
-  (stopped in routing) and input stages, iteration control's block control,
-  post unit and hard-decision plane, rate recovery's job sequencer, LLR aligner, walk array and
-  deinterleave stream, the boundary store at 2 engines and the statistics
-  unit, and in the small build the QPP unit, the DMA master, the context
+  in the time: in the large build the DMA read engine, the encoder's input
+  stage, iteration control's block control, rate recovery's walk array and
+  deinterleave stream and the boundary store at 2 engines, and in the small
+  build the QPP unit, the DMA master, the context
   unit's fetch, retire and job table, the encoder's input, selection and
   output stages, iteration control's units, rate recovery's job sequencer and
   LLR aligner, the code block buffer, the boundary store's lane networks,
