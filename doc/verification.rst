@@ -2704,8 +2704,8 @@ cells and 3,543 hold buffers. Setup is +560.2 ps at WC (``cfg_code`` into the
 beta metrics) and +1,351.4 ps at BC, and hold is +22.4 ps at BC
 (``bwd_step_q`` into the input buffer macro) and +61.3 ps at WC. There is no
 DRC violation. The run took 72 minutes beside one CI run, and the detailed
-route peaked at 16.0 GB. Its routed netlist passes the 168
-cases of the SISO bench and the reset check (``make gls BLOCK=mct_siso``).
+route peaked at 16.0 GB. Its routed netlist passes the 168 cases of the SISO
+bench and the reset check (``make gls BLOCK=mct_siso``).
 
 The QPP unit was laid out again with its ARP mode for the duo-binary code,
 which took it from 28,819 to 33,625 cells and from 17 to 30 hold buffers,
